@@ -1,0 +1,501 @@
+Interface
+=========
+
+The block has one clock, ``clk_i`` at 575 MHz, and one synchronous active-low reset,
+``rst_ni``. Samples of every channel enter on one AXI4-Stream, reports and payload bytes leave on
+another, and firmware drives the block through a 32-bit AXI4-Lite slave. Two builds come from the
+same RTL through the parameters of ``sw_bdm_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Small
+     - Large
+     - Meaning
+   * - ``NumChannels``
+     - 8
+     - 32
+     - Channels
+   * - ``MaxDepth``
+     - 4
+     - 8
+     - Largest interleave depth I
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axis_tvalid_i``
+     - in
+     - 1
+     - Sample valid
+   * - ``s_axis_tready_o``
+     - out
+     - 1
+     - Sample ready, low only in reset
+   * - ``s_axis_tdata_i``
+     - in
+     - 32
+     - I in bits 11:0, Q in bits 27:16, two's complement. Bits 15:12 and 31:28 are ignored
+   * - ``s_axis_tuser_i``
+     - in
+     - 5
+     - Channel number
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - Output valid
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     - Output ready, any pattern
+   * - ``m_axis_tdata_o``
+     - out
+     - 64
+     - Report or payload beat
+   * - ``m_axis_tkeep_o``
+     - out
+     - 8
+     - Valid bytes, all ones except on the last payload beat
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``m_axis_tuser_o``
+     - out
+     - 1
+     - High on report beats, low on payload beats
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit address, 32-bit data. ``awprot`` and ``arprot`` are ignored and
+       ``wstrb`` must be all ones
+   * - ``pps_i``
+     - in
+     - 1
+     - Pulse per second, asynchronous, rising edge active
+   * - ``irq_o``
+     - out
+     - 1
+     - Interrupt, level, high while any enabled status bit is set
+
+Samples whose ``tuser`` is not below ``NumChannels`` are accepted, discarded and counted in
+``STRAY_COUNT``. The sample input takes one sample per cycle in any channel order. Sample *n* of a
+channel is the *n*-th sample with that channel number accepted since reset, counting from 0.
+
+Channel operation
+-----------------
+
+Each channel is in one of four modes, which firmware reads in ``CH_STATUS.MODE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Value
+     - Activity
+   * - Idle
+     - 0
+     - Samples are counted and discarded
+   * - Search
+     - 1
+     - The energy detector looks for a preamble inside the open window
+   * - Acquire
+     - 2
+     - 128 symbols of the preamble are collected and searched for the carrier frequency
+   * - Track
+     - 3
+     - The burst is demodulated, its UW found and its header and payload decoded
+
+Setting ``CH_CFG.ENABLE`` moves an idle channel to search. The channel processes its samples in
+order from a read cursor, so everything a burst produces depends only on that channel's samples,
+never on the load on other channels or on the output backpressure.
+
+Detection
+~~~~~~~~~
+
+In search and acquire modes the samples at the cursor are taken in groups of four, starting at
+the sample where search began. For each group the mean sample power
+e = (sum of I\ :sup:`2` + Q\ :sup:`2`) / 4 updates a long average
+E\ :sub:`L` += (e - E\ :sub:`L`) / 16 and a short average S, the mean e of the last four groups.
+Both start from zero when the channel enters search. ``CH_THRESHOLD`` is compared with them in
+the same units (LSB\ :sup:`2`).
+
+A burst is detected after a group when E\ :sub:`L` >= ``CH_THRESHOLD`` and the detection point
+D, the first sample after that group, lies in the open window. Acquisition then sums the samples
+D + 32 to D + 543 four at a time and takes a 128-point FFT of the sums, so bins are 1/128 of the
+symbol rate apart. The strongest bin within ``CH_CFG.ACQ_RANGE`` bins of zero, refined by a
+parabola through it and its neighbours, gives the coarse frequency. The peak passes when 8 times
+its power is at least the summed power of all 128 bins. Tracking then starts at sample D + 544.
+
+A failed peak test is counted in ``CH_PEAK_FAIL`` and returns the channel to search at sample
+D + 544 with the energy averages kept, so a new detection follows at once while the energy stays
+above the threshold. After ``hdr_fail``, a truncation or a UW miss the burst may still be on air,
+so detection is held off until S has fallen below ``CH_THRESHOLD`` (after at least four groups).
+E\ :sub:`L` restarts from zero at that point. After a normal end of burst the channel returns
+to search at the sample after the burst's last sample, with both averages at zero.
+
+Tracking
+~~~~~~~~
+
+The carrier loop runs from the start of tracking and holds its frequency and stops updating at
+sample D + 928, so the UW search cannot pull it towards a false phase. The UW must end within
+400 symbols of D. Otherwise the burst is counted in ``CH_UW_MISS``, gives no report, and the
+channel returns to search with detection held off as above.
+
+The UW is found at any of the four carrier phase rotations. The header follows it. A header with a
+CRC error or an invalid field gives a ``hdr_fail`` report without bytes. Otherwise the payload is
+demodulated and decoded, and the report carries its bytes. A burst ends on its last payload
+symbol. Its last sample is the sample nearest the Q-rail instant of that symbol.
+
+Windows
+~~~~~~~
+
+Each channel has an active window and a next window. Firmware writes ``CH_WIN_OPEN_LO``,
+``CH_WIN_OPEN_HI`` and ``CH_WIN_LEN`` and then writes ``ARM`` to ``CH_WIN_CMD``. The window goes
+into the active set if that is empty, otherwise into the next set. A scheduled window is open for
+the samples *n* with ``open_at`` <= *n* < ``open_at`` + 4 ``len_sym``. A free-running window is open
+for every sample from the moment it becomes active until it is cancelled.
+
+Windows gate detection only. A burst whose detection point lies in the window runs to its end
+even if the window closes meanwhile. When the cursor in search mode reaches the close of the
+active window, the next window becomes active. A window whose close is already at or behind the
+cursor when it becomes active is discarded, counted in ``CH_WIN_DISCARD`` and flagged in
+``IRQ_STATUS.WINDOW``. A channel tracking a burst handles its windows when it returns to search,
+so a window queued while a burst runs past the current window's close opens correctly.
+
+Dropped samples
+~~~~~~~~~~~~~~~
+
+Each channel's ring holds 256 samples. A sample that arrives while its channel's ring is full is
+dropped and counted in ``CH_DROPPED``. From the first drop on, every further sample of the channel
+is dropped too, until the burst in progress has been abandoned. A burst past its UW ends as
+``truncated``, an earlier one ends without a report. The ring is then emptied and the cursor
+restarts at the next sample to arrive, and the channel searches with detection held off. Sample
+numbering is never disturbed, so later TOAs and windows stay exact.
+
+Disabling a channel
+~~~~~~~~~~~~~~~~~~~
+
+Clearing ``CH_CFG.ENABLE`` raises a disable request, shown in ``CH_STATUS.DISABLE_PENDING``. It is
+applied at the channel's next processing step even if no sample arrives. A burst past its UW ends
+with a ``truncated`` report, an earlier one ends without a report, and the channel becomes idle.
+Reports of the channel's earlier bursts still queued in the decoders are delivered normally.
+Writing ``ENABLE`` as 1 has an effect only while the channel reads idle.
+
+Decoding
+~~~~~~~~
+
+Every burst whose UW is found yields exactly one report. A channel's reports leave in the order of
+its bursts, reports of different channels in the order their decoding completes. A codeword is
+reported as corrected only if its error locator has degree at most *t* and exactly that many
+distinct roots at positions inside the shortened codeword. Otherwise its bytes are delivered as
+received, its entry in the report is 0xFF and the burst's status is ``rs_fail``.
+
+Reports
+-------
+
+A report is four beats with ``tuser`` high, followed by the payload beats. Bursts that end in
+``hdr_fail`` or ``truncated`` have no payload beats, and ``tlast`` is set on the fourth beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 4:0
+     - Channel
+   * - 0
+     - 9:8
+     - Status: 0 ``ok``, 1 ``rs_fail``, 2 ``hdr_fail``, 3 ``truncated``
+   * - 0
+     - 11:10
+     - UW rotation in multiples of 90 degrees
+   * - 0
+     - 14:12
+     - Inner rate code
+   * - 0
+     - 15
+     - RS code
+   * - 0
+     - 19:16
+     - Interleave depth I
+   * - 0
+     - 27:20
+     - k'
+   * - 0
+     - 44:28
+     - Header spare bits
+   * - 0
+     - 63:48
+     - Payload byte count, I k' for a burst with bytes, else 0
+   * - 1
+     - 51:0
+     - TOA, sample count times 16 plus the 1/64-symbol fraction
+   * - 2
+     - 31:0
+     - Frequency offset in Hz, two's complement
+   * - 2
+     - 47:32
+     - Es/N0 in 0.25 dB steps, two's complement
+   * - 3
+     - 8c+7:8c
+     - Corrected byte count of codeword *c*, or 0xFF if it failed, 0 for *c* >= I
+   * - payload
+     - 
+     - Data bytes of codeword 0, then codeword 1 and so on, byte 0 in bits 7:0
+
+Unlisted bits are 0. The header fields are those decoded, also for ``hdr_fail``. A burst truncated
+before its header was checked reports them as 0. The frequency offset is the coarse FFT estimate
+plus the carrier loop's frequency at the end of the header, scaled by ``CH_SYM_RATE`` as set at
+detection. Above 4 dB Es/N0 a report's fields stay within these limits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Limit
+   * - TOA
+     - within 1/4 symbol of the true instant, with an RMS error at most 1.5 times the modified
+       Cramer-Rao bound at 6 and 10 dB Es/N0
+   * - Frequency offset
+     - within 0.5 % of the symbol rate
+   * - Es/N0
+     - within 1.5 dB between 4 and 20 dB, and at least 18 dB above 20 dB
+
+With ``m_axis_tready_i`` held high, a burst's first report beat is valid within 23,000 cycles of
+the cycle its last sample was accepted.
+
+Registers
+---------
+
+Addresses are byte addresses. Global registers sit at 0x0000. Channel *c* has a block at
+0x1000 + 0x80 *c* for *c* below ``NumChannels``. Every other address is unmapped and answers
+SLVERR, and a write to it has no effect. A write to a read-only register is ignored and answered
+OKAY. Reads of ``CH_WIN_CMD`` return 0.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x53574244
+     - Block identifier
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - 
+     - Bits 7:0 ``NumChannels``, bits 11:8 ``MaxDepth``, bits 31:16 version 1
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Bit 0 ``REPORT``: a report's last beat left. Bit 1 ``WINDOW``: a window was discarded.
+       Bit 2 ``DROP``: a sample was dropped. Bit 3 ``PPS``: a PPS edge was latched
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``
+   * - 0x014
+     - ``PPS_COUNT``
+     - RO
+     - 0
+     - PPS edges since reset
+   * - 0x018
+     - ``STRAY_COUNT``
+     - RO
+     - 0
+     - Samples discarded for an out-of-range channel number
+
+.. list-table:: Channel registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - ``CH_CFG``
+     - RW
+     - 0
+     - Bit 0 ``ENABLE``, bits 5:4 ``UW_SELECT``, bits 13:8 ``ACQ_RANGE`` in FFT bins (1 to 32)
+   * - 0x04
+     - ``CH_SYM_RATE``
+     - RW
+     - 0
+     - Symbol rate in symbols per second
+   * - 0x08
+     - ``CH_THRESHOLD``
+     - RW
+     - 0
+     - Bits 23:0, detection threshold in LSB\ :sup:`2`
+   * - 0x0C
+     - ``CH_STATUS``
+     - RO
+     - 0
+     - Bits 1:0 ``MODE``, bit 2 ``DISABLE_PENDING``, bit 3 active window set, bit 4 next window set
+   * - 0x10
+     - ``CH_WIN_OPEN_LO``
+     - RW
+     - 0
+     - ``open_at`` bits 31:0
+   * - 0x14
+     - ``CH_WIN_OPEN_HI``
+     - RW
+     - 0
+     - Bits 15:0 ``open_at`` bits 47:32, bit 31 ``FREE_RUN``
+   * - 0x18
+     - ``CH_WIN_LEN``
+     - RW
+     - 0
+     - ``len_sym``, window length in symbols
+   * - 0x1C
+     - ``CH_WIN_CMD``
+     - WO
+     - 
+     - Bit 0 ``ARM`` queues the staged window, bit 1 ``CANCEL`` empties both sets
+   * - 0x20
+     - ``CH_SAMPLE_COUNT_LO``
+     - RO
+     - 0
+     - Samples accepted, bits 31:0
+   * - 0x24
+     - ``CH_SAMPLE_COUNT_HI``
+     - RO
+     - 0
+     - Bits 47:32 of the value read through the last ``_LO`` read
+   * - 0x28
+     - ``CH_PPS_LATCH_LO``
+     - RO
+     - 0
+     - Sample count at the last PPS edge, bits 31:0
+   * - 0x2C
+     - ``CH_PPS_LATCH_HI``
+     - RO
+     - 0
+     - Bits 47:32 of the value read through the last ``_LO`` read
+   * - 0x30
+     - ``CH_OK``
+     - RO
+     - 0
+     - Reports with status ``ok``
+   * - 0x34
+     - ``CH_RS_FAIL``
+     - RO
+     - 0
+     - Reports with status ``rs_fail``
+   * - 0x38
+     - ``CH_HDR_FAIL``
+     - RO
+     - 0
+     - Reports with status ``hdr_fail``
+   * - 0x3C
+     - ``CH_TRUNCATED``
+     - RO
+     - 0
+     - Reports with status ``truncated``
+   * - 0x40
+     - ``CH_UW_MISS``
+     - RO
+     - 0
+     - Detections whose UW was not found
+   * - 0x44
+     - ``CH_PEAK_FAIL``
+     - RO
+     - 0
+     - Detections that failed the peak test
+   * - 0x48
+     - ``CH_DROPPED``
+     - RO
+     - 0
+     - Dropped samples
+   * - 0x4C
+     - ``CH_WIN_DISCARD``
+     - RO
+     - 0
+     - Discarded windows
+   * - 0x50
+     - ``CH_DETECT``
+     - RO
+     - 0
+     - Detections
+
+Counters are 32 bits and wrap. The 48-bit values are read low word first: a read of any ``_LO``
+register stores bits 47:32 of the same value in one shadow register, which every ``_HI`` register
+returns.
+
+``CH_SYM_RATE``, ``UW_SELECT``, ``ACQ_RANGE`` and ``CH_THRESHOLD`` are sampled at each detection,
+so a change while a burst runs applies from the next detection. The window registers act at once.
+
+PPS latch
+~~~~~~~~~
+
+``pps_i`` passes a two-stage synchronizer. Let E be the first clock edge at which ``pps_i`` is
+sampled high after being sampled low. Every channel's ``CH_PPS_LATCH`` then holds the number of
+samples of that channel accepted at clock edges up to and including E + 1, ``PPS_COUNT``
+increments, and ``IRQ_STATUS.PPS`` is set.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - AXI4-Lite read and write accepted in the same cycle, same address
+     - The read returns the value before the write
+   * - Counter read in the cycle it increments
+     - The read returns the value before the increment
+   * - ``ARM`` with both window sets full
+     - SLVERR, the sets are unchanged
+   * - ``ARM`` or ``CANCEL`` while the channel tracks a burst
+     - Acts at once on the window sets, the burst continues
+   * - ``ENABLE`` cleared while a symbol of the channel is in flight
+     - The disable is applied when that symbol retires
+   * - ``ENABLE`` written as 1 in the cycle the channel becomes idle
+     - Ignored, the channel must read idle before the write
+   * - Configuration written while a burst runs
+     - Applies from the next detection
+   * - PPS edge in the cycle a sample arrives
+     - As defined for the PPS latch above
+   * - ``IRQ_STATUS`` bit cleared in the cycle its event recurs
+     - The bit stays set
+   * - Output backpressure of any length
+     - Reports wait, then decoding stalls, then tracked channels stop. Samples are dropped only
+       once a channel's ring is full
+
+Reset
+-----
+
+While ``rst_ni`` is low, ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``irq_o`` and every AXI4-Lite
+ready and valid output are low, so no port accepts a transfer. Reset clears every register to its
+reset value, every channel to idle with both window sets empty, every sample count, counter and
+queue. Reports not yet sent are lost. The first cycle after ``rst_ni`` rises can carry a sample, a
+register access or a PPS edge. Disabling a channel acts as a reset of that channel alone, as
+described above.

@@ -1,0 +1,3 @@
+-f rtl/sw_bdm.f
+-GNumChannels=32
+-GMaxDepth=8
