@@ -1,0 +1,1 @@
+rtl/chk/sw_ingest_chk.sv

@@ -1,0 +1,126 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and were given only
+the requirements and the plan. They worked concrete cases through it and reported faults they could
+show. A second reading later added the cases from 10 on. Each row gives the failing case, its
+severity, the fix that the specification and RTL now carry, and the test or run that covers it.
+Where that test is not yet in the suite, the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A UW rotated by 90 or 270 degrees sums to zero in a plain correlation at the half-symbol
+       alignment (peak 36 instead of 128 noise-free), so about half the bursts are lost.
+     - High
+     - Separate I-rail and Q-rail partial sums, C_I + C_Q at the symbol alignment and C_Q - C_I at
+       the half-symbol alignment. The rotation turns the carrier NCO and, for 90 and 270 degrees,
+       moves the timing by half a symbol.
+     - Top-level bursts rotated 0, 90, 180 and 270 degrees with exact payload and TOA within the
+       bound. Planned, not yet in the suite.
+   * - 2
+     - A channel's next Viterbi job overwrites survivors its own traceback still reads, when its
+       jobs run back to back after backpressure is released. A header job could overwrite them too.
+     - High
+     - A channel is not eligible for its next job until its traceback has finished. Header jobs use
+       a survivor buffer of their own. ACS writes and traceback reads never meet on one macro.
+     - Viterbi unit test with channels posting back to back; top-level burst under held and released
+       backpressure. The top-level case with interleaved header jobs is planned.
+   * - 3
+     - The timing loop cannot lock on the constant preamble, so a stamp read at the UW end is taken
+       mid pull-in, and a start near half a symbol slips by one symbol.
+     - High
+     - The timing NCO runs at nominal rate until the UW is found. The UW is correlated at four phases
+       T/4 apart, the TOA comes from a parabola over phase with a bias table, and the NCO is preset
+       from it.
+     - TOA RMS error at 6 and 10 dB with timing offsets over a whole symbol against 1.5 times the
+       MCRB. Planned, not yet in the suite.
+   * - 4
+     - Where search resumes after ``hdr_fail`` depends on other channels' load, because the header
+       result returns whenever the Viterbi backlog allows.
+     - High
+     - A channel issues no payload symbol until its header result is back.
+     - A ``hdr_fail`` burst followed at minimum guard by a good one, alone and under load, with a
+       bit-identical second report. Planned, not yet in the suite.
+   * - 5
+     - After a failure in mid-burst the channel detects inside the failed burst and loses the
+       next burst's preamble.
+     - Medium
+     - After ``hdr_fail``, truncation or a UW miss, detection is held off until the short energy
+       average falls below the threshold.
+     - A ``hdr_fail`` burst and a carrier-drop burst, each followed at minimum guard by a good
+       burst. Planned, not yet in the suite.
+   * - 6
+     - Disabling a channel races with its in-flight write-back, which stores track mode again.
+     - Medium-high
+     - A disable is a request that the writer of the current mode applies, posting ``truncated``
+       for a burst past its UW. Enable is accepted only while idle. Queued work drains.
+     - Disables at random points of a burst, then a clean re-enable. Planned, not yet in the suite.
+   * - 7
+     - A window written while the channel is busy, or with ``open_at`` already passed, never opens.
+     - Medium
+     - Window registers act at once with an active and a next set. A window is open over
+       [open_at, close). A window whose close has passed is discarded and counted.
+     - Next window queued during a burst, a window opened in the past, a window already closed.
+       Planned, not yet in the suite.
+   * - 8
+     - The latency budget undercounted the end of the burst, and two-stage GF multiplies doubled
+       Berlekamp-Massey, together exceeding 23,000 cycles.
+     - Medium
+     - The final symbol issues once its decision samples are in. Berlekamp-Massey alternates
+       between two codewords.
+     - Report latency checked on every burst by the scoreboard. The worst case (32 channels ending
+       together at 64 ksym/s with I = 8) is planned.
+   * - 9
+     - A five-cycle demodulator issue cannot be met through one sample-ring port.
+     - Medium
+     - The budget is 9 cycles per issue, 64 Msym/s against 16.4 Msym/s needed.
+     - Full load with every channel at 512 ksym/s and bursts at minimum guard, no sample dropped.
+       Planned, not yet in the suite.
+   * - 10
+     - After samples are dropped, the ring's contents skip the gap, so the cursor's count falls
+       behind the sample count and every later TOA and window of the channel is off.
+     - High
+     - From the first drop every sample of the channel is dropped until the burst is abandoned.
+       The ring is then emptied and the cursor restarts at the next sample's own number.
+     - Backpressure held until a channel drops, then a good burst with an exact TOA. Planned, not
+       yet in the suite.
+   * - 11
+     - A false detection just before a good preamble fails the peak test, and the hold-off rule
+       then waits for the energy to fall, which the good burst prevents, so it is lost.
+     - Medium
+     - A failed peak test keeps the energy averages and re-detects at once. Only ``hdr_fail``,
+       truncation and a UW miss hold detection off.
+     - A noise burst ending just before a good preamble. Planned, not yet in the suite.
+   * - 12
+     - The decision-directed carrier loop keeps running through the UW at unknown timing. At
+       half a symbol off its stable points move by 90 degrees, so the phase turns within the UW
+       and the correlation splits between alignments.
+     - High
+     - The carrier loop holds its frequency and stops updating at a fixed sample offset after the
+       detection point (D + 928) until the UW is found.
+     - Bursts with timing offsets near half a symbol at high Es/N0, with exact payload. Planned,
+       not yet in the suite.
+   * - 13
+     - A channel whose samples stop can never be disabled, because the disable waits for a
+       write-back that needs a new sample.
+     - Medium
+     - A pending disable with nothing in flight issues a visit that needs neither samples nor
+       soft-ring room. Its write-back applies the disable.
+     - Samples stopped mid-burst, then a disable that reaches idle. Planned, not yet in the suite.
+   * - 14
+     - A later burst's header overwrites the only header register while an earlier burst still
+       waits for its payload decoding, which then runs with the wrong code.
+     - High
+     - Each burst's fields travel in a descriptor, two per channel. Decoding parameters travel with
+       the Viterbi post and the decoded bytes. A channel without a free descriptor stalls before
+       its UW.
+     - Backpressure holding one report while two more bursts of the channel arrive. Planned, not
+       yet in the suite.
