@@ -1,0 +1,3 @@
+rtl/chk/sw_acq_chk.sv
+rtl/chk/sw_acq_spectrum_chk.sv
+rtl/chk/sw_acq_peak_chk.sv

@@ -18,7 +18,7 @@ module sw_divider #(
   // valid for numerator < denominator.
   localparam int unsigned StepWidth = $clog2(QuotientWidth + 1);
 
-  logic [Width:0] remainder;
+  logic [Width-1:0] remainder;
   logic [Width-1:0] denominator;
   logic [StepWidth-1:0] steps_left;
   logic [Width:0] trial;
@@ -36,15 +36,15 @@ module sw_divider #(
     end else begin
       done_o <= 1'b0;
       if (start_i && !busy_o) begin
-        remainder   <= {1'b0, numerator_i};
+        remainder   <= numerator_i;
         denominator <= denominator_i;
         quotient_o  <= '0;
         steps_left  <= StepWidth'(QuotientWidth);
       end else if (busy_o) begin
         if (!trial[Width]) begin
-          remainder <= trial;
+          remainder <= trial[Width-1:0];
         end else begin
-          remainder <= {remainder[Width-1:0], 1'b0};
+          remainder <= {remainder[Width-2:0], 1'b0};
         end
         quotient_o <= {quotient_o[QuotientWidth-2:0], !trial[Width]};
         steps_left <= steps_left - 1'b1;

@@ -1,0 +1,153 @@
+Acquisition
+===========
+
+The acquisition unit (``sw_acq``) owns every channel in search and acquire mode. It pulls the
+channel's samples one at a time from the cursor, runs the energy detector on them, and after a
+detection sums the preamble four samples at a time into the channel's slot of the FFT input
+buffer. One streaming FFT and peak search (``sw_acq_spectrum``) serve all channels and return the
+coarse frequency and the peak test, which move the channel to track or back to search.
+
+We step all channels through one pipeline and allow at most one step per channel in flight. A
+step is a pulled sample, a result from the spectrum engine, or a control step for a channel with
+``fresh``, ``overflow`` or ``disable_request`` set, which needs no sample. Because a channel never
+has two steps in flight, its detector, decimator and detection snapshot can live in a small state
+RAM (one ``sw_ram_1r1w`` word of 267 bits per channel) that is read at stage 2 and written after
+stage 7 without any bypass. A channel stays busy for two cycles after its decision so that the
+ingest table shows the new mode and flags before the channel is picked again. Reset clears the
+scheduler, the pipeline, the queues and the spectrum engine. The state RAM is not reset, because a
+channel's first step after an enable is a fresh step that writes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``sw_acq``
+     - Round-robin scheduler, pull port, step pipeline, decisions, event queues, FFT request queue
+   * - ``sw_acq_spectrum``
+     - Frame slots, input buffer reads, FFT and peak search
+   * - ``sw_acq_fft``, ``sw_acq_fft_stage``
+     - 128-point radix-2 single-path delay-feedback FFT
+   * - ``sw_acq_peak``
+     - Bin powers, peak and total, parabolic interpolation, peak test
+   * - ``sw_acq_multiplier``
+     - Signed multiply over two registered stages
+   * - ``sw_acq_pkg``
+     - Widths, the state record and the twiddle table
+
+Energy detector
+---------------
+
+Groups of four samples are counted from the sample where search began. For a group with power sum
+G (the sum of I\ :sup:`2` + Q\ :sup:`2`, so e = G/4) we keep the long average in units of 1/64
+LSB\ :sup:`2` and update it exactly as
+
+   E\ :sub:`64` := E\ :sub:`64` + floor((16 G - E\ :sub:`64`) / 16)
+
+and compare E\ :sub:`64` >= 64 ``CH_THRESHOLD``. The short average is the sum of the last four
+group sums, compared as sum < 16 ``CH_THRESHOLD``. Both the group count and the averages restart
+from zero on a fresh step or an overflow.
+
+A group whose E\ :sub:`L` is above the threshold leaves a pending flag in the channel state, and
+the detection itself is decided at the next sample, D, which is the detection point. It is taken
+only if that sample is processed in search mode and D lies in the active window. We wait for
+sample D so that a window popped at the previous sample has already been replaced by the next one.
+A window that closes at D and a next window that opens at D therefore still catch a detection at
+D. The same rule gives the immediate re-detection after a failed peak test, because the last group
+of the acquisition (ending at D + 543) leaves its pending flag and sample D + 544 is the first one
+processed in search again.
+
+With ``rearm_wait`` latched on a fresh step, no group arms detection until at least four groups
+have been seen since search began and the short sum is below the threshold. E\ :sub:`L` is then
+set to zero. An overflow always restarts with detection held off.
+
+Windows
+-------
+
+On each search step for sample n the active window is popped when its close is at or before
+n + 1, the cursor after the step. The pop is flagged as discarded if the window was never seen with
+its close beyond the cursor, that is if close <= n and no earlier step saw it open. A failed peak
+test does the same upkeep as a step for sample D + 543. A window that is cancelled while a step is
+in flight is left alone by that step. Only one window is popped per step, and the regs apply the
+pop before the channel's next step.
+
+Acquisition
+-----------
+
+Sample D is the first acquire sample. Samples D to D + 31 only feed the energy detector. From
+D + 32 every group of four is summed into 14-bit I and Q and written to buffer address
+``{channel, m}`` for m = 0 to 127. After sample D + 543 the channel is queued for the FFT and takes
+no more steps until its result is back. The result step then applies, in this order, a pending
+disable (mode idle), an overflow (search with flush and hold-off), a pass (track, with the result
+record) or a failure (``EventPeakFail`` and search, detector state kept).
+
+FFT
+---
+
+Frames start on 128-cycle slot boundaries, one channel per frame, taken from the request queue in
+order. Each of the seven stages holds the first half of every block in a delay line of 64, 32 down
+to 1 entries and meets it with the second half in a butterfly. The differences are turned by
+twiddles round(16384 cos) and round(16384 sin) through four two-stage multipliers, and the product
+bits below the last two are dropped before the final rounding add. Widths grow by one bit per stage
+from 15 to 22 bits, which holds the largest input without overflow. Bins leave in bit-reversed
+order, and bin k (taken as k - 128 for k >= 64) is k/128 cycles per symbol.
+
+The frame rate is one per 128 cycles. A result is ready about 300 cycles after its frame starts.
+
+Peak search
+-----------
+
+We search on power. Each bin's components are rounded to 16 bits (divided by 64), squared and
+summed to a 32-bit power P. The strongest bin with \|k\| <= ``ACQ_RANGE`` is the peak, and on equal
+powers the lowest signed bin wins. Its neighbours are read back from a bank that holds the whole
+frame, so a neighbour outside the range is read as well. Two banks alternate between frames.
+
+With P\ :sub:`-`, P\ :sub:`0` and P\ :sub:`+` taken as P/4, the offset is
+
+   delta = (P\ :sub:`+` - P\ :sub:`-`) / (2 (2 P\ :sub:`0` - P\ :sub:`-` - P\ :sub:`+`))
+
+The magnitude of the ratio is formed by ``sw_divider`` after both terms are shifted right
+together until the denominator fits in 24 bits. The quotient has 12 bits, so delta has a resolution
+of 1/4096 bin. If the curvature is not positive, or the ratio would exceed one half, a neighbour
+outside the range is stronger than the peak and delta is set to plus or minus one half towards it.
+The coarse frequency is (k + delta) 2\ :sup:`17` in units of 2\ :sup:`-24` cycles per symbol.
+
+Parabolic interpolation of power over a rectangular window is biased. For a clean tone the error
+reaches 0.28 bin, about 0.22 % of the symbol rate, which the carrier loop removes. The peak test
+passes when 8 P\ :sub:`0` is at least the sum of all 128 powers, using the full 32-bit P.
+
+Measured results
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - FFT frames
+     - One per 128 cycles, results at most 144 cycles apart
+   * - Bin error against a floating-point FFT
+     - At most 15 LSB of 22 bits over seeds 1 to 6 and 11 (the test allows 32)
+   * - Channel step
+     - 9 cycles from the returned sample to the update. A channel took 6,000 steps in about
+       80,000 cycles with a pull latency of 3 and a quarter of the pulls refused
+   * - Whole-unit scenarios
+     - Detection points, updates, events and window pops identical to the model
+
+Verification
+------------
+
+``make unit-acq`` runs ``tb_acq``. It checks the 128 bins of every frame against numpy within 32
+LSB, the peak test and the coarse frequency against a numpy model of the peak search (the tolerance
+is 0.01 bin plus the effect of rounding the components), back-to-back frames, and a reset with
+frames in flight. Then it drives the whole unit with a behavioural ingest and register model through
+eight channel scenarios: a free-running and a scheduled window, a burst caught by the next window,
+an empty window discarded at once, a noise burst that fails the peak test repeatedly, a hold-off
+inside a burst, a disable while acquiring and an overflow while searching. The expected updates,
+events and pops come from a sample-exact Python model of the rules above. The bound checkers
+``sw_acq_chk``, ``sw_acq_spectrum_chk`` and ``sw_acq_peak_chk`` cover queue overflow, the pull
+handshake, one step and one update per channel, updates only from search and acquire, and
+post-processing finishing before the next frame.
+
+A reset of the whole unit in mid-scenario and back-pressure on the pull port longer than a few
+cycles are not covered by this test.

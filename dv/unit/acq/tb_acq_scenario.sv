@@ -1,0 +1,448 @@
+// Channel scenarios for the whole acquisition unit, with behavioural ingest and registers
+
+module tb_acq_scenario #(
+    parameter int unsigned NumChannels = 32
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  logic start,
+    output logic done,
+    output int   error_count
+);
+
+  import sw_pkg::*;
+
+  localparam int unsigned MaxScenario = 8;
+  localparam int unsigned MaxSamples = 8192;
+  localparam int unsigned MaxLog = 64;
+  localparam int unsigned ReturnLatency = 3;
+  localparam int unsigned ArrivalSpacing = 4;
+  localparam int unsigned DisableDelay = 100;
+  localparam int unsigned OverflowCycle = 8000;
+  localparam int unsigned RunLimit = 600000;
+  localparam int unsigned DrainCycles = 4000;
+
+  localparam int UpdateAck = 0;
+  localparam int UpdateAcquire = 1;
+  localparam int UpdateSearch = 2;
+  localparam int UpdateTrack = 3;
+  localparam int UpdateIdle = 4;
+  localparam int UpdateFlush = 5;
+  localparam int SpecialDisable = 1;
+  localparam int SpecialOverflow = 2;
+
+  sw_cfg_if #(.NumChannels(NumChannels)) cfg ();
+  sw_acq_if #(.NumChannels(NumChannels)) acq ();
+  sw_event_if #(.NumChannels(NumChannels)) events ();
+
+  sw_acq #(
+      .NumChannels(NumChannels)
+  ) dut (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .cfg   (cfg.acq),
+      .acq   (acq.acq),
+      .events(events.source)
+  );
+
+  // Scenario from the vectors
+  int channel_count;
+  int sample_count;
+  int threshold[MaxScenario];
+  int acq_range[MaxScenario];
+  int rearm[MaxScenario];
+  int special[MaxScenario];
+  int window_count[MaxScenario];
+  longint window_free[MaxScenario][2];
+  longint window_open[MaxScenario][2];
+  longint window_close[MaxScenario][2];
+  int stream_i[MaxScenario][MaxSamples];
+  int stream_q[MaxScenario][MaxSamples];
+  int expect_updates[MaxScenario];
+  longint expect_update[MaxScenario][MaxLog][4];
+  int expect_events[MaxScenario];
+  int expect_event[MaxScenario][MaxLog];
+  int expect_pops[MaxScenario];
+  int expect_pop[MaxScenario][MaxLog];
+
+  task automatic load_scenario();
+    string path;
+    int file;
+    int count;
+    if (!$value$plusargs("vectors=%s", path)) begin
+      path = ".";
+    end
+    file = $fopen({path, "/scenario.txt"}, "r");
+    if (file == 0) begin
+      $display("ERROR: cannot open %s/scenario.txt", path);
+      error_count++;
+      return;
+    end
+    count = $fscanf(file, "%d %d", channel_count, sample_count);
+    for (int channel = 0; channel < channel_count; channel++) begin
+      count = $fscanf(
+          file,
+          "%d %d %d %d %d",
+          threshold[channel],
+          acq_range[channel],
+          rearm[channel],
+          special[channel],
+          window_count[channel]
+      );
+      for (int window = 0; window < window_count[channel]; window++) begin
+        count = $fscanf(
+            file,
+            "%d %d %d",
+            window_free[channel][window],
+            window_open[channel][window],
+            window_close[channel][window]
+        );
+      end
+      for (int n = 0; n < sample_count; n++) begin
+        count = $fscanf(file, "%d %d", stream_i[channel][n], stream_q[channel][n]);
+      end
+      count = $fscanf(file, "%d", expect_updates[channel]);
+      for (int index = 0; index < expect_updates[channel]; index++) begin
+        count = $fscanf(
+            file,
+            "%d %d %d %d",
+            expect_update[channel][index][0],
+            expect_update[channel][index][1],
+            expect_update[channel][index][2],
+            expect_update[channel][index][3]
+        );
+      end
+      count = $fscanf(file, "%d", expect_events[channel]);
+      for (int index = 0; index < expect_events[channel]; index++) begin
+        count = $fscanf(file, "%d", expect_event[channel][index]);
+      end
+      count = $fscanf(file, "%d", expect_pops[channel]);
+      for (int index = 0; index < expect_pops[channel]; index++) begin
+        count = $fscanf(file, "%d", expect_pop[channel][index]);
+      end
+    end
+    $fclose(file);
+  endtask
+
+  // Behavioural ingest and register state
+  mode_e mode[NumChannels];
+  longint cursor[NumChannels];
+  logic fresh[NumChannels];
+  logic rearm_wait[NumChannels];
+  logic overflow[NumChannels];
+  logic disable_request[NumChannels];
+  int window_next[NumChannels];
+  int disable_countdown[NumChannels];
+  longint cycle;
+  longint enable_cycle;
+  logic running;
+  logic return_valid[ReturnLatency];
+  int return_channel[ReturnLatency];
+  longint return_count[ReturnLatency];
+
+  // Logs
+  int updates_seen[MaxScenario];
+  longint update_log[MaxScenario][MaxLog][3];
+  int events_seen[MaxScenario];
+  int event_log[MaxScenario][MaxLog];
+  int pops_seen[MaxScenario];
+  int pop_log[MaxScenario][MaxLog];
+
+  function automatic longint available(int channel);
+    longint arrived;
+    if (!running || cycle < enable_cycle) return 0;
+    arrived = (cycle - enable_cycle) / ArrivalSpacing;
+    return (arrived < sample_count) ? arrived : longint'(sample_count);
+  endfunction
+
+  function automatic void set_window(int channel);
+    if (channel < channel_count && window_next[channel] < window_count[channel]) begin
+      cfg.window[channel].valid = 1'b1;
+      cfg.window[channel].free_run = window_free[channel][window_next[channel]] != 0;
+      cfg.window[channel].open_at = CountWidth'(window_open[channel][window_next[channel]]);
+      cfg.window[channel].close_at = CountWidth'(window_close[channel][window_next[channel]]);
+    end else begin
+      cfg.window[channel] = '0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      for (int stage = 0; stage < ReturnLatency; stage++) begin
+        return_valid[stage] = 1'b0;
+      end
+      acq.sample_valid <= 1'b0;
+      acq.pull_ready   <= 1'b0;
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        mode[channel] = ModeIdle;
+        cursor[channel] = 0;
+        fresh[channel] = 1'b0;
+        rearm_wait[channel] = 1'b0;
+        overflow[channel] = 1'b0;
+        disable_request[channel] = 1'b0;
+        disable_countdown[channel] = 0;
+        window_next[channel] = 0;
+        set_window(channel);
+      end
+    end else begin
+      cycle <= cycle + 1;
+
+      // Enable the scenario channels
+      if (running && cycle == enable_cycle) begin
+        for (int channel = 0; channel < channel_count; channel++) begin
+          mode[channel] = ModeSearch;
+          fresh[channel] = 1'b1;
+          rearm_wait[channel] = rearm[channel] != 0;
+          cursor[channel] = 0;
+        end
+      end
+
+      // Pull and return
+      if (return_valid[ReturnLatency-1]) begin
+        acq.sample_valid <= 1'b1;
+        acq.sample_channel <= ($clog2(NumChannels))'(return_channel[ReturnLatency-1]);
+        acq.sample.i <= SampleWidth'(stream_i[return_channel[ReturnLatency-1]]
+            [return_count[ReturnLatency-1]]);
+        acq.sample.q <= SampleWidth'(stream_q[return_channel[ReturnLatency-1]]
+            [return_count[ReturnLatency-1]]);
+        acq.sample_count <= CountWidth'(return_count[ReturnLatency-1]);
+      end else begin
+        acq.sample_valid <= 1'b0;
+      end
+      for (int stage = ReturnLatency - 1; stage > 0; stage--) begin
+        return_valid[stage]   = return_valid[stage-1];
+        return_channel[stage] = return_channel[stage-1];
+        return_count[stage]   = return_count[stage-1];
+      end
+      return_valid[0] = 1'b0;
+      if (acq.pull_valid && acq.pull_ready) begin
+        return_valid[0]   = 1'b1;
+        return_channel[0] = int'(acq.pull_channel);
+        return_count[0]   = cursor[acq.pull_channel];
+        cursor[acq.pull_channel]++;
+      end
+
+      // Mode updates
+      if (acq.update_valid) begin
+        int channel;
+        int kind;
+        longint value;
+        channel = int'(acq.update_channel);
+        value   = 0;
+        if (acq.update_flush) begin
+          kind = UpdateFlush;
+          cursor[channel] = available(channel);
+          overflow[channel] = 1'b0;
+        end else begin
+          case (acq.update_mode)
+            ModeIdle:  kind = UpdateIdle;
+            ModeAcquire: begin
+              kind  = UpdateAcquire;
+              value = cursor[channel] - 1;
+            end
+            ModeTrack: kind = UpdateTrack;
+            default: begin
+              kind  = (mode[channel] == ModeAcquire) ? UpdateSearch : UpdateAck;
+              value = (kind == UpdateSearch) ? cursor[channel] : 0;
+            end
+          endcase
+        end
+        if (mode[channel] == ModeIdle || mode[channel] == ModeTrack) begin
+          $display("ERROR: update for channel %0d in mode %0d", channel, mode[channel]);
+          error_count++;
+        end
+        if (channel < channel_count && updates_seen[channel] < MaxLog) begin
+          update_log[channel][updates_seen[channel]][0] = kind;
+          if (kind == UpdateTrack) begin
+            update_log[channel][updates_seen[channel]][1] = longint'(acq.update_result.detect_count);
+            update_log[channel][updates_seen[channel]][2] = longint'(acq.update_result.coarse_freq);
+          end else begin
+            update_log[channel][updates_seen[channel]][1] = value;
+            update_log[channel][updates_seen[channel]][2] = 0;
+          end
+          updates_seen[channel]++;
+        end
+        mode[channel] = acq.update_mode;
+        fresh[channel] = 1'b0;
+        rearm_wait[channel] = 1'b0;
+        if (acq.update_mode == ModeIdle) begin
+          disable_request[channel] = 1'b0;
+        end
+        if (acq.update_mode == ModeAcquire && channel < channel_count
+            && special[channel] == SpecialDisable) begin
+          disable_countdown[channel] = DisableDelay;
+        end
+      end
+
+      // Window retirement
+      if (cfg.window_pop) begin
+        int channel;
+        channel = int'(cfg.window_pop_channel);
+        if (channel < channel_count && pops_seen[channel] < MaxLog) begin
+          pop_log[channel][pops_seen[channel]] = int'(cfg.window_pop_discarded);
+          pops_seen[channel]++;
+        end
+        window_next[channel]++;
+        set_window(channel);
+      end
+
+      if (events.valid) begin
+        int channel;
+        channel = int'(events.channel);
+        if (channel < channel_count && events_seen[channel] < MaxLog) begin
+          event_log[channel][events_seen[channel]] = int'(events.kind);
+          events_seen[channel]++;
+        end
+      end
+
+      // Disable and overflow
+      for (int channel = 0; channel < channel_count; channel++) begin
+        if (disable_countdown[channel] > 0) begin
+          disable_countdown[channel]--;
+          if (disable_countdown[channel] == 0) begin
+            disable_request[channel] = 1'b1;
+          end
+        end
+        if (special[channel] == SpecialOverflow && running
+            && cycle == enable_cycle + OverflowCycle) begin
+          overflow[channel] = 1'b1;
+        end
+      end
+
+      acq.pull_ready <= ($urandom % 4) != 0;
+    end
+
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      acq.mode[channel] <= mode[channel];
+      acq.fresh[channel] <= fresh[channel];
+      acq.rearm_wait[channel] <= rearm_wait[channel];
+      acq.overflow[channel] <= overflow[channel];
+      acq.disable_request[channel] <= disable_request[channel];
+      acq.sample_ready[channel] <= (mode[channel] != ModeIdle) && (cursor[channel] < available(
+          channel
+      ));
+    end
+  end
+
+  initial begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      cfg.threshold[channel] = '0;
+      cfg.sym_rate[channel] = SymRateWidth'(64000 * (channel + 1));
+      cfg.uw_select[channel] = 2'(channel);
+      cfg.acq_range[channel] = '0;
+      cfg.window[channel] = '0;
+      cfg.enable[channel] = 1'b0;
+    end
+  end
+
+  // Compare the logs with the model
+  task automatic check_channel(int channel);
+    if (updates_seen[channel] != expect_updates[channel]) begin
+      $display("ERROR: channel %0d has %0d updates, expected %0d", channel, updates_seen[channel],
+               expect_updates[channel]);
+      error_count++;
+    end
+    for (
+        int index = 0; index < updates_seen[channel] && index < expect_updates[channel]; index++
+    ) begin
+      longint kind;
+      longint freq_error;
+      kind = expect_update[channel][index][0];
+      if (update_log[channel][index][0] != kind) begin
+        $display("ERROR: channel %0d update %0d is kind %0d, expected %0d", channel, index,
+                 update_log[channel][index][0], kind);
+        error_count++;
+      end else if (update_log[channel][index][1] != expect_update[channel][index][1]) begin
+        $display("ERROR: channel %0d update %0d at sample %0d, expected %0d", channel, index,
+                 update_log[channel][index][1], expect_update[channel][index][1]);
+        error_count++;
+      end else if (kind == UpdateTrack) begin
+        freq_error = update_log[channel][index][2] - expect_update[channel][index][2];
+        if (freq_error < 0) freq_error = -freq_error;
+        if (freq_error > expect_update[channel][index][3]) begin
+          $display("ERROR: channel %0d coarse frequency %0d, expected %0d", channel,
+                   update_log[channel][index][2], expect_update[channel][index][2]);
+          error_count++;
+        end
+      end
+    end
+    if (events_seen[channel] != expect_events[channel]) begin
+      $display("ERROR: channel %0d has %0d events, expected %0d", channel, events_seen[channel],
+               expect_events[channel]);
+      error_count++;
+    end else begin
+      for (int index = 0; index < events_seen[channel]; index++) begin
+        if (event_log[channel][index] != expect_event[channel][index]) begin
+          $display("ERROR: channel %0d event %0d is %0d, expected %0d", channel, index,
+                   event_log[channel][index], expect_event[channel][index]);
+          error_count++;
+        end
+      end
+    end
+    if (pops_seen[channel] != expect_pops[channel]) begin
+      $display("ERROR: channel %0d has %0d window pops, expected %0d", channel, pops_seen[channel],
+               expect_pops[channel]);
+      error_count++;
+    end else begin
+      for (int index = 0; index < pops_seen[channel]; index++) begin
+        if (pop_log[channel][index] != expect_pop[channel][index]) begin
+          $display("ERROR: channel %0d pop %0d discarded %0d, expected %0d", channel, index,
+                   pop_log[channel][index], expect_pop[channel][index]);
+          error_count++;
+        end
+      end
+    end
+  endtask
+
+  function automatic bit settled();
+    for (int channel = 0; channel < channel_count; channel++) begin
+      if ((mode[channel] == ModeSearch || mode[channel] == ModeAcquire)
+          && cursor[channel] < sample_count) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  initial begin
+    int waited;
+    done = 1'b0;
+    running = 1'b0;
+    error_count = 0;
+    enable_cycle = 0;
+    for (int channel = 0; channel < MaxScenario; channel++) begin
+      updates_seen[channel] = 0;
+      events_seen[channel] = 0;
+      pops_seen[channel] = 0;
+    end
+    wait (start);
+    load_scenario();
+    for (int channel = 0; channel < channel_count; channel++) begin
+      cfg.threshold[channel] = ThresholdWidth'(threshold[channel]);
+      cfg.acq_range[channel] = AcqRangeWidth'(acq_range[channel]);
+      set_window(channel);
+    end
+    @(posedge clk);
+    enable_cycle = cycle + 10;
+    running = 1'b1;
+    waited = 0;
+    while (!(settled() && cycle > enable_cycle) && waited < RunLimit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= RunLimit) begin
+      $display("ERROR: scenario did not finish");
+      error_count++;
+    end
+    repeat (DrainCycles) @(posedge clk);
+    for (int channel = 0; channel < channel_count; channel++) begin
+      check_channel(channel);
+      $display("scenario channel %0d: %0d updates, %0d events, %0d window pops", channel,
+               updates_seen[channel], events_seen[channel], pops_seen[channel]);
+    end
+    $display("scenario finished at cycle %0d", cycle);
+    done = 1'b1;
+  end
+
+endmodule
