@@ -1,0 +1,1 @@
+rtl/chk/sw_vit_chk.sv

@@ -1,0 +1,1 @@
+dv/unit/vit/tb_vit.sv
