@@ -1,0 +1,1 @@
+rtl/chk/sw_fsync_chk.sv

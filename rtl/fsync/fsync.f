@@ -1,0 +1,6 @@
+rtl/fsync/sw_fsync_multiplier.sv
+rtl/fsync/sw_uw_correlator.sv
+rtl/fsync/sw_uw_peak.sv
+rtl/fsync/sw_uw_timing.sv
+rtl/fsync/sw_fsync_header.sv
+rtl/fsync/sw_frame_sync.sv

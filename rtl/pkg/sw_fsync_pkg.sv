@@ -12,6 +12,33 @@ package sw_fsync_pkg;
     FsFinal    = 3'd4
   } fsync_state_e;
 
+  // UW window, one RAM per timing phase, positions are symbol numbers modulo 64
+  localparam int unsigned NumPhases = 4;
+  localparam int unsigned WindowWords = 4;
+  localparam int unsigned WordSlots = UwSymbols / WindowWords;
+  localparam int unsigned SlotWidth = 2 * SoftWidth;
+  localparam int unsigned WordWidth = WordSlots * SlotWidth;
+  localparam int unsigned PositionWidth = $clog2(UwSymbols);
+
+  // Correlation metrics, 128 terms of at most 7
+  localparam int unsigned MetricWidth = 11;
+  localparam int unsigned MagnitudeWidth = MetricWidth - 1;
+  localparam int unsigned SignalLevelWidth = 16;
+
+  // Search geometry in symbols from the start of tracking
+  localparam int unsigned FirstCandidate = UwSymbols;
+  localparam int unsigned LastCandidate = UwSearchSymbols - TrackStartSymbols - 1;
+  localparam int unsigned LevelSymbols = CarrierFreezeSymbols - TrackStartSymbols;
+  localparam int unsigned SearchLag = 5;
+
+  // Timing arithmetic in 1/256 sample
+  localparam int unsigned SubWidth = 8;
+  localparam int unsigned DeltaWidth = 10;
+  localparam int unsigned QuotientWidth = 6;
+
+  // Report frequency uses this many bits of the symbol rate
+  localparam int unsigned RateWidth = 20;
+
   // Frame sync state kept between symbols
   typedef struct packed {
     fsync_state_e state;
@@ -19,13 +46,22 @@ package sw_fsync_pkg;
     logic [15:0] symbol_count;
     logic [15:0] remaining;
     logic slot;
-    logic [SoftRingAddrWidth-1:0] header_start;
+    logic [1:0] uw_select;
+    logic [2:0] fetch_offset;
+    logic [SignalLevelWidth-1:0] level;
+    logic signed [SoftWidth-1:0] carry_soft;
+    logic [MagnitudeWidth-1:0] peak_magnitude;
+    logic [1:0] peak_phase;
+    logic peak_half;
+    logic peak_negative;
+    logic signed [MetricWidth-1:0] peak_lower;
+    logic signed [MetricWidth-1:0] peak_upper;
+    logic signed [MetricWidth-1:0] edge_symbol;
+    logic signed [MetricWidth-1:0] edge_half;
     logic [ToaWidth-1:0] toa;
     logic [1:0] rotation;
-    logic signed [15:0] peak_prev;
-    logic signed [15:0] peak_best;
-    logic [1:0] peak_phase;
-    logic [1:0] peak_rotation;
+    logic signed [FreqWidth-1:0] coarse_freq;
+    logic [RateWidth-1:0] sym_rate;
     header_t header;
     logic signed [31:0] freq_hz;
   } fsync_ctx_t;

@@ -53,7 +53,7 @@ module sw_bdm_top #(
   sw_cfg_if #(.NumChannels(NumChannels)) cfg ();
   sw_acq_if #(.NumChannels(NumChannels)) acq ();
   sw_issue_if #(.NumChannels(NumChannels)) issue ();
-  sw_symbol_if #(.NumChannels(NumChannels)) symbol ();
+  sw_symbol_if #(.NumChannels(NumChannels)) demod_symbol ();
   sw_writeback_if #(.NumChannels(NumChannels)) writeback ();
   sw_soft_if #(.NumChannels(NumChannels)) soft_ring ();
   sw_post_if #(.NumChannels(NumChannels)) post ();
@@ -103,7 +103,7 @@ module sw_bdm_top #(
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .issue (issue.sink),
-      .symbol(symbol.source)
+      .symbol(demod_symbol.source)
   );
 
   // Frame sync
@@ -113,7 +113,7 @@ module sw_bdm_top #(
   ) u_frame_sync (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .symbol    (symbol.sink),
+      .symbol    (demod_symbol.sink),
       .writeback (writeback.source),
       .soft_ring (soft_ring.writer),
       .post      (post.source),

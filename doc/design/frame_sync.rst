@@ -1,0 +1,265 @@
+Frame sync
+==========
+
+Frame sync (``sw_frame_sync``) is the last stage of the demodulator pipeline. It takes one symbol
+record of one channel at a time from carrier recovery and retires it exactly 24 cycles later as
+one write-back to the context store, so write-backs come in the order of the records. While a
+channel searches for its unique word (UW), the record feeds a soft correlator. Once the UW is
+found we stamp the time of arrival (TOA), turn the carrier and timing to the UW, write the header
+and payload decisions to the soft ring, check the header when its decoding comes back and end the
+burst after its payload. Records arrive at most one per 8 cycles, and the pipeline is built so
+that every step of a record fits in the 8 cycles before the next record needs the same hardware.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Modport
+     - Use
+   * - ``symbol``
+     - ``sw_symbol_if.sink``
+     - Symbol records from carrier recovery
+   * - ``writeback``
+     - ``sw_writeback_if.source``
+     - Context, mode, next fetch and wait flags of the retired symbol
+   * - ``soft_ring``
+     - ``sw_soft_if.writer``
+     - Header and payload decisions
+   * - ``post``
+     - ``sw_post_if.source``
+     - Header jobs, payload bursts, markers and aborts
+   * - ``header``
+     - ``sw_header_if.user``
+     - Decoded header bits, taken once per header job
+   * - ``descriptor``
+     - ``sw_descriptor_if.user``
+     - Slot allocation at the UW and the report fields at the end of the burst
+   * - ``events``
+     - ``sw_event_if.source``
+     - ``EventUwMiss``
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``sw_fsync_pkg``
+     - Frame sync context (``fsync_ctx_t``), window geometry, search limits
+   * - ``sw_frame_sync``
+     - Record pipeline, visit outcome, posts, descriptor, header take, write-back
+   * - ``sw_uw_correlator``
+     - Level, 4-bit quantizer, UW window RAMs and the correlation sums
+   * - ``sw_uw_peak``
+     - Strongest metric, peak confirmation, parabola ratio and bias table
+   * - ``sw_uw_timing``
+     - TOA, timing preset, carrier phase turn
+   * - ``sw_fsync_header``
+     - CRC-8, field ranges, payload length
+   * - ``sw_fsync_multiplier``
+     - Signed multiply over two registered stages
+
+UW search
+---------
+
+A channel searches while its context is in ``FsPreamble``. Each record carries five derotated
+interpolants at tau-1 to tau+3 samples. We use them as four timing phases one sample apart. Phase
+*p* (0 to 3) has its I rail at tau+p-2 and its Q rail half a symbol later, and phase 0 takes its I
+rail from the previous record (kept as ``carry_soft``). The eight values are scaled to 4 bits
+with a step taken from the channel's level, the average of \|I\| + \|Q\| at tau with weight 1/16.
+The level follows the first 96 symbols of tracking (up to the carrier freeze point) and is held
+after that. Scaling by 2 or 3 and a shift puts the symbol amplitude between 3 and 4.5 steps,
+with saturation at +/-7.
+
+The window keeps the last 64 symbols of every phase in four single-port RAMs, one per phase,
+each ``4 NumChannels`` words of 128 bits (16 symbols of 8 bits). Position *s* mod 64 holds symbol
+*s*. A record reads the four words of its channel, oldest word last, and writes that word back with
+the new symbol in place of the oldest one, so one record uses the RAM for five cycles. Instead of
+shifting the data we rotate the UW pattern to the window position. In the first 64 symbols of a
+burst the reads return words the burst has not written yet, which is harmless because no
+candidate is taken before symbol 64, so the RAMs need no reset.
+
+Per phase the correlator keeps four sums of 64 terms, the I and Q rails against the UW's I and Q
+bits. The symbol alignment uses symbols *n*-63 to *n* on both rails and forms C_I + C_Q. The
+half-symbol alignment pairs the Q rail of *n*-64 to *n*-1 with the UW's I bits and the I rail of
+*n*-63 to *n* with its Q bits and forms C_Q - C_I. The oldest symbol still in the RAM is read
+before it is overwritten, which gives the extra Q value.
+
+Of the eight metrics of a visit the strongest magnitude becomes the channel's candidate, ties
+going to the symbol alignment and the lower phase. The candidate of visit *n*-1 is confirmed at
+visit *n* when its magnitude is at least the threshold and larger than every metric of visit *n*.
+The threshold is half the noise-free peak, 64 times the scaled amplitude. Candidates are taken
+from visits 64 to 263 after the start of tracking, which puts the last possible UW end near
+D + 400 symbols. A visit 264 that confirms nothing ends the search with ``EventUwMiss``, mode
+search and ``rearm_wait``.
+
+The sign and alignment give the rotation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Alignment
+     - Sign
+     - Rotation
+     - UW end
+   * - symbol
+     - positive
+     - 0
+     - tau + p - 2
+   * - half-symbol
+     - positive
+     - 1 (90 degrees)
+     - tau + p - 4
+   * - symbol
+     - negative
+     - 2 (180 degrees)
+     - tau + p - 2
+   * - half-symbol
+     - negative
+     - 3 (270 degrees)
+     - tau + p - 4
+
+Here tau is the candidate visit's own tau. We keep the cursor 5 samples behind the fetch while
+searching (``fetch_offset`` 5), because the first header symbol can start up to 5 samples before
+the confirming record's first sample and the fetch can only move forward from the cursor.
+
+TOA and timing preset
+---------------------
+
+On confirmation the fine offset d = (m+ - m-) / 2(2 m0 - m- - m+) comes from the candidate's
+magnitude m0 and its neighbours one phase either side in the same alignment and sign. The lower
+neighbour of phase 0 is phase 3 of the visit before, the upper neighbour of phase 3 is phase 0 of
+the confirming visit. The ratio takes 6 quotient bits from ``sw_divider``, and a 16-entry table
+adds the bias of a parabola through a raised cosine sampled at T/4 (at most 2/256 sample). For
+example a candidate on phase 2 of the symbol alignment with m- = 300, m0 = 480 and m+ = 420 gives
+d = 0.25 samples, so the UW ends about a quarter sample after the candidate's tau.
+
+The TOA is that instant times 16, rounded, in the channel's sample count. The first header symbol
+is fetched one symbol later. The confirming write-back sets ``timing.mu`` and the step (advance,
+``fetch_offset`` 0, need 8) for that instant, adds the rotation in quarter cycles to
+``carrier.phase`` and also turns the phase by the loop frequency times the distance between the
+new fetch and the nominal one, (``init.coarse_freq`` + ``carrier.freq``) x move / 4 symbols. It
+then allocates the channel's next descriptor slot and sets ``uw_found``.
+
+We rely on three properties of the demodulator. Before the UW the timing runs at exactly 4
+samples per symbol, so the candidate's tau is the confirming tau minus 4 samples. The stored
+``carrier.phase`` is advanced by one symbol of frequency at the next record. The derotation
+multiplies by exp(-j 2 pi phase), so adding a quarter cycle undoes a 90 degree rotation.
+
+Header and payload
+------------------
+
+The 46 records after the UW write their decisions to the soft ring. The 46th posts
+``PostHeader`` in the cycle of its soft write and retires with ``wait_header``. The next record
+takes the header bits. The CRC-8 (0x07, initial 0xFF, over bits 39:8) and the field ranges of
+the specification decide the outcome. A good header posts ``PostBurst`` with the slot, the payload
+length and the header one cycle before that record's decision is written as payload symbol 0.
+The length is ceil((N + ceil(N / P)) / 2) symbols for N = 8 I (k' + 2t) + 6 input bits and
+puncture period P, which equals the specification's count. The division by P is a multiply by a
+rounded reciprocal of 2^18 that is exact for every N a header can give.
+
+The frequency for the report is (``init.coarse_freq`` + ``carrier.freq``) x ``sym_rate`` / 2^24,
+taken on the record after the header and kept in the context. Every payload record writes its
+decision. The write-back before the last symbol lowers ``need`` by one, since the last symbol
+needs only its decision interpolants. After the last symbol the descriptor is written with status
+``ok`` and the channel returns to search with the cursor on the sample after the one nearest the
+Q-rail instant of that symbol (ties go to the later sample).
+
+Failures and flushes
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Post
+     - Descriptor
+     - Write-back
+   * - Flush before the UW
+     - none
+     - none
+     - search, ``flush``, ``rearm_wait``
+   * - UW miss
+     - none
+     - none
+     - search, ``rearm_wait``, ``EventUwMiss``
+   * - CRC or field failure
+     - ``PostMarker`` ``hdr_fail``
+     - ``hdr_fail``, header as decoded
+     - search, ``rearm_wait``
+   * - Lock lost or flush in the header
+     - ``PostMarker`` ``truncated``
+     - ``truncated``, header 0
+     - search, ``rearm_wait``, ``flush`` on a flush
+   * - Lock lost or flush in the payload
+     - ``PostAbort``
+     - ``truncated``, header kept
+     - search, ``rearm_wait``, ``flush`` on a flush
+
+A flush can reach a channel that waits for its header result. If the result is not back yet, the
+channel's ``discard`` bit is set and the result is taken and dropped when it arrives, so that it
+cannot be read as the next burst's header.
+
+Pipeline
+--------
+
+The record moves through three segment registers of 8 cycles each, and the helpers write their
+results into the segment that holds the record at that time. Cycle t counts from the cycle after
+``symbol.valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - t
+     - Step
+   * - 0 to 6
+     - Quantizer, window reads and sums, header check, frequency in Hz
+   * - 7 to 10
+     - Strongest metric, confirmation, divider start
+   * - 11 to 17
+     - Divider
+   * - 18 to 20
+     - TOA, timing preset, phase turn, outcome
+   * - 21
+     - ``PostBurst``
+   * - 22
+     - Soft symbol, other posts, descriptor, slot allocation, header take, event
+   * - 23
+     - Write-back
+
+Verification
+------------
+
+``make unit-fsync`` runs ``dv/unit/fsync``. ``gen.py`` builds bursts in NumPy (raised-cosine
+OQPSK at 4 samples per symbol, random timing, rotation, amplitude and frequency, AWGN through the
+matched filter) with the expected TOA, payload length, header and frequency from the
+specification. The testbench models an ideal demodulator (cubic interpolation, exact frequency,
+no loops), the ingest cursor, the header decoder and the descriptor store. It checks every report
+field, the posts and soft symbols, the end cursor, the hdr_fail, truncation, flush, discard and
+UW miss cases, that two channels with the same samples give the same TOA, and the TOA RMS error at
+6 and 10 dB against 1.5 times the MCRB. The bound checker ``sw_fsync_chk`` asserts the 24-cycle
+retirement, the record spacing, one symbol in flight per channel, one descriptor write per
+allocated slot and the order of posts and soft writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, seed
+     - Bursts
+     - TOA RMS at 10 dB
+     - TOA RMS at 6 dB
+     - Worst TOA error, no noise
+   * - small, 11
+     - 181
+     - 1.11 (limit 1.43)
+     - 1.44 (limit 2.27)
+     - 1.6
+   * - large, 11
+     - 301
+     - 1.15 (limit 1.43)
+     - 1.49 (limit 2.27)
+     - 4.0
+
+Errors are in 1/64 symbol. Without noise the 4-bit window has no dither, so the error depends on
+the amplitude and can reach about a tenth of a symbol (6.7 with seed 5). That is inside the
+quarter-symbol limit of the specification, and the RMS limits apply only with noise. The unit
+has not yet been through static timing analysis.

@@ -1,0 +1,253 @@
+#!/usr/bin/env python3
+"""Stimulus and expected results for the frame sync unit test, from doc/burst_format.rst."""
+import argparse
+import os
+
+import numpy as np
+
+UW_PATTERNS = [0xab21157a2776f66a70887c31234cdbab, 0x464fde2cc82c35abc31fc5fc440d9f44,
+               0x33e055da6898e5c16f2c92bbec598335, 0x586e4bfc8e815c31253e6a25e37d0ba6]
+ROLL_OFF = 0.35
+PREAMBLE = 256
+HEADER_SYMBOLS = 46
+TRACK_START = 544
+SPAN = 12
+
+# Outcomes the testbench expects
+OK, HDR_FAIL, TRUNCATED, UW_MISS, QUIET = range(5)
+# Events it injects, and where
+NONE, LOCK, FLUSH = range(3)
+AT_NONE, AT_PREAMBLE, AT_HEADER, AT_WAIT, AT_PAYLOAD = range(5)
+PUNCTURE_KEPT = {0: [2], 1: [2, 1], 2: [2, 1, 1], 3: [2, 1, 1, 1, 1], 4: [2, 1, 1, 1, 1, 1, 1]}
+
+
+def raised_cosine(t):
+    t = np.asarray(t, dtype=float)
+    denominator = 1 - (2 * ROLL_OFF * t) ** 2
+    singular = np.abs(denominator) < 1e-9
+    value = np.sinc(t) * np.cos(np.pi * ROLL_OFF * t) / np.where(singular, 1, denominator)
+    return np.where(singular, np.pi / 4 * np.sinc(1 / (2 * ROLL_OFF)), value)
+
+
+def root_raised_cosine(sps=4):
+    t = np.arange(-SPAN * sps, SPAN * sps + 1) / sps
+    b = ROLL_OFF
+    taps = np.empty_like(t)
+    for index, x in enumerate(t):
+        if abs(x) < 1e-12:
+            taps[index] = 1 - b + 4 * b / np.pi
+        elif abs(abs(x) - 1 / (4 * b)) < 1e-9:
+            taps[index] = b / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * b)) +
+                                            (1 - 2 / np.pi) * np.cos(np.pi / (4 * b)))
+        else:
+            taps[index] = (np.sin(np.pi * x * (1 - b)) + 4 * b * x * np.cos(np.pi * x * (1 + b))) / (
+                np.pi * x * (1 - (4 * b * x) ** 2))
+    return taps / np.sqrt(np.sum(taps ** 2))
+
+
+def crc8(value, bits=32):
+    crc = 0xFF
+    for index in range(bits - 1, -1, -1):
+        feedback = ((crc >> 7) & 1) ^ ((value >> index) & 1)
+        crc = ((crc << 1) & 0xFF) ^ (0x07 if feedback else 0)
+    return crc
+
+
+def payload_symbols(rate, rs_code, kprime, depth):
+    t = 8 if rs_code else 16
+    n = 8 * depth * (kprime + 2 * t) + 6
+    kept = PUNCTURE_KEPT[rate]
+    period = len(kept)
+    coded = sum(kept) * (n // period) + sum(kept[:n % period])
+    return (coded + 1) // 2
+
+
+def mcrb_toa_units(esn0_db):
+    f = np.linspace(-1, 1, 40001)
+    b = ROLL_OFF
+    spectrum = np.where(np.abs(f) <= (1 - b) / 2, 1.0,
+                        np.where(np.abs(f) <= (1 + b) / 2,
+                                 0.5 * (1 + np.cos(np.pi / b * (np.abs(f) - (1 - b) / 2))), 0.0))
+    xi = np.sum(f ** 2 * spectrum) / np.sum(spectrum)
+    return 64 / np.sqrt(8 * np.pi ** 2 * xi * 64 * 10 ** (esn0_db / 10))
+
+
+class Scenario:
+    pass
+
+
+def make_burst(rng, scenario, max_depth):
+    s = scenario
+    if s.outcome == UW_MISS:
+        halves = np.ones(2 * (PREAMBLE + 420))
+        s.header40, s.symbols, s.header_signs, s.payload_signs = 0, 0, 0, 0
+        return halves
+    rate = int(rng.integers(5))
+    rs_code = int(rng.integers(2))
+    kprime = int(rng.integers(1, 17))
+    depth = int(rng.integers(1, max_depth + 1))
+    if s.esn0 is not None:
+        kprime, depth = int(rng.integers(1, 9)), 1
+    spare = int(rng.integers(1 << 17))
+    if s.bad_field == 1:
+        kprime = 0
+    elif s.bad_field == 2:
+        rate = int(rng.integers(5, 8))
+    elif s.bad_field == 3:
+        rs_code, kprime = 0, 230
+    elif s.bad_field == 4:
+        depth = max_depth + 1 if max_depth < 8 else 8
+        if max_depth == 8:
+            kprime = 0
+    header = (rate << 29) | (rs_code << 28) | (kprime << 20) | (((depth - 1) & 7) << 17) | spare
+    crc = crc8(header)
+    if s.bad_field == 5:
+        crc ^= 1 << int(rng.integers(8))
+    s.header40 = (header << 8) | crc
+    s.symbols = payload_symbols(rate, rs_code, kprime, depth) if rate <= 4 else 0
+    header_halves = rng.choice([-1.0, 1.0], 2 * HEADER_SYMBOLS)
+    payload_count = s.symbols if s.symbols else 8
+    payload_halves = rng.choice([-1.0, 1.0], 2 * payload_count)
+    s.header_signs = int(''.join('1' if v < 0 else '0' for v in header_halves), 2)
+    s.payload_signs = int(''.join('1' if v < 0 else '0' for v in payload_halves), 2)
+    uw = np.array([-1.0 if (UW_PATTERNS[s.uw] >> (127 - j)) & 1 else 1.0 for j in range(128)])
+    return np.concatenate([np.ones(2 * PREAMBLE), uw, header_halves, payload_halves])
+
+
+def synthesize(rng, scenario, halves, taps):
+    s = scenario
+    lead = s.lead_symbols
+    nsym = len(halves) // 2
+    length = 4 * (lead + nsym + 40)
+    train_i = np.zeros(length)
+    train_q = np.zeros(length)
+    train_i[4 * lead + 4 * np.arange(nsym)] = halves[0::2]
+    train_q[4 * lead + 4 * np.arange(nsym)] = halves[1::2]
+    offsets = np.arange(-4 * SPAN, 4 * SPAN + 1) / 4.0
+    i_rail = np.convolve(train_i, raised_cosine(offsets - s.eps))[4 * SPAN:4 * SPAN + length]
+    q_rail = np.convolve(train_q, raised_cosine(offsets - s.eps - 0.5))[4 * SPAN:4 * SPAN + length]
+    z = s.amplitude * (i_rail + 1j * q_rail)
+    if s.esn0 is not None:
+        sigma = s.amplitude / np.sqrt(10 ** (s.esn0 / 10))
+        noise = rng.normal(0, sigma, length + len(taps)) + 1j * rng.normal(0, sigma, length + len(taps))
+        z = z + np.convolve(noise, taps, mode='same')[:length]
+    theta = s.rotation / 4 + s.channel_phase
+    z = z * np.exp(2j * np.pi * (s.freq * np.arange(length) / 4 + theta))
+    samples_i = np.clip(np.round(z.real), -2047, 2047).astype(int)
+    samples_q = np.clip(np.round(z.imag), -2047, 2047).astype(int)
+    return samples_i, samples_q
+
+
+def plan(rng, channels, max_depth):
+    scenarios = []
+
+    def add(channel, outcome, esn0=None, event=NONE, where=AT_NONE, bad_field=0, twin=-1):
+        s = Scenario()
+        s.channel, s.outcome, s.esn0, s.event, s.where, s.bad_field, s.twin = (
+            channel, outcome, esn0, event, where, bad_field, twin)
+        scenarios.append(s)
+
+    # Identical twins first on channels 0 and 1
+    add(0, OK, twin=0)
+    add(1, OK, twin=0)
+    for channel in range(2, channels):
+        add(channel, OK)
+    specials = [
+        (HDR_FAIL, NONE, AT_NONE, 5), (HDR_FAIL, NONE, AT_NONE, 1), (HDR_FAIL, NONE, AT_NONE, 2),
+        (HDR_FAIL, NONE, AT_NONE, 3), (HDR_FAIL, NONE, AT_NONE, 4),
+        (TRUNCATED, LOCK, AT_HEADER, 0), (TRUNCATED, LOCK, AT_WAIT, 0),
+        (TRUNCATED, LOCK, AT_PAYLOAD, 0), (TRUNCATED, FLUSH, AT_HEADER, 0),
+        (TRUNCATED, FLUSH, AT_WAIT, 0), (TRUNCATED, FLUSH, AT_PAYLOAD, 0),
+        (QUIET, FLUSH, AT_PREAMBLE, 0), (UW_MISS, NONE, AT_NONE, 0),
+    ]
+    for index, (outcome, event, where, bad) in enumerate(specials):
+        add(index % channels, outcome, event=event, where=where, bad_field=bad)
+    for index in range(4 * channels):
+        add(index % channels, OK)
+    for esn0 in (10.0, 6.0):
+        for index in range(64):
+            add(index % channels, OK, esn0=esn0)
+    return scenarios
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--out', required=True)
+    parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--channels', type=int, default=8)
+    parser.add_argument('--depth', type=int, default=4)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    taps = root_raised_cosine()
+    scenarios = plan(rng, args.channels, args.depth)
+    channel_count = [0] * args.channels
+    sample_offset = 0
+    twin_cache = {}
+    all_i, all_q = [], []
+    lines = []
+    for s in scenarios:
+        if s.twin in twin_cache:
+            template = twin_cache[s.twin]
+            for name in ('lead_symbols', 'eps', 'uw', 'rotation', 'amplitude', 'freq', 'channel_phase',
+                         'residual', 'detect_offset', 'sym_rate'):
+                setattr(s, name, getattr(template, name))
+        else:
+            s.lead_symbols = int(rng.integers(20, 40))
+            s.eps = float(rng.uniform(0, 1))
+            s.uw = int(rng.integers(4))
+            s.rotation = int(rng.integers(4))
+            s.amplitude = float(rng.uniform(128, 1024))
+            s.freq = int(rng.integers(-6554, 6554)) / 65536.0
+            s.channel_phase = float(rng.uniform(0, 1))
+            s.residual = float(rng.uniform(-0.01, 0.01))
+            s.detect_offset = int(rng.integers(4, 20))
+            s.sym_rate = int(rng.integers(64000, 512001))
+        if s.twin in twin_cache:
+            template = twin_cache[s.twin]
+            for name in ('header40', 'symbols', 'header_signs', 'payload_signs'):
+                setattr(s, name, getattr(template, name))
+            samples_i, samples_q = template.samples
+        else:
+            halves = make_burst(rng, s, args.depth)
+            samples_i, samples_q = synthesize(rng, s, halves, taps)
+            if s.twin >= 0:
+                s.samples = (samples_i, samples_q)
+                twin_cache[s.twin] = s
+        base = channel_count[s.channel] if s.twin < 0 else 0
+        if s.twin >= 0 and channel_count[s.channel] != 0:
+            raise SystemExit('twin scenarios must come first on their channels')
+        detect = 4 * (s.lead_symbols + s.detect_offset)
+        start = detect + TRACK_START
+        tau0 = start + 2
+        phase0 = (s.freq * tau0 / 4 + s.channel_phase - s.residual) % 1.0
+        uw_end = 4 * (s.lead_symbols + s.eps + PREAMBLE + 63)
+        last_q = uw_end + 4 * (HEADER_SYMBOLS + s.symbols) + 2
+        end_cursor = int(np.floor(last_q + 0.5)) + 1
+        end_exact = int(abs((last_q % 1.0) - 0.5) > 0.2)
+        freq24 = int(round(s.freq * (1 << 24)))
+        freq_hz = (freq24 * s.sym_rate) >> 24
+        esn0 = 0.0 if s.esn0 is None else s.esn0
+        mcrb = mcrb_toa_units(esn0) if s.esn0 is not None else 0.0
+        lines.append(' '.join(str(v) for v in [
+            s.channel, s.outcome, s.event, s.where, sample_offset, len(samples_i), base, start,
+            base + detect, s.uw, s.rotation, freq24, int(round(phase0 * 65536)) % 65536, s.sym_rate,
+            '%010x' % s.header40, s.symbols, int(round(16 * (base + uw_end) * 1000)),
+            int(s.esn0 is not None), int(esn0), int(round(s.amplitude)), base + end_cursor, end_exact,
+            freq_hz, int(round(mcrb * 1000)), s.twin, '%024x' % s.header_signs,
+            '%x' % s.payload_signs]))
+        channel_count[s.channel] += len(samples_i)
+        sample_offset += len(samples_i)
+        all_i.append(samples_i)
+        all_q.append(samples_q)
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, 'scenarios.txt'), 'w') as handle:
+        handle.write('%d\n' % len(lines))
+        handle.write('\n'.join(lines) + '\n')
+    samples = np.stack([np.concatenate(all_i), np.concatenate(all_q)], axis=1)
+    with open(os.path.join(args.out, 'samples.txt'), 'w') as handle:
+        handle.write('%d\n' % len(samples))
+        np.savetxt(handle, samples, fmt='%d')
+
+
+if __name__ == '__main__':
+    main()

@@ -1,0 +1,1 @@
+dv/unit/fsync/tb_fsync.sv

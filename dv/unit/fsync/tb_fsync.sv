@@ -1,0 +1,680 @@
+// Frame sync unit testbench. Bursts from gen.py pass an ideal demodulator model (cubic
+// interpolation, exact carrier frequency, no loops) and the ingest, Viterbi and descriptor
+// sides are modelled just enough to close the loop around the unit.
+
+module tb_fsync
+  import sw_pkg::*;
+  import sw_demod_pkg::*;
+  import sw_fsync_pkg::*;
+  import sw_ctx_pkg::*;
+#(
+    parameter int unsigned NumChannels = 8,
+    parameter int unsigned MaxDepth = 4
+);
+
+  localparam int unsigned ChannelIndexWidth = $clog2(NumChannels);
+  localparam int unsigned SignBits = 8192;
+  localparam int Ok = 0;
+  localparam int HdrFail = 1;
+  localparam int Truncated = 2;
+  localparam int UwMiss = 3;
+  localparam int Quiet = 4;
+  localparam int EventLock = 1;
+  localparam int EventFlush = 2;
+  localparam int AtPreamble = 1;
+  localparam int AtHeader = 2;
+  localparam int AtWait = 3;
+  localparam int AtPayload = 4;
+  localparam int TestEsN0 = 37;
+  localparam longint WatchdogCycles = 20_000_000;
+
+  typedef struct {
+    int channel;
+    int outcome;
+    int event_kind;
+    int where;
+    int offset;
+    int length;
+    longint base;
+    longint start;
+    longint detect;
+    int uw;
+    int rotation;
+    int freq24;
+    int phase0;
+    int sym_rate;
+    logic [39:0] header40;
+    int symbols;
+    longint toa_milli;
+    int noisy;
+    int esn0;
+    int amplitude;
+    longint end_cursor;
+    int end_exact;
+    int freq_hz;
+    int mcrb_milli;
+    int twin;
+    logic [91:0] header_signs;
+    logic [SignBits-1:0] payload_signs;
+  } scenario_t;
+
+  // What the monitors saw during the current burst of a channel
+  typedef struct {
+    bit allocated;
+    bit slot;
+    bit header_posted;
+    bit burst_posted;
+    int header_written;
+    int payload_written;
+    int sign_errors;
+    bit marker;
+    bit abort;
+    logic [1:0] post_status;
+    bit described;
+    logic [$bits(descriptor_t)-1:0] report;
+    bit missed;
+    int header_visits;
+    int payload_visits;
+    int visits;
+    bit lock_lost;
+    bit flush_sent;
+    bit need_checked;
+  } seen_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+
+  sw_symbol_if #(.NumChannels(NumChannels)) symbol ();
+  sw_writeback_if #(.NumChannels(NumChannels)) writeback ();
+  sw_soft_if #(.NumChannels(NumChannels)) soft_ring ();
+  sw_post_if #(.NumChannels(NumChannels)) post ();
+  sw_header_if #(.NumChannels(NumChannels)) header ();
+  sw_descriptor_if #(.NumChannels(NumChannels)) descriptor ();
+  sw_event_if #(.NumChannels(NumChannels)) events ();
+
+  sw_frame_sync #(
+      .NumChannels(NumChannels),
+      .MaxDepth   (MaxDepth)
+  ) u_dut (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .symbol    (symbol.sink),
+      .writeback (writeback.source),
+      .soft_ring (soft_ring.writer),
+      .post      (post.source),
+      .header    (header.user),
+      .descriptor(descriptor.user),
+      .events    (events.source)
+  );
+
+  always #1 clk_i = ~clk_i;
+
+  scenario_t scenario[$];
+  int sample_i[];
+  int sample_q[];
+  int pending[NumChannels][$];
+  int current[NumChannels];
+  bit in_flight[NumChannels];
+  bit first_pending[NumChannels];
+  longint cursor[NumChannels];
+  step_t step[NumChannels];
+  ctx_t stored_ctx[NumChannels];
+  bit wait_header[NumChannels];
+  bit wait_descriptor[NumChannels];
+  seen_t seen[NumChannels];
+  int header_timer[NumChannels];
+  logic [39:0] header_pending[NumChannels];
+  int slots_used[NumChannels];
+  int stray_takes;
+  int errors;
+  int finished;
+  real square_sum[2];
+  real mcrb_sum[2];
+  int noisy_count[2];
+  longint clean_worst;
+  longint twin_toa[int];
+  int twin_rotation[int];
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 30) begin
+      $display("ERROR %0t: %s", $time, message);
+    end
+  endtask
+
+  // Stimulus files
+  task automatic load(input string directory);
+    int file;
+    int count;
+    int status;
+    file = $fopen({directory, "/scenarios.txt"}, "r");
+    if (file == 0) begin
+      $fatal(1, "cannot open %s/scenarios.txt", directory);
+    end
+    status = $fscanf(file, "%d", count);
+    for (int index = 0; index < count; index++) begin
+      scenario_t s;
+      status = $fscanf(
+          file,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %h %h",
+          s.channel,
+          s.outcome,
+          s.event_kind,
+          s.where,
+          s.offset,
+          s.length,
+          s.base,
+          s.start,
+          s.detect,
+          s.uw,
+          s.rotation,
+          s.freq24,
+          s.phase0,
+          s.sym_rate,
+          s.header40,
+          s.symbols,
+          s.toa_milli,
+          s.noisy,
+          s.esn0,
+          s.amplitude,
+          s.end_cursor,
+          s.end_exact,
+          s.freq_hz,
+          s.mcrb_milli,
+          s.twin,
+          s.header_signs,
+          s.payload_signs
+      );
+      if (status != 27) begin
+        $fatal(1, "scenario %0d: read %0d fields", index, status);
+      end
+      scenario.push_back(s);
+    end
+    $fclose(file);
+    file = $fopen({directory, "/samples.txt"}, "r");
+    if (file == 0) begin
+      $fatal(1, "cannot open %s/samples.txt", directory);
+    end
+    status   = $fscanf(file, "%d", count);
+    sample_i = new[count];
+    sample_q = new[count];
+    for (int index = 0; index < count; index++) begin
+      status = $fscanf(file, "%d %d", sample_i[index], sample_q[index]);
+    end
+    $fclose(file);
+  endtask
+
+  // Ideal demodulator: cubic Lagrange interpolation and exact derotation
+  function automatic cplx_t interpolate(input scenario_t s, input real instant, input real phase);
+    real fraction;
+    real weight[4];
+    real value_i;
+    real value_q;
+    real angle;
+    real rotated_i;
+    real rotated_q;
+    int whole;
+    cplx_t result;
+    whole = int'($floor(instant));
+    fraction = instant - whole;
+    weight[0] = -fraction * (fraction - 1) * (fraction - 2) / 6;
+    weight[1] = (fraction + 1) * (fraction - 1) * (fraction - 2) / 2;
+    weight[2] = -(fraction + 1) * fraction * (fraction - 2) / 2;
+    weight[3] = (fraction + 1) * fraction * (fraction - 1) / 6;
+    value_i = 0;
+    value_q = 0;
+    for (int tap = 0; tap < 4; tap++) begin
+      int index;
+      index = whole - 1 + tap;
+      if (index >= 0 && index < s.length) begin
+        value_i += weight[tap] * sample_i[s.offset+index];
+        value_q += weight[tap] * sample_q[s.offset+index];
+      end
+    end
+    angle = -2.0 * 3.141592653589793 * phase;
+    rotated_i = value_i * $cos(angle) - value_q * $sin(angle);
+    rotated_q = value_i * $sin(angle) + value_q * $cos(angle);
+    result.i = InterpWidth'(int'(rotated_i));
+    result.q = InterpWidth'(int'(rotated_q));
+    return result;
+  endfunction
+
+  function automatic logic signed [SoftWidth-1:0] quantize_soft(input real value,
+                                                                input int amplitude);
+    int level;
+    level = int'(value * 3.5 / amplitude);
+    if (level > 7) level = 7;
+    if (level < -7) level = -7;
+    return SoftWidth'(level);
+  endfunction
+
+  function automatic symbol_t visit(input int channel, input bit flush, input bit locked);
+    scenario_t s;
+    symbol_t record;
+    longint base_count;
+    logic [MuWidth-1:0] mu;
+    logic [PhaseWidth-1:0] phase;
+    real tau;
+    real frequency;
+    s = scenario[current[channel]];
+    record = '0;
+    base_count = cursor[channel] + longint'(step[channel].fetch_offset);
+    mu = first_pending[channel] ? '0 : stored_ctx[channel].timing.mu;
+    phase = first_pending[channel] ? PhaseWidth'(s.phase0) : stored_ctx[channel].carrier.phase;
+    frequency = real'(s.freq24) / 16777216.0;
+    tau = real'(base_count - s.base) + 2.0 + real'(mu) / 65536.0;
+    for (int point = 0; point < NumInterp; point++) begin
+      record.interp[point] =
+          interpolate(s, tau + point - 1, real'(phase) / 65536.0 + (point - 1) * frequency / 4.0);
+    end
+    record.decision.i = quantize_soft(real'(record.interp[1].i), s.amplitude);
+    record.decision.q = quantize_soft(real'(record.interp[3].q), s.amplitude);
+    record.first = first_pending[channel];
+    record.flush = flush;
+    record.locked = locked;
+    record.esn0 = EsN0Width'(TestEsN0);
+    record.base_count = CountWidth'(base_count);
+    record.tau_position = {CountWidth'(base_count + 2), mu};
+    record.step.advance = StepWidth'(4);
+    record.step.fetch_offset = '0;
+    record.step.need = StepWidth'(IssueSamples);
+    record.init.coarse_freq = FreqWidth'(s.freq24);
+    record.init.detect_count = CountWidth'(s.detect);
+    record.init.uw_select = 2'(s.uw);
+    record.init.sym_rate = SymRateWidth'(s.sym_rate);
+    record.ctx = stored_ctx[channel];
+    record.ctx.timing.mu = mu;
+    record.ctx.carrier.freq = '0;
+    record.ctx.carrier.phase = phase + PhaseWidth'(s.freq24 >>> 8);
+    return record;
+  endfunction
+
+  function automatic void start_next(input int channel);
+    seen[channel] = '{default: 0};
+    if (pending[channel].size() == 0) begin
+      current[channel] = -1;
+      return;
+    end
+    current[channel] = pending[channel].pop_front();
+    first_pending[channel] = 1'b1;
+    cursor[channel] = scenario[current[channel]].base + scenario[current[channel]].start;
+    step[channel] = '{advance: '0, fetch_offset: '0, need: StepWidth'(IssueSamples)};
+    wait_header[channel] = 1'b0;
+    wait_descriptor[channel] = 1'b0;
+    for (int bit_index = 0; bit_index < $bits(fsync_ctx_t); bit_index++) begin
+      stored_ctx[channel].fsync[bit_index] = 1'($urandom);
+    end
+  endfunction
+
+  // Issue, at least eight cycles apart, round-robin
+  int gap;
+  int since_issue;
+  int next_channel;
+
+  always @(posedge clk_i) begin
+    symbol.valid <= 1'b0;
+    since_issue  <= since_issue + 1;
+    if (rst_ni && since_issue >= gap) begin
+      for (int offset = 0; offset < NumChannels; offset++) begin
+        int channel;
+        bit flush;
+        bit locked;
+        bit ready;
+        scenario_t s;
+        channel = (next_channel + offset) % NumChannels;
+        if (current[channel] < 0 || in_flight[channel]) continue;
+        s = scenario[current[channel]];
+        flush = 1'b0;
+        locked = !seen[channel].lock_lost;
+        if (s.event_kind == EventFlush && !seen[channel].flush_sent) begin
+          unique case (s.where)
+            AtPreamble: flush = seen[channel].visits >= 100;
+            AtHeader: flush = seen[channel].header_visits >= 10;
+            AtWait: flush = wait_header[channel];
+            AtPayload: flush = seen[channel].payload_visits >= 20;
+            default: flush = 1'b0;
+          endcase
+        end
+        if (s.event_kind == EventLock) begin
+          unique case (s.where)
+            AtHeader: locked = locked && seen[channel].header_visits < 10;
+            AtWait:
+            locked = locked && !(stored_ctx[channel].fsync.state == FsWaitHead && wait_header[channel]);
+            AtPayload: locked = locked && seen[channel].payload_visits < 20;
+            default: ;
+          endcase
+        end
+        ready = flush || ((!wait_header[channel] || header.ready[channel]) &&
+                          (!wait_descriptor[channel] || descriptor.free[channel]));
+        if (!ready) continue;
+        symbol.valid   <= 1'b1;
+        symbol.channel <= ChannelIndexWidth'(channel);
+        symbol.symbol  <= visit(channel, flush, locked);
+        seen[channel].flush_sent |= flush;
+        seen[channel].lock_lost |= !locked;
+        in_flight[channel] = 1'b1;
+        first_pending[channel] = 1'b0;
+        seen[channel].visits++;
+        if (!stored_ctx[channel].fsync.uw_found || stored_ctx[channel].fsync.state == FsPreamble) begin
+        end else if (stored_ctx[channel].fsync.state == FsHeader) begin
+          seen[channel].header_visits++;
+        end else if (stored_ctx[channel].fsync.state != FsWaitHead) begin
+          seen[channel].payload_visits++;
+        end
+        next_channel <= (channel + 1) % NumChannels;
+        since_issue <= 0;
+        gap <= 7 + int'($urandom_range(0, 3));
+        break;
+      end
+    end
+  end
+
+  // Viterbi side: header results after a delay, taken by the unit
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      header.ready <= '0;
+    end else begin
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        if (header_timer[channel] > 0) begin
+          header_timer[channel] <= header_timer[channel] - 1;
+          if (header_timer[channel] == 1) begin
+            header.ready[channel] <= 1'b1;
+            header.bits[channel]  <= header_pending[channel];
+          end
+        end
+      end
+      if (header.take) begin
+        if (!header.ready[header.take_channel]) begin
+          fail("take of a channel without a header result");
+        end
+        header.ready[header.take_channel] <= 1'b0;
+        if (!wait_header[header.take_channel]) begin
+          stray_takes++;
+        end
+      end
+    end
+  end
+
+  // Descriptor slots, freed as soon as they are written
+  always_comb begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      descriptor.free[channel] = slots_used[channel] < 2;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      descriptor.next_slot <= '0;
+      for (int channel = 0; channel < NumChannels; channel++) slots_used[channel] <= 0;
+    end else begin
+      if (descriptor.allocate) begin
+        int channel;
+        channel = int'(descriptor.allocate_channel);
+        descriptor.next_slot[channel] <= !descriptor.next_slot[channel];
+        slots_used[channel] <= slots_used[channel] + 1 - int'(descriptor.write &&
+                                                               int'(descriptor.write_channel) == channel);
+        seen[channel].allocated = 1'b1;
+        seen[channel].slot = descriptor.next_slot[channel];
+      end
+      if (descriptor.write) begin
+        int channel;
+        channel = int'(descriptor.write_channel);
+        if (!(descriptor.allocate && int'(descriptor.allocate_channel) == channel)) begin
+          slots_used[channel] <= slots_used[channel] - 1;
+        end
+        if (seen[channel].described) fail($sformatf("channel %0d: second descriptor", channel));
+        if (descriptor.write_slot != seen[channel].slot) fail("descriptor slot");
+        seen[channel].described = 1'b1;
+        seen[channel].report = descriptor.write_data;
+      end
+    end
+  end
+
+  assign soft_ring.room = '1;
+
+  // Soft symbols, posts and events
+  always @(posedge clk_i) begin
+    if (rst_ni && soft_ring.valid) begin
+      int channel;
+      scenario_t s;
+      bit expect_i;
+      bit expect_q;
+      channel = int'(soft_ring.channel);
+      s = scenario[current[channel]];
+      if (seen[channel].burst_posted) begin
+        int index;
+        index = seen[channel].payload_written;
+        expect_i = s.payload_signs[2*s.symbols-1-2*index];
+        expect_q = s.payload_signs[2*s.symbols-2-2*index];
+        seen[channel].payload_written++;
+      end else begin
+        int index;
+        index = seen[channel].header_written;
+        expect_i = index < HeaderSymbols ? s.header_signs[91-2*index] : 1'b0;
+        expect_q = index < HeaderSymbols ? s.header_signs[90-2*index] : 1'b0;
+        seen[channel].header_written++;
+      end
+      if ((s.noisy == 0) && (soft_ring.data.i[SoftWidth-1] != expect_i ||
+                       soft_ring.data.q[SoftWidth-1] != expect_q || soft_ring.data.i == '0 ||
+                       soft_ring.data.q == '0)) begin
+        seen[channel].sign_errors++;
+      end
+    end
+    if (rst_ni && post.valid) begin
+      int channel;
+      scenario_t s;
+      channel = int'(post.channel);
+      s = scenario[current[channel]];
+      unique case (2'(post.kind))
+        2'd0: begin
+          seen[channel].header_posted = 1'b1;
+          if (seen[channel].header_written != HeaderSymbols) fail("header post after wrong count");
+          header_pending[channel] <= s.header40;
+          header_timer[channel] <= (s.event_kind == EventFlush && s.where == AtWait) ? 3000 :
+              20 + int'($urandom_range(
+              0, 400
+          ));
+        end
+        2'd1: begin
+          seen[channel].burst_posted = 1'b1;
+          if (post.symbols != 16'(s.symbols)) begin
+            fail($sformatf(
+                 "channel %0d: payload symbols %0d, expected %0d", channel, post.symbols, s.symbols
+                 ));
+          end
+          if (post.header != header_t'(s.header40[39:8])) fail("burst post header");
+          if (post.slot != seen[channel].slot) fail("burst post slot");
+        end
+        2'd2: begin
+          seen[channel].marker = 1'b1;
+          seen[channel].post_status = post.status;
+        end
+        default: begin
+          seen[channel].abort = 1'b1;
+          seen[channel].post_status = post.status;
+        end
+      endcase
+    end
+    if (rst_ni && events.valid) begin
+      if (events.kind != EventUwMiss) fail("event kind");
+      seen[events.channel].missed = 1'b1;
+    end
+  end
+
+  // Ingest side: write-back moves the cursor and ends bursts
+  always @(posedge clk_i) begin
+    if (rst_ni && writeback.valid) begin
+      int channel;
+      channel = int'(writeback.channel);
+      if (!in_flight[channel]) fail("write-back without a symbol in flight");
+      in_flight[channel] = 1'b0;
+      stored_ctx[channel] = writeback.ctx;
+      step[channel] = writeback.step;
+      wait_header[channel] = writeback.wait_header;
+      wait_descriptor[channel] = writeback.wait_descriptor;
+      if (writeback.mode == ModeTrack && writeback.ctx.fsync.state == FsFinal &&
+          !seen[channel].need_checked) begin
+        seen[channel].need_checked = 1'b1;
+        if (writeback.step.need != StepWidth'(IssueSamples - 1))
+          fail("need before the final symbol");
+      end
+      if (!writeback.flush) begin
+        cursor[channel] += longint'(writeback.step.advance);
+      end
+      if (writeback.mode == ModeSearch) begin
+        check_burst(channel, writeback.flush, writeback.rearm_wait);
+        start_next(channel);
+      end else if (writeback.mode != ModeTrack) begin
+        fail("write-back mode");
+      end
+    end
+  end
+
+  task automatic check_burst(input int channel, input bit flushed, input bit rearm);
+    scenario_t s;
+    seen_t v;
+    descriptor_t report;
+    string name;
+    s = scenario[current[channel]];
+    v = seen[channel];
+    report = descriptor_t'(v.report);
+    name = $sformatf("channel %0d scenario %0d", channel, current[channel]);
+    finished++;
+    unique case (s.outcome)
+      Ok: begin
+        longint error;
+        if (!v.described || report.status != StatusOk) begin
+          fail({name, ": no ok report"});
+          return;
+        end
+        if (flushed || rearm) fail({name, ": flush or rearm after a good burst"});
+        if (v.payload_written != s.symbols) fail({name, ": payload symbol count"});
+        if (v.sign_errors != 0) fail($sformatf("%s: %0d soft symbols wrong", name, v.sign_errors));
+        if (int'(report.rotation) != s.rotation) begin
+          fail($sformatf("%s: rotation %0d, expected %0d", name, report.rotation, s.rotation));
+        end
+        if (!report.header_ok || report.header != header_t'(s.header40[39:8])) begin
+          fail({name, ": report header"});
+        end
+        if (report.freq_hz != s.freq_hz) begin
+          fail($sformatf("%s: frequency %0d Hz, expected %0d", name, report.freq_hz, s.freq_hz));
+        end
+        if (report.esn0 != EsN0Width'(TestEsN0)) fail({name, ": Es/N0 not from the record"});
+        error = longint'(report.toa) * 1000 - s.toa_milli;
+        if ((s.noisy != 0 && (error > 16000 || error < -16000)) ||
+            ((s.noisy == 0) && (error > 8000 || error < -8000))) begin
+          fail($sformatf("%s: TOA error %0.3f", name, real'(error) / 1000.0));
+        end
+        if (s.noisy != 0) begin
+          int group;
+          group = (s.esn0 >= 8) ? 0 : 1;
+          square_sum[group] += (real'(error) / 1000.0) ** 2;
+          mcrb_sum[group] += real'(s.mcrb_milli) / 1000.0;
+          noisy_count[group]++;
+        end else begin
+          longint distance;
+          if (error > clean_worst) clean_worst = error;
+          if (-error > clean_worst) clean_worst = -error;
+          distance = cursor[channel] - s.end_cursor;
+          if ((s.end_exact != 0 && distance != 0) || distance > 1 || distance < -1) begin
+            fail($sformatf("%s: end cursor off by %0d", name, distance));
+          end
+        end
+        if (s.twin >= 0) begin
+          if (twin_toa.exists(s.twin)) begin
+            if (twin_toa[s.twin] != longint'(report.toa) || twin_rotation[s.twin] != int'(report.rotation)) begin
+              fail({name, ": twin report differs"});
+            end
+          end else begin
+            twin_toa[s.twin] = longint'(report.toa);
+            twin_rotation[s.twin] = int'(report.rotation);
+          end
+        end
+      end
+      HdrFail: begin
+        if (!v.described || report.status != StatusHdrFail || !v.marker ||
+            v.post_status != StatusHdrFail) begin
+          fail({name, ": no hdr_fail report"});
+        end else if (report.header != header_t'(s.header40[39:8]) || report.header_ok) begin
+          fail({name, ": hdr_fail header"});
+        end
+        if (!rearm || v.burst_posted) fail({name, ": hdr_fail handling"});
+      end
+      Truncated: begin
+        bit posted;
+        posted = (s.where == AtPayload);
+        if (!v.described || report.status != StatusTruncated) begin
+          fail({name, ": no truncated report"});
+        end else if (posted != v.abort || posted == v.marker || v.post_status != StatusTruncated) begin
+          fail({name, ": truncation post"});
+        end else if (report.header_ok != posted ||
+                     report.header != (posted ? header_t'(s.header40[39:8]) : '0)) begin
+          fail({name, ": truncated header fields"});
+        end
+        if (!rearm || flushed != (s.event_kind == EventFlush)) fail({name, ": truncation flags"});
+      end
+      UwMiss: begin
+        if (!v.missed || v.allocated || v.described || !rearm) fail({name, ": UW miss handling"});
+        if (v.visits != LastCandidate + 2)
+          fail($sformatf("%s: miss after %0d visits", name, v.visits));
+      end
+      default: begin
+        if (v.missed || v.allocated || v.described || !rearm || !flushed) begin
+          fail({name, ": early flush handling"});
+        end
+      end
+    endcase
+  endtask
+
+  string  directory;
+  longint cycles;
+
+  initial begin
+    if (!$value$plusargs("vectors=%s", directory)) directory = ".";
+    load(directory);
+    foreach (scenario[index]) pending[scenario[index].channel].push_back(index);
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      in_flight[channel] = 1'b0;
+      header_timer[channel] = 0;
+      start_next(channel);
+    end
+    gap = 8;
+    since_issue = 0;
+    next_channel = 0;
+    symbol.valid = 1'b0;
+    repeat (5) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    cycles = 0;
+    while (finished < scenario.size() && cycles < WatchdogCycles) begin
+      @(posedge clk_i);
+      cycles++;
+    end
+    repeat (4000) @(posedge clk_i);
+    if (finished < scenario.size())
+      fail($sformatf("watchdog, %0d of %0d bursts finished", finished, scenario.size()));
+    if (header.ready != '0) fail("a header result was left behind");
+    if (stray_takes != 1) fail($sformatf("%0d discarded header results, expected 1", stray_takes));
+    for (int group = 0; group < 2; group++) begin
+      real rms;
+      real bound;
+      if (noisy_count[group] == 0) begin
+        fail("no noisy bursts");
+        continue;
+      end
+      rms   = $sqrt(square_sum[group] / noisy_count[group]);
+      bound = 1.5 * mcrb_sum[group] / noisy_count[group];
+      $display("TOA at %0d dB: %0d bursts, RMS %0.3f, 1.5 x MCRB %0.3f (1/64 symbol)",
+               group == 0 ? 10 : 6, noisy_count[group], rms, bound);
+      if (rms > bound) fail("TOA RMS above 1.5 x MCRB");
+    end
+    $display("TOA without noise: worst error %0.3f (1/64 symbol)", real'(clean_worst) / 1000.0);
+    $display("%0d bursts in %0d cycles", finished, cycles);
+    if (errors == 0) begin
+      $display("PASS fsync");
+    end else begin
+      $display("FAIL fsync, %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,218 @@
+// Frame sync invariants: retirement order, descriptor slots and the post sequence
+
+module sw_fsync_chk
+  import sw_pkg::*;
+#(
+    parameter int unsigned NumChannels = 32,
+    localparam int unsigned ChannelIndexWidth = $clog2(NumChannels)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                         symbol_valid_i,
+    input logic [ChannelIndexWidth-1:0] symbol_channel_i,
+    input logic                         writeback_valid_i,
+    input logic [ChannelIndexWidth-1:0] writeback_channel_i,
+
+    input logic                         soft_valid_i,
+    input logic [ChannelIndexWidth-1:0] soft_channel_i,
+    input logic [      NumChannels-1:0] soft_room_i,
+
+    input logic                         post_valid_i,
+    input logic [                  1:0] post_kind_i,
+    input logic [ChannelIndexWidth-1:0] post_channel_i,
+    input logic                         post_slot_i,
+    input logic [                 15:0] post_symbols_i,
+
+    input logic                         take_i,
+    input logic [ChannelIndexWidth-1:0] take_channel_i,
+    input logic [      NumChannels-1:0] header_ready_i,
+
+    input logic                            allocate_i,
+    input logic    [ChannelIndexWidth-1:0] allocate_channel_i,
+    input logic    [      NumChannels-1:0] next_slot_i,
+    input logic    [      NumChannels-1:0] free_i,
+    input logic                            write_i,
+    input logic    [ChannelIndexWidth-1:0] write_channel_i,
+    input logic                            write_slot_i,
+    input status_e                         write_status_i,
+
+    input logic divide_start_i,
+    input logic divide_busy_i
+);
+
+  localparam int unsigned Latency = 24;
+  localparam int unsigned Spacing = 8;
+  localparam logic [1:0] KindHeader = 2'd0;
+  localparam logic [1:0] KindBurst = 2'd1;
+  localparam logic [1:0] KindMarker = 2'd2;
+  localparam logic [1:0] KindAbort = 2'd3;
+
+  typedef enum logic [1:0] {
+    BurstIdle,
+    BurstFound,
+    BurstHeader,
+    BurstPayload
+  } burst_e;
+
+  logic [Latency-1:0] valid_history;
+  logic [Latency-1:0][ChannelIndexWidth-1:0] channel_history;
+  logic [NumChannels-1:0] in_flight;
+  logic [1:0] allocated[NumChannels];
+  burst_e burst[NumChannels];
+  logic [15:0] written[NumChannels];
+  logic [15:0] expected[NumChannels];
+  logic [1:0] slot_of[NumChannels];
+
+  // Retirement
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_flight <= '0;
+    end else begin
+      if (writeback_valid_i) begin
+        in_flight[writeback_channel_i] <= 1'b0;
+      end
+      if (symbol_valid_i) begin
+        in_flight[symbol_channel_i] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i |-> !in_flight[symbol_channel_i]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i |=> !symbol_valid_i [* Spacing - 1]);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid_history <= '0;
+    end else begin
+      valid_history <= {valid_history[Latency-2:0], symbol_valid_i};
+    end
+    channel_history <= {channel_history[Latency-2:0], symbol_channel_i};
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i == valid_history[Latency-1]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i |-> writeback_channel_i == channel_history[Latency-1]);
+
+  // Burst sequence per channel
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        allocated[channel] <= '0;
+        burst[channel] <= BurstIdle;
+        written[channel] <= '0;
+        expected[channel] <= '0;
+        slot_of[channel] <= '0;
+      end
+    end else begin
+      if (soft_valid_i) begin
+        written[soft_channel_i] <= written[soft_channel_i] + 1'b1;
+      end
+      if (allocate_i) begin
+        allocated[allocate_channel_i][next_slot_i[allocate_channel_i]] <= 1'b1;
+        burst[allocate_channel_i] <= BurstFound;
+        written[allocate_channel_i] <= '0;
+        slot_of[allocate_channel_i] <= {1'b0, next_slot_i[allocate_channel_i]};
+      end
+      if (post_valid_i) begin
+        unique case (post_kind_i)
+          KindHeader: burst[post_channel_i] <= BurstHeader;
+          KindBurst: begin
+            burst[post_channel_i] <= BurstPayload;
+            expected[post_channel_i] <= post_symbols_i;
+            written[post_channel_i] <= '0;
+          end
+          default: burst[post_channel_i] <= BurstIdle;
+        endcase
+      end
+      if (write_i) begin
+        allocated[write_channel_i][write_slot_i] <= 1'b0;
+        burst[write_channel_i] <= BurstIdle;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      allocate_i |-> free_i[allocate_channel_i] && burst[allocate_channel_i] == BurstIdle &&
+      !allocated[allocate_channel_i][next_slot_i[allocate_channel_i]]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_i |-> allocated[write_channel_i][write_slot_i] && burst[write_channel_i] != BurstIdle &&
+      slot_of[write_channel_i] == {1'b0, write_slot_i});
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_i && write_status_i == StatusOk |-> burst[write_channel_i] == BurstPayload &&
+      written[write_channel_i] + 16'(soft_valid_i && soft_channel_i == write_channel_i) ==
+      expected[write_channel_i]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      soft_valid_i |-> soft_room_i[soft_channel_i] &&
+      (burst[soft_channel_i] == BurstFound || burst[soft_channel_i] == BurstPayload ||
+      (post_valid_i && post_kind_i == KindHeader && post_channel_i == soft_channel_i)));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      post_valid_i && post_kind_i == KindHeader |-> burst[post_channel_i] == BurstFound &&
+      written[post_channel_i] + 1'b1 == 16'(HeaderSymbols));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      post_valid_i && post_kind_i == KindBurst |-> burst[post_channel_i] == BurstHeader &&
+      post_symbols_i >= 16'd2 && slot_of[post_channel_i] == {1'b0, post_slot_i});
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      post_valid_i && post_kind_i == KindMarker |->
+      (burst[post_channel_i] == BurstFound || burst[post_channel_i] == BurstHeader) &&
+      write_i && write_channel_i == post_channel_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      post_valid_i && post_kind_i == KindAbort |-> burst[post_channel_i] == BurstPayload &&
+      write_i && write_channel_i == post_channel_i);
+
+  // Header results
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_i |-> header_ready_i[take_channel_i]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_i |=> !take_i || take_channel_i != $past(
+      take_channel_i
+  ));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start_i |-> !divide_busy_i);
+
+endmodule
+
+bind sw_frame_sync sw_fsync_chk #(
+    .NumChannels(NumChannels)
+) u_fsync_chk (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .symbol_valid_i     (symbol.valid),
+    .symbol_channel_i   (symbol.channel),
+    .writeback_valid_i  (writeback.valid),
+    .writeback_channel_i(writeback.channel),
+    .soft_valid_i       (soft_ring.valid),
+    .soft_channel_i     (soft_ring.channel),
+    .soft_room_i        (soft_ring.room),
+    .post_valid_i       (post.valid),
+    .post_kind_i        (post.kind),
+    .post_channel_i     (post.channel),
+    .post_slot_i        (post.slot),
+    .post_symbols_i     (post.symbols),
+    .take_i             (header.take),
+    .take_channel_i     (header.take_channel),
+    .header_ready_i     (header.ready),
+    .allocate_i         (descriptor.allocate),
+    .allocate_channel_i (descriptor.allocate_channel),
+    .next_slot_i        (descriptor.next_slot),
+    .free_i             (descriptor.free),
+    .write_i            (descriptor.write),
+    .write_channel_i    (descriptor.write_channel),
+    .write_slot_i       (descriptor.write_slot),
+    .write_status_i     (descriptor.write_data.status),
+    .divide_start_i     (u_peak.divide_start),
+    .divide_busy_i      (u_peak.u_divider.busy_o)
+);

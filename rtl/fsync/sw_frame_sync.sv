@@ -1,0 +1,624 @@
+// Frame sync, the last stage of the demodulator pipeline. Every symbol record passes a fixed
+// 24-cycle pipeline and retires as one write-back, in order. While a channel searches, the
+// record feeds the UW correlator, and a confirmed peak yields the TOA, the rotation and a timing
+// and phase preset. After the UW the decisions go to the soft ring, and the burst ends after its
+// payload length, on a header failure or on a truncation.
+
+module sw_frame_sync
+  import sw_pkg::CountWidth, sw_pkg::EsN0Width, sw_pkg::FreqWidth, sw_pkg::HeaderSymbols;
+  import sw_pkg::IssueSamples, sw_pkg::SoftWidth, sw_pkg::StepWidth, sw_pkg::ToaWidth;
+  import sw_pkg::soft_t, sw_pkg::header_t, sw_pkg::mode_e, sw_pkg::status_e;
+  import sw_pkg::ModeTrack, sw_pkg::ModeSearch, sw_pkg::EventUwMiss;
+  import sw_pkg::StatusOk, sw_pkg::StatusHdrFail, sw_pkg::StatusTruncated;
+  import sw_demod_pkg::MuWidth, sw_demod_pkg::PhaseWidth;
+  import sw_fsync_pkg::*;
+  import sw_ctx_pkg::*;
+#(
+    parameter int unsigned NumChannels = 32,
+    parameter int unsigned MaxDepth = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    sw_symbol_if.sink      symbol,
+    sw_writeback_if.source writeback,
+    sw_soft_if.writer      soft_ring,
+    sw_post_if.source      post,
+    sw_header_if.user      header,
+    sw_descriptor_if.user  descriptor,
+    sw_event_if.source     events
+);
+
+  localparam int unsigned ChannelIndexWidth = $clog2(NumChannels);
+  localparam int unsigned Stages = 23;
+
+  typedef post.post_e post_kind_e;
+
+  // Post kinds in the encoding of sw_post_if
+  localparam post_kind_e KindHeader = post_kind_e'(2'd0);
+  localparam post_kind_e KindBurst = post_kind_e'(2'd1);
+  localparam post_kind_e KindMarker = post_kind_e'(2'd2);
+  localparam post_kind_e KindAbort = post_kind_e'(2'd3);
+
+  typedef enum logic [2:0] {
+    StepSearch,
+    StepPreset,
+    StepTrack,
+    StepEnd,
+    StepLeave
+  } step_select_e;
+
+  // One symbol record on its way through the pipeline, with the results gathered for it
+  typedef struct packed {
+    logic [ChannelIndexWidth-1:0] channel;
+    logic flush;
+    logic locked;
+    logic signed [EsN0Width-1:0] esn0;
+    soft_t decision;
+    logic [CountWidth+MuWidth-1:0] tau_position;
+    step_t step;
+    ctx_t ctx;
+    logic signed [FreqWidth:0] freq_total;
+    logic signed [31:0] freq_hz;
+    logic header_ok;
+    header_t header;
+    logic [15:0] payload_symbols;
+    logic confirm;
+  } visit_t;
+
+  // What the visit does, from t = 20
+  typedef struct packed {
+    fsync_ctx_t fsync;
+    mode_e mode;
+    logic flush;
+    logic rearm_wait;
+    logic wait_header;
+    logic wait_descriptor;
+    step_t step;
+    logic found;
+    logic miss;
+    logic soft_write;
+    logic post_valid;
+    post_kind_e post_kind;
+    status_e post_status;
+    logic take;
+    logic report;
+    status_e report_status;
+    logic report_header_ok;
+    header_t report_header;
+    logic report_freq_now;
+  } outcome_t;
+
+  logic [Stages-1:0] stage;
+  visit_t incoming;
+  visit_t early;
+  visit_t middle;
+  visit_t late;
+  outcome_t outcome;
+  outcome_t decision;
+
+  // Correlator and peak results
+  logic [SignalLevelWidth-1:0] level;
+  logic [MagnitudeWidth-1:0] threshold;
+  logic signed [SoftWidth-1:0] carry_soft;
+  logic signed [MetricWidth-1:0] metric_symbol[NumPhases];
+  logic signed [MetricWidth-1:0] metric_half[NumPhases];
+  logic [MagnitudeWidth-1:0] best_magnitude;
+  logic [1:0] best_phase;
+  logic best_half;
+  logic best_negative;
+  logic signed [MetricWidth-1:0] best_lower;
+  logic signed [MetricWidth-1:0] best_upper;
+  logic confirm;
+  logic signed [DeltaWidth-1:0] delta;
+
+  // Header, frequency and timing results
+  logic header_ok;
+  header_t header_decoded;
+  logic [15:0] payload_symbols;
+  logic signed [FreqWidth:0] freq_total;
+  logic signed [RateWidth+1:0] hz_product;
+  logic [StepWidth-1:0] preset_advance;
+  logic [MuWidth-1:0] preset_mu;
+  logic [ToaWidth-1:0] toa;
+  logic [PhaseWidth-1:0] preset_phase;
+
+  // Headers that arrive after their burst was flushed
+  logic [NumChannels-1:0] discard;
+  logic discard_take;
+  logic [ChannelIndexWidth-1:0] discard_channel;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stage <= '0;
+    end else begin
+      stage <= {stage[Stages-2:0], symbol.valid};
+    end
+  end
+
+  // First symbol of a burst starts a fresh context from the acquisition result
+  always_comb begin
+    incoming = '0;
+    incoming.channel = ChannelIndexWidth'(symbol.channel);
+    incoming.flush = symbol.symbol.flush;
+    incoming.locked = symbol.symbol.locked;
+    incoming.esn0 = symbol.symbol.esn0;
+    incoming.decision = symbol.symbol.decision;
+    incoming.tau_position = symbol.symbol.tau_position;
+    incoming.step = symbol.symbol.step;
+    incoming.ctx = symbol.symbol.ctx;
+    if (symbol.symbol.first) begin
+      incoming.ctx.fsync = '0;
+      incoming.ctx.fsync.state = FsPreamble;
+      incoming.ctx.fsync.uw_select = symbol.symbol.init.uw_select;
+      incoming.ctx.fsync.coarse_freq = symbol.symbol.init.coarse_freq;
+      incoming.ctx.fsync.sym_rate = RateWidth'(symbol.symbol.init.sym_rate);
+    end
+  end
+
+  sw_uw_correlator #(
+      .NumChannels(NumChannels)
+  ) u_correlator (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (symbol.valid),
+      .channel_i      (incoming.channel),
+      .search_i       ((incoming.ctx.fsync.state == FsPreamble) && !incoming.flush),
+      .first_i        (symbol.symbol.first),
+      .symbol_count_i (incoming.ctx.fsync.symbol_count),
+      .uw_select_i    (incoming.ctx.fsync.uw_select),
+      .level_i        (incoming.ctx.fsync.level),
+      .carry_soft_i   (incoming.ctx.fsync.carry_soft),
+      .interp_i       (symbol.symbol.interp),
+      .level_o        (level),
+      .threshold_o    (threshold),
+      .carry_soft_o   (carry_soft),
+      .metric_symbol_o(metric_symbol),
+      .metric_half_o  (metric_half)
+  );
+
+  sw_fsync_header #(
+      .MaxDepth(MaxDepth)
+  ) u_header (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (stage[0]),
+      .bits_i     (header.bits[early.channel]),
+      .header_ok_o(header_ok),
+      .header_o   (header_decoded),
+      .symbols_o  (payload_symbols)
+  );
+
+  // Frequency offset in Hz, (coarse + loop) cycles per symbol times the symbol rate
+  always_ff @(posedge clk_i) begin
+    if (stage[0]) begin
+      freq_total <= (FreqWidth + 1)'(early.ctx.fsync.coarse_freq) +
+          (FreqWidth + 1)'(early.ctx.carrier.freq);
+    end
+  end
+
+  sw_fsync_multiplier #(
+      .AWidth     (FreqWidth + 1),
+      .BWidth     (RateWidth + 1),
+      .SplitWidth (RateWidth / 2),
+      .ResultLsb  (FreqWidth),
+      .ResultWidth(RateWidth + 2)
+  ) u_hz (
+      .clk_i    (clk_i),
+      .a_i      (freq_total),
+      .b_i      ($signed({1'b0, early.ctx.fsync.sym_rate})),
+      .product_o(hz_product)
+  );
+
+  // Early segment, t = 0 to 7
+  always_ff @(posedge clk_i) begin
+    if (symbol.valid) begin
+      early <= incoming;
+    end else begin
+      if (stage[1]) begin
+        early.freq_total <= freq_total;
+      end
+      if (stage[2]) begin
+        early.ctx.fsync.level <= level;
+      end
+      if (stage[3]) begin
+        early.ctx.fsync.carry_soft <= carry_soft;
+        early.freq_hz <= 32'(hz_product);
+      end
+      if (stage[6]) begin
+        early.header_ok <= header_ok;
+        early.header <= header_decoded;
+        early.payload_symbols <= payload_symbols;
+      end
+    end
+  end
+
+  sw_uw_peak u_peak (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .metrics_valid_i (stage[7]),
+      .metric_symbol_i (metric_symbol),
+      .metric_half_i   (metric_half),
+      .edge_symbol_i   (middle.ctx.fsync.edge_symbol),
+      .edge_half_i     (middle.ctx.fsync.edge_half),
+      .decide_i        (stage[9]),
+      .threshold_i     (threshold),
+      .peak_magnitude_i(middle.ctx.fsync.peak_magnitude),
+      .peak_phase_i    (middle.ctx.fsync.peak_phase),
+      .peak_half_i     (middle.ctx.fsync.peak_half),
+      .peak_negative_i (middle.ctx.fsync.peak_negative),
+      .peak_lower_i    (middle.ctx.fsync.peak_lower),
+      .peak_upper_i    (middle.ctx.fsync.peak_upper),
+      .best_magnitude_o(best_magnitude),
+      .best_phase_o    (best_phase),
+      .best_half_o     (best_half),
+      .best_negative_o (best_negative),
+      .best_lower_o    (best_lower),
+      .best_upper_o    (best_upper),
+      .confirm_o       (confirm),
+      .delta_o         (delta)
+  );
+
+  // Middle segment, t = 8 to 15. The previous candidate is read at t = 9, so this visit's
+  // candidate replaces it only afterwards.
+  always_ff @(posedge clk_i) begin
+    if (stage[7]) begin
+      middle <= early;
+    end else if (stage[10]) begin
+      logic [15:0] count;
+      count = middle.ctx.fsync.symbol_count;
+      middle.confirm <= confirm;
+      middle.ctx.fsync.edge_symbol <= metric_symbol[NumPhases-1];
+      middle.ctx.fsync.edge_half <= metric_half[NumPhases-1];
+      if (count >= 16'(FirstCandidate) && count <= 16'(LastCandidate)) begin
+        middle.ctx.fsync.peak_magnitude <= best_magnitude;
+      end else begin
+        middle.ctx.fsync.peak_magnitude <= '0;
+      end
+      middle.ctx.fsync.peak_phase <= best_phase;
+      middle.ctx.fsync.peak_half <= best_half;
+      middle.ctx.fsync.peak_negative <= best_negative;
+      middle.ctx.fsync.peak_lower <= best_lower;
+      middle.ctx.fsync.peak_upper <= best_upper;
+      if (confirm) begin
+        middle.ctx.fsync.rotation   <= {middle.ctx.fsync.peak_negative, middle.ctx.fsync.peak_half};
+        middle.ctx.fsync.peak_phase <= middle.ctx.fsync.peak_phase;
+        middle.ctx.fsync.peak_half  <= middle.ctx.fsync.peak_half;
+      end
+    end
+  end
+
+  // Late segment, t = 16 to 23, timing results from t = 20
+  always_ff @(posedge clk_i) begin
+    if (stage[15]) begin
+      late <= middle;
+    end
+  end
+
+  sw_uw_timing u_timing (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (stage[18]),
+      .delta_i        (delta),
+      .phase_i        (late.ctx.fsync.peak_phase),
+      .half_i         (late.ctx.fsync.peak_half),
+      .tau_sample_i   (late.tau_position[CountWidth+MuWidth-1:MuWidth]),
+      .tau_fraction_i (late.tau_position[MuWidth-1-:SubWidth]),
+      .fetch_offset_i (late.ctx.fsync.fetch_offset),
+      .freq_i         (late.freq_total),
+      .carrier_phase_i(late.ctx.carrier.phase),
+      .rotation_i     (late.ctx.fsync.rotation),
+      .advance_o      (preset_advance),
+      .mu_o           (preset_mu),
+      .toa_o          (toa),
+      .carrier_phase_o(preset_phase)
+  );
+
+  // Visit outcome
+  always_comb begin
+    fsync_ctx_t fsync;
+    logic [4:0] total;
+    logic [2:0] lag;
+    logic payload_posted;
+    logic end_burst;
+    step_select_e step_select;
+
+    fsync = late.ctx.fsync;
+    decision = '0;
+    decision.mode = ModeTrack;
+    step_select = StepTrack;
+    decision.step = late.step;
+    decision.report_header = late.ctx.fsync.header;
+    payload_posted = (fsync.state == FsPayload) || (fsync.state == FsFinal);
+    end_burst = 1'b0;
+
+    unique case (fsync.state)
+      FsPreamble: begin
+        if (late.flush) begin
+          decision.mode = ModeSearch;
+          step_select   = StepLeave;
+        end else if (late.confirm) begin
+          decision.found = 1'b1;
+          step_select = StepPreset;
+          fsync.state = FsHeader;
+          fsync.uw_found = 1'b1;
+          fsync.symbol_count = '0;
+          fsync.fetch_offset = '0;
+        end else if (fsync.symbol_count > 16'(LastCandidate)) begin
+          decision.miss = 1'b1;
+          decision.mode = ModeSearch;
+          decision.rearm_wait = 1'b1;
+          step_select = StepLeave;
+        end else begin
+          decision.wait_descriptor = 1'b1;
+          step_select = StepSearch;
+          fsync.symbol_count = fsync.symbol_count + 1'b1;
+        end
+      end
+
+      FsHeader: begin
+        if (late.flush || !late.locked) begin
+          end_burst = 1'b1;
+        end else begin
+          decision.soft_write = 1'b1;
+          fsync.symbol_count  = fsync.symbol_count + 1'b1;
+          if (fsync.symbol_count == 16'(HeaderSymbols)) begin
+            decision.post_valid = 1'b1;
+            decision.post_kind = KindHeader;
+            decision.wait_header = 1'b1;
+            fsync.state = FsWaitHead;
+          end
+        end
+      end
+
+      FsWaitHead: begin
+        decision.take = 1'b1;
+        if (late.flush || !late.locked) begin
+          end_burst = 1'b1;
+        end else if (!late.header_ok) begin
+          decision.post_valid = 1'b1;
+          decision.post_kind = KindMarker;
+          decision.post_status = StatusHdrFail;
+          decision.report = 1'b1;
+          decision.report_status = StatusHdrFail;
+          decision.report_header = late.header;
+          decision.report_freq_now = 1'b1;
+          decision.mode = ModeSearch;
+          decision.rearm_wait = 1'b1;
+          step_select = StepLeave;
+        end else begin
+          decision.post_valid = 1'b1;
+          decision.post_kind = KindBurst;
+          decision.report_header = late.header;
+          decision.soft_write = 1'b1;
+          fsync.header = late.header;
+          fsync.freq_hz = late.freq_hz;
+          fsync.remaining = late.payload_symbols - 1'b1;
+          fsync.state = FsPayload;
+        end
+      end
+
+      FsPayload: begin
+        if (late.flush || !late.locked) begin
+          end_burst = 1'b1;
+        end else begin
+          decision.soft_write = 1'b1;
+          fsync.remaining = fsync.remaining - 1'b1;
+        end
+      end
+
+      FsFinal: begin
+        if (late.flush || !late.locked) begin
+          end_burst = 1'b1;
+        end else begin
+          decision.soft_write = 1'b1;
+          decision.report = 1'b1;
+          decision.report_status = StatusOk;
+          decision.report_header_ok = 1'b1;
+          decision.mode = ModeSearch;
+          step_select = StepEnd;
+        end
+      end
+
+      default: begin
+        end_burst = 1'b1;
+      end
+    endcase
+
+    // The next symbol is the last one, so it issues once its decision samples are in
+    if (!end_burst && (decision.mode == ModeTrack) && (fsync.state == FsPayload) &&
+        (fsync.remaining == 16'd1)) begin
+      fsync.state = FsFinal;
+      decision.step.need = late.step.need - 1'b1;
+    end
+
+    // Truncation after the UW
+    if (end_burst) begin
+      decision.post_valid = 1'b1;
+      decision.post_kind = payload_posted ? KindAbort : KindMarker;
+      decision.post_status = StatusTruncated;
+      decision.report = 1'b1;
+      decision.report_status = StatusTruncated;
+      decision.report_header_ok = payload_posted;
+      decision.report_header = payload_posted ? late.ctx.fsync.header : '0;
+      decision.report_freq_now = !payload_posted;
+      decision.mode = ModeSearch;
+      decision.rearm_wait = 1'b1;
+      step_select = StepLeave;
+    end
+
+    if (decision.mode == ModeSearch) begin
+      decision.flush = late.flush;
+      decision.rearm_wait = decision.rearm_wait || late.flush;
+      fsync.state = FsPreamble;
+      fsync.uw_found = 1'b0;
+    end
+
+    // Fetch steps. The demodulator proposes its next fetch relative to this visit's base.
+    total = 5'(late.step.advance) + 5'(late.step.fetch_offset) + 5'(late.ctx.fsync.fetch_offset);
+    lag   = (total > 5'(SearchLag)) ? 3'(SearchLag) : total[2:0];
+    unique case (step_select)
+      StepSearch: begin
+        decision.step.advance = StepWidth'(total - 5'(lag));
+        decision.step.fetch_offset = lag;
+        decision.step.need = late.step.need - StepWidth'(late.step.fetch_offset) + StepWidth'(lag);
+        fsync.fetch_offset = lag;
+      end
+      StepEnd: begin
+        decision.step.advance = StepWidth'(5) + StepWidth'(late.tau_position[MuWidth-1]) +
+            StepWidth'(late.ctx.fsync.fetch_offset);
+        decision.step.fetch_offset = '0;
+        decision.step.need = StepWidth'(IssueSamples);
+      end
+      StepLeave: begin
+        decision.step.advance = StepWidth'(total);
+        decision.step.fetch_offset = '0;
+        decision.step.need = StepWidth'(IssueSamples);
+      end
+      default: begin
+      end
+    endcase
+
+    decision.fsync = fsync;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage[19]) begin
+      outcome <= decision;
+    end
+  end
+
+  // PostBurst goes out a cycle ahead of payload symbol 0, every other post with its symbol
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      post.valid <= 1'b0;
+    end else begin
+      post.valid <= 1'b0;
+      if (stage[20] && outcome.post_valid && (outcome.post_kind == KindBurst)) begin
+        post.valid <= 1'b1;
+      end
+      if (stage[21] && outcome.post_valid && (outcome.post_kind != KindBurst)) begin
+        post.valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage[20] || stage[21]) begin
+      post.kind <= outcome.post_kind;
+      post.channel <= late.channel;
+      post.slot <= late.ctx.fsync.slot;
+      post.symbols <= late.payload_symbols;
+      post.header <= outcome.report_header;
+      post.status <= outcome.post_status;
+    end
+  end
+
+  // Soft symbol, report descriptor, slot allocation, header take and events
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      soft_ring.valid <= 1'b0;
+      descriptor.write <= 1'b0;
+      descriptor.allocate <= 1'b0;
+      events.valid <= 1'b0;
+    end else begin
+      soft_ring.valid <= stage[21] && outcome.soft_write;
+      descriptor.write <= stage[21] && outcome.report;
+      descriptor.allocate <= stage[21] && outcome.found;
+      events.valid <= stage[21] && outcome.miss;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage[21]) begin
+      soft_ring.channel <= late.channel;
+      soft_ring.data <= late.decision;
+      descriptor.write_channel <= late.channel;
+      descriptor.allocate_channel <= late.channel;
+      descriptor.write_slot <= late.ctx.fsync.slot;
+      descriptor.write_data.toa <= late.ctx.fsync.toa;
+      descriptor.write_data.freq_hz <= outcome.report_freq_now ? late.freq_hz :
+          late.ctx.fsync.freq_hz;
+      descriptor.write_data.esn0 <= late.esn0;
+      descriptor.write_data.rotation <= late.ctx.fsync.rotation;
+      descriptor.write_data.header_ok <= outcome.report_header_ok;
+      descriptor.write_data.header <= outcome.report_header;
+      descriptor.write_data.status <= outcome.report_status;
+      events.channel <= late.channel;
+    end
+  end
+
+  assign events.kind = EventUwMiss;
+
+  // A flushed burst may leave a header job behind. Its result is taken and dropped when it
+  // arrives, so that it cannot be mistaken for the next burst's header.
+  always_comb begin
+    discard_take = 1'b0;
+    discard_channel = '0;
+    for (int channel = NumChannels - 1; channel >= 0; channel--) begin
+      if (discard[channel] && header.ready[channel]) begin
+        discard_take = 1'b1;
+        discard_channel = ChannelIndexWidth'(channel);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      header.take <= 1'b0;
+      header.take_channel <= '0;
+      discard <= '0;
+    end else begin
+      header.take <= 1'b0;
+      if (stage[21] && outcome.take) begin
+        if (header.ready[late.channel]) begin
+          header.take <= 1'b1;
+          header.take_channel <= late.channel;
+        end else begin
+          discard[late.channel] <= 1'b1;
+        end
+      end else if (discard_take) begin
+        header.take <= 1'b1;
+        header.take_channel <= discard_channel;
+        discard[discard_channel] <= 1'b0;
+      end
+    end
+  end
+
+  // Write-back
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      writeback.valid <= 1'b0;
+    end else begin
+      writeback.valid <= stage[22];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage[22]) begin
+      ctx_t  ctx;
+      step_t step;
+      ctx = late.ctx;
+      ctx.fsync = outcome.fsync;
+      step = outcome.step;
+      if (outcome.found) begin
+        ctx.fsync.toa = toa;
+        ctx.fsync.slot = descriptor.next_slot[late.channel];
+        ctx.timing.mu = preset_mu;
+        ctx.carrier.phase = preset_phase;
+        step.advance = preset_advance;
+        step.fetch_offset = '0;
+        step.need = StepWidth'(IssueSamples);
+      end
+      writeback.channel <= late.channel;
+      writeback.ctx <= ctx;
+      writeback.mode <= outcome.mode;
+      writeback.step <= step;
+      writeback.flush <= outcome.flush;
+      writeback.rearm_wait <= outcome.rearm_wait;
+      writeback.wait_header <= outcome.wait_header;
+      writeback.wait_descriptor <= outcome.wait_descriptor;
+    end
+  end
+
+endmodule

@@ -1,0 +1,335 @@
+// Soft unique-word correlator. Each searching visit quantizes the symbol's eight
+// interpolant rails to 4 bits against the channel's preamble level, reads the channel's
+// 64-symbol window at four timing phases (16 positions per cycle), and correlates it with
+// the UW under both the symbol and the half-symbol alignment. The new symbol then replaces
+// the oldest one in the window. Metrics appear eight cycles after the visit.
+
+module sw_uw_correlator
+  import sw_pkg::*;
+  import sw_demod_pkg::InterpWidth, sw_demod_pkg::NumInterp, sw_demod_pkg::cplx_t;
+  import sw_fsync_pkg::*;
+#(
+    parameter int unsigned NumChannels = 32,
+    localparam int unsigned ChannelIndexWidth = $clog2(NumChannels)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                                start_i,
+    input logic        [ChannelIndexWidth-1:0] channel_i,
+    input logic                                search_i,
+    input logic                                first_i,
+    input logic        [                 15:0] symbol_count_i,
+    input logic        [                  1:0] uw_select_i,
+    input logic        [ SignalLevelWidth-1:0] level_i,
+    input logic signed [        SoftWidth-1:0] carry_soft_i,
+    input cplx_t       [        NumInterp-1:0] interp_i,
+
+    output logic        [SignalLevelWidth-1:0] level_o,
+    output logic        [  MagnitudeWidth-1:0] threshold_o,
+    output logic signed [       SoftWidth-1:0] carry_soft_o,
+    output logic signed [     MetricWidth-1:0] metric_symbol_o[NumPhases],
+    output logic signed [     MetricWidth-1:0] metric_half_o  [NumPhases]
+);
+
+  localparam int unsigned WordIndexWidth = $clog2(WindowWords);
+  localparam int unsigned AddressWidth = ChannelIndexWidth + WordIndexWidth;
+  localparam int unsigned ShiftWidth = $clog2(SignalLevelWidth);
+  localparam int unsigned TermWidth = SoftWidth + 1;
+  localparam int unsigned Steps = 7;
+
+  typedef logic signed [SoftWidth-1:0] soft_value_t;
+  typedef logic signed [TermWidth-1:0] term_t;
+  typedef logic signed [InterpWidth+2:0] scaled_t;
+  typedef logic signed [MetricWidth-1:0] metric_t;
+
+  logic [Steps-1:0] step;
+
+  // Visit registers
+  logic [ChannelIndexWidth-1:0] channel;
+  logic search;
+  logic first;
+  logic [15:0] symbol_count;
+  logic [1:0] uw_select;
+  logic [SignalLevelWidth-1:0] level;
+  soft_value_t carry_soft;
+  cplx_t [NumInterp-1:0] interp;
+  logic [PositionWidth-1:0] write_position;
+
+  // Quantizer setup
+  logic [ShiftWidth-1:0] level_msb;
+  logic [ShiftWidth-1:0] msb;
+  logic [ShiftWidth-1:0] shift;
+  logic factor_three;
+  logic [SignalLevelWidth:0] sample_level;
+  logic [UwHalfSymbols-1:0] pattern;
+  scaled_t scaled_i[NumPhases];
+  scaled_t scaled_q[NumPhases];
+  scaled_t scaled_carry;
+
+  // Current symbol at each phase
+  soft_value_t current_i[NumPhases];
+  soft_value_t current_q[NumPhases];
+
+  // Window read and accumulation
+  logic [WordIndexWidth-1:0] read_word;
+  logic [WordIndexWidth-1:0] tree_word;
+  logic [WordWidth-1:0] read_data[NumPhases];
+  logic [WordWidth-1:0] window_word[NumPhases];
+  metric_t sum_ii[NumPhases];
+  metric_t sum_qq[NumPhases];
+  metric_t half_i[NumPhases];
+  metric_t half_q[NumPhases];
+
+  function automatic logic signed [TermWidth-1:0] term(input soft_value_t value,
+                                                       input logic negate);
+    logic signed [TermWidth-1:0] wide;
+    wide = TermWidth'(value);
+    return negate ? -wide : wide;
+  endfunction
+
+  function automatic scaled_t scale(input logic signed [InterpWidth-1:0] value,
+                                    input logic factor3);
+    return (scaled_t'(value) <<< 1) + (factor3 ? scaled_t'(value) : '0);
+  endfunction
+
+  function automatic soft_value_t saturate(input scaled_t value,
+                                           input logic [ShiftWidth-1:0] amount);
+    scaled_t rounded;
+    rounded = value;
+    if (amount != '0) begin
+      rounded = (value + (scaled_t'(1) <<< (amount - 1'b1))) >>> amount;
+    end
+    if (rounded > 7) begin
+      return 4'sd7;
+    end else if (rounded < -7) begin
+      return -4'sd7;
+    end
+    return soft_value_t'(rounded);
+  endfunction
+
+  function automatic metric_t tree_sum(input term_t terms[WordSlots]);
+    metric_t partial[WordSlots];
+    for (int index = 0; index < WordSlots; index++) begin
+      partial[index] = MetricWidth'(terms[index]);
+    end
+    for (int width = WordSlots / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        partial[index] = partial[2*index] + partial[2*index+1];
+      end
+    end
+    return partial[0];
+  endfunction
+
+  function automatic logic [InterpWidth-1:0] magnitude(input logic signed [InterpWidth-1:0] value);
+    return value[InterpWidth-1] ? InterpWidth'(-value) : InterpWidth'(value);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      step <= '0;
+    end else begin
+      step <= {step[Steps-2:0], start_i};
+    end
+  end
+
+  // Capture the visit
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      channel <= channel_i;
+      search <= search_i;
+      first <= first_i;
+      symbol_count <= symbol_count_i;
+      uw_select <= uw_select_i;
+      level <= level_i;
+      carry_soft <= carry_soft_i;
+      interp <= interp_i;
+      write_position <= symbol_count_i[PositionWidth-1:0];
+    end
+  end
+
+  // Quantizer step from the level, and the pattern rotated to the window
+  always_comb begin
+    level_msb = '0;
+    for (int bit_index = 0; bit_index < SignalLevelWidth; bit_index++) begin
+      if (level[bit_index]) begin
+        level_msb = ShiftWidth'(bit_index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step[0]) begin
+      logic [UwHalfSymbols-1:0] pairs;
+      sample_level <= (SignalLevelWidth + 1)'(magnitude(
+          interp[1].i
+      )) + (SignalLevelWidth + 1)'(magnitude(
+          interp[3].q
+      ));
+
+      // A lands between 3 and 4.5 steps after scaling by 2 or 3 and shifting by msb - 1
+      factor_three <= (level_msb == '0) || !level[level_msb-1'b1];
+      shift <= (level_msb == '0) ? '0 : level_msb - 1'b1;
+      msb <= level_msb;
+
+      // Position p of the window holds UW symbol (p - write_position - 1) mod 64
+      for (int pair = 0; pair < UwSymbols; pair++) begin
+        pairs[2*pair+1] = UwPattern[uw_select][UwHalfSymbols-1-2*pair];
+        pairs[2*pair]   = UwPattern[uw_select][UwHalfSymbols-2-2*pair];
+      end
+      pattern <= UwHalfSymbols'(({pairs, pairs} << (2 * (write_position + 1'b1))) >> UwHalfSymbols);
+    end
+  end
+
+  // Level average and threshold, half the noise-free peak
+  always_ff @(posedge clk_i) begin
+    if (step[1]) begin
+      logic signed [SignalLevelWidth+1:0] difference;
+      logic [SignalLevelWidth+1:0] scaled_level;
+      logic [SignalLevelWidth+7:0] threshold;
+      difference = $signed({1'b0, sample_level}) - $signed({2'b0, level});
+      if (first) begin
+        level_o <= sample_level[SignalLevelWidth-1:0];
+      end else if (symbol_count < 16'(LevelSymbols)) begin
+        level_o <= SignalLevelWidth'($signed({2'b0, level}) + (difference >>> 4));
+      end else begin
+        level_o <= level;
+      end
+      scaled_level = ((SignalLevelWidth + 2)'(level) << 1) +
+          (factor_three ? (SignalLevelWidth + 2)'(level) : '0);
+      threshold = ((SignalLevelWidth + 8)'(scaled_level) << 6) >> msb;
+      if (level == '0 || threshold >= (SignalLevelWidth + 8)'(2 ** MagnitudeWidth)) begin
+        threshold_o <= '1;
+      end else begin
+        threshold_o <= MagnitudeWidth'(threshold);
+      end
+    end
+  end
+
+  // Quantize the current symbol in two steps. Phase 0 takes its I rail from the previous visit.
+  always_ff @(posedge clk_i) begin
+    if (step[1]) begin
+      for (int phase = 1; phase < NumPhases; phase++) begin
+        scaled_i[phase] <= scale(interp[phase-1].i, factor_three);
+      end
+      for (int phase = 0; phase < NumPhases; phase++) begin
+        scaled_q[phase] <= scale(interp[phase+1].q, factor_three);
+      end
+      scaled_carry <= scale(interp[3].i, factor_three);
+    end
+    if (step[2]) begin
+      current_i[0] <= carry_soft;
+      for (int phase = 1; phase < NumPhases; phase++) begin
+        current_i[phase] <= saturate(scaled_i[phase], shift);
+      end
+      for (int phase = 0; phase < NumPhases; phase++) begin
+        current_q[phase] <= saturate(scaled_q[phase], shift);
+      end
+      carry_soft_o <= saturate(scaled_carry, shift);
+    end
+  end
+
+  // Window RAMs, read oldest word last so that it can be rewritten without a buffer. During the
+  // first 64 symbols of a burst the reads return words this burst has not written yet. Those
+  // sums are never used, because candidates start at symbol 64.
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      read_word <= symbol_count_i[PositionWidth-1-:WordIndexWidth] + 1'b1;
+    end else if (|step[2:0]) begin
+      read_word <= read_word + 1'b1;
+    end
+  end
+
+  for (genvar phase = 0; phase < NumPhases; phase++) begin : g_window
+    logic [WordWidth-1:0] merged;
+
+    always_comb begin
+      merged = window_word[phase];
+      merged[SlotWidth*write_position[PositionWidth-WordIndexWidth-1:0]+:SlotWidth] = {
+        current_i[phase], current_q[phase]
+      };
+    end
+
+    sw_ram_sp #(
+        .Depth(NumChannels * WindowWords),
+        .Width(WordWidth)
+    ) u_window (
+        .clk_i    (clk_i),
+        .enable_i (search && (|step[3:0] || step[5])),
+        .write_i  (step[5]),
+        .address_i(AddressWidth'({channel, read_word})),
+        .wdata_i  (merged),
+        .rdata_o  (read_data[phase])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|step[4:1]) begin
+      window_word <= read_data;
+    end
+    if (step[1]) begin
+      tree_word <= write_position[PositionWidth-1-:WordIndexWidth] + 1'b1;
+    end else if (|step[5:2]) begin
+      tree_word <= tree_word + 1'b1;
+    end
+  end
+
+  // Partial sums per rail
+  for (genvar phase = 0; phase < NumPhases; phase++) begin : g_sum
+    term_t terms_ii[WordSlots];
+    term_t terms_qq[WordSlots];
+    term_t terms_hi[WordSlots];
+    term_t terms_hq[WordSlots];
+
+    always_comb begin
+      for (int slot = 0; slot < WordSlots; slot++) begin
+        logic [PositionWidth-1:0] position;
+        logic [PositionWidth-1:0] next_position;
+        soft_value_t value_i;
+        soft_value_t value_q;
+        position = PositionWidth'(tree_word * WordSlots + slot);
+        next_position = position + 1'b1;
+        value_i = window_word[phase][SlotWidth*slot+SoftWidth+:SoftWidth];
+        value_q = window_word[phase][SlotWidth*slot+:SoftWidth];
+        terms_ii[slot] = '0;
+        terms_qq[slot] = '0;
+        terms_hi[slot] = '0;
+        if (position != write_position) begin
+          terms_ii[slot] = term(value_i, pattern[2*position+1]);
+          terms_qq[slot] = term(value_q, pattern[2*position]);
+          terms_hi[slot] = term(value_i, pattern[2*position]);
+        end
+        terms_hq[slot] = term(value_q, pattern[2*next_position+1]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (step[2]) begin
+        sum_ii[phase] <= tree_sum(terms_ii);
+        sum_qq[phase] <= tree_sum(terms_qq);
+        half_i[phase] <= tree_sum(terms_hi);
+        half_q[phase] <= tree_sum(terms_hq);
+      end else if (|step[5:3]) begin
+        sum_ii[phase] <= sum_ii[phase] + tree_sum(terms_ii);
+        sum_qq[phase] <= sum_qq[phase] + tree_sum(terms_qq);
+        half_i[phase] <= half_i[phase] + tree_sum(terms_hi);
+        half_q[phase] <= half_q[phase] + tree_sum(terms_hq);
+      end
+    end
+
+    // UW symbol 63 pairs with the current symbol
+    always_ff @(posedge clk_i) begin
+      if (step[6]) begin
+        metric_symbol_o[phase] <= sum_ii[phase] + sum_qq[phase] + MetricWidth'(term(
+            current_i[phase], UwPattern[uw_select][1]
+        )) + MetricWidth'(term(
+            current_q[phase], UwPattern[uw_select][0]
+        ));
+        metric_half_o[phase] <= half_q[phase] - half_i[phase] - MetricWidth'(term(
+            current_i[phase], UwPattern[uw_select][0]
+        ));
+      end
+    end
+  end
+
+endmodule
