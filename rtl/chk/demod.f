@@ -1,0 +1,1 @@
+rtl/chk/sw_demod_chk.sv

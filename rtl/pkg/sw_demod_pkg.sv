@@ -14,24 +14,90 @@ package sw_demod_pkg;
     logic signed [InterpWidth-1:0] i;
   } cplx_t;
 
+  // Carrier NCO, 2^NcoWidth is one cycle. The top PhaseWidth bits are carrier.phase.
+  localparam int unsigned NcoWidth = FreqWidth;
+  localparam int unsigned PhaseFractionWidth = NcoWidth - PhaseWidth;
+  localparam int unsigned CordicPhaseWidth = 18;
+
+  // Datapath widths
+  localparam int unsigned FarrowWidth = 16;  // interpolant with 2 fraction bits
+  localparam int unsigned RailSumWidth = InterpWidth + 1;  // |I| + |Q| of two interpolants
+  localparam int unsigned LevelWidth = RailSumWidth + 4;  // averages with 4 fraction bits
+  localparam int unsigned ErrorWidth = InterpWidth + 2;
+  localparam int unsigned NormErrorWidth = 17;
+  localparam int unsigned LockMetricWidth = 22;
+  localparam int unsigned MomentCountWidth = 9;
+  localparam int unsigned MomentAbsWidth = RailSumWidth + 8;
+  localparam int unsigned SquareWidth = 2 * (InterpWidth - 1) + 1;
+  localparam int unsigned MomentSquareWidth = SquareWidth + 5;
+  localparam int unsigned TimingIntegratorWidth = 24;
+  localparam int unsigned SymbolCountWidth = 8;
+
+  // Loop schedule in tracked symbols. The first symbol sets the NCO quadrant, the phase gear
+  // runs without integrator, then the pull-in and settle gears run until the freeze.
+  localparam int unsigned PhaseGearSymbols = 16;
+  localparam int unsigned PullGearSymbols = 48;
+  localparam int unsigned AmplitudeSymbols = 64;
+  localparam int unsigned FreezeSamples = CarrierFreezeSymbols * SamplesPerSymbol;
+  localparam int unsigned FreezeCountWidth = 16;
+  localparam int unsigned TrackGearSymbols = 32;
+
+  // Loop gains as left shifts of the normalized error, negative for right shifts
+  localparam int PhaseGearKp = 6;
+  localparam int PullGearKp = 5;
+  localparam int PullGearKi = 0;
+  localparam int SettleGearKp = 4;
+  localparam int SettleGearKi = -2;
+  localparam int EntryGearKp = 5;
+  localparam int EntryGearKi = -1;
+  localparam int TrackGearKp = 3;
+  localparam int TrackGearKi = -3;
+  localparam int TimingKp = 5;
+  localparam int TimingKi = -6;
+
+  // Averages, as right shifts
+  localparam int unsigned AmplitudeShiftMax = 4;
+  localparam int unsigned LockEnergyShift = 5;
+  localparam int unsigned LockMetricShift = 7;
+  localparam int unsigned MomentShiftMax = 8;
+
+  // Es/N0 when the noise moment is not positive, in 0.25 dB
+  localparam int EsN0Ceiling = 160;
+
   // Timing loop state kept between symbols
   typedef struct packed {
     logic [MuWidth-1:0] mu;
-    logic signed [23:0] integrator;
+    logic signed [TimingIntegratorWidth-1:0] integrator;
   } timing_ctx_t;
 
   // Carrier loop, lock, amplitude and Es/N0 state kept between symbols
   typedef struct packed {
     logic [PhaseWidth-1:0] phase;
+    logic [PhaseFractionWidth-1:0] phase_fraction;
     logic signed [FreqWidth-1:0] freq;
-    logic signed [FreqWidth-1:0] integrator;
-    logic [15:0] lock_metric;
+    logic signed [FreqWidth-1:0] coarse_freq;
+    logic [CountWidth-1:0] detect_count;
     logic locked;
-    logic [15:0] amplitude;
-    logic [7:0] soft_step;
-    logic [15:0] symbol_count;
-    logic [39:0] moment_abs;
-    logic [47:0] moment_square;
+    logic uw_seen;
+    logic [SymbolCountWidth-1:0] symbol_count;
+    logic [LevelWidth-1:0] amplitude;
+    logic [LevelWidth-1:0] lock_energy;
+    logic signed [LockMetricWidth-1:0] lock_metric;
+    logic [MomentCountWidth-1:0] moment_count;
+    logic [MomentAbsWidth-1:0] moment_abs;
+    logic [MomentSquareWidth-1:0] moment_square;
   } carrier_ctx_t;
+
+  // Position of the leading one, 0 for a zero input
+  function automatic logic [5:0] leading_one(input logic [47:0] value);
+    logic [5:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < 48; bit_index++) begin
+      if (value[bit_index]) begin
+        position = 6'(bit_index);
+      end
+    end
+    return position;
+  endfunction
 
 endpackage

@@ -1,0 +1,211 @@
+Demodulator
+===========
+
+The demodulator (``sw_demod``) does timing and carrier recovery for one symbol of one channel per
+issue. The Farrow filter forms five interpolants a sample apart, the CORDIC derotates them by the
+carrier NCO, and the back end runs the carrier loop, the timing loop, the lock detector, the Es/N0
+moments and the soft quantizer. The result leaves as one symbol record for frame sync, exactly 38
+cycles after the issue, whatever the channel and whatever else is in flight. The record's
+pass-through fields (context, init, base count) wait in a five-deep flop FIFO meanwhile.
+
+The pipeline relies on two rules of the ingest: issues are at least 8 cycles apart, and a channel
+has at most one symbol in flight. The first rule lets each front-end stage hold its result for a
+whole symbol, so the five interpolants can leave the Farrow filter one per cycle and share one
+filter and one CORDIC. The second rule means the context read at issue is always the latest.
+Nothing in the datapath depends on other channels, so a channel's records are bit-identical
+whether it runs alone or interleaved with others. The unit test checks exactly that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``sw_demod``
+     - Issue capture, first-symbol context, record FIFO, interpolant collector, record assembly
+   * - ``sw_farrow``
+     - Cubic Lagrange interpolator in Farrow form, powers of mu, interpolant sequencer
+   * - ``sw_carrier_nco``
+     - NCO phase at tau and at each interpolant
+   * - ``sw_cordic``
+     - Quarter-turn stage and 14 iterations, one per cycle
+   * - ``sw_carrier_loop``, ``sw_timing_loop``
+     - Detectors, normalization and loop filters
+   * - ``sw_lock_detector``
+     - Level and surplus averages after the UW
+   * - ``sw_esn0_moments``, ``sw_esn0``
+     - Moment averages, and their conversion to 0.25 dB steps
+   * - ``sw_soft_quantizer``
+     - Amplitude estimate and 4-bit decisions
+   * - ``sw_demod_multiplier``
+     - Signed by unsigned multiply over two registered stages
+   * - ``sw_demod_interp_if``, ``sw_demod_rotated_if``, ``sw_demod_measure_if``
+     - Interpolant stream into the CORDIC, derotated stream out of it, and the collected symbol
+
+Timing
+------
+
+The symbol instant is tau = ``base_count`` + 2 + mu / 2\ :sup:`16` samples. Interpolant m sits at
+tau + m - 1 and uses samples m to m + 3 of the issue, so ``interp[1]`` is I at tau and
+``interp[3]`` is Q at tau + T/2. We compute 6 c\ :sub:`1`, 6 c\ :sub:`2` and 6 c\ :sub:`3` from the
+samples with adds only, and mu/6, mu\ :sup:`2`/6 and mu\ :sup:`3`/6 once per symbol, so each
+interpolant costs three multiplies per rail. The interpolants leave with two fraction bits.
+
+The early-late error is sign(I(tau)) (I(tau+1) - I(tau-1)) + sign(Q(tau+2)) (Q(tau+3) - Q(tau+1)).
+Both loops normalize their error by the leading one of the amplitude estimate, so the loop gain
+varies by at most a factor of two over the 128 to 1024 LSB amplitude range. The timing loop runs
+only while ``ctx.fsync.uw_found`` is set, and its output moves the next tau by at most half a
+sample per symbol. The step we propose is ``advance`` = whole samples from ``base_count`` to the
+next tau minus 2, ``fetch_offset`` 0 and ``need`` 8, and the next mu goes into the context. Before
+the UW the step is always 4 samples with mu unchanged.
+
+Carrier
+-------
+
+The NCO is 24 bits, one cycle being 2\ :sup:`24`, and ``ctx.carrier.phase`` is its top 16 bits. The
+stored phase is the phase at the previous tau after the loop update. Each symbol adds exactly one
+symbol of the total frequency (``coarse_freq`` + ``freq``), and the interpolants get a quarter of
+it per sample away from tau. A tau move beyond the nominal 4 samples (the timing preset at the UW)
+does not move the NCO, so frame sync turns the phase by that move at the loop frequency when it
+presets the timing, as it does for the rotation.
+
+The phase error is sign(I(tau)) Q(tau) - sign(Q(tau+2)) I(tau+2). On the preamble we use the known
+symbols (I = Q = +1) instead of the decisions. That leaves one lock point instead of four and no
+decision errors at 4 dB, and it widens the pull-in range fourfold. Since the amplitude varies by 8
+to 1 and the starting phase is random, the loop runs in gears counted in tracked symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gear
+     - Applies to
+     - Phase gain
+     - Frequency gain
+   * - Quadrant
+     - the first symbol
+     - NCO turned by whole quarter cycles to the preamble point
+     - none
+   * - Phase
+     - symbols 1 to 15
+     - 2\ :sup:`6`
+     - none
+   * - Pull-in
+     - symbols 16 to 47
+     - 2\ :sup:`5`
+     - 2\ :sup:`0`
+   * - Settle
+     - from symbol 48 until ``base_count`` >= D + 928
+     - 2\ :sup:`4`
+     - 2\ :sup:`-2`
+   * - Hold
+     - from D + 928 until the UW is found
+     - none, the phase still advances
+     - none
+   * - Entry
+     - the first 32 symbols after the UW
+     - 2\ :sup:`5`
+     - 2\ :sup:`-1`
+   * - Track
+     - the rest of the burst
+     - 2\ :sup:`3`
+     - 2\ :sup:`-3`
+
+Gains multiply the normalized error, which lies between 2\ :sup:`12` and 2\ :sup:`13` times
+sin(phase error) and is limited to 17 bits. The NCO then moves by the product in units of
+2\ :sup:`-24` cycle. The timing loop uses 2\ :sup:`5` and 2\ :sup:`-6` in units of 2\ :sup:`-24`
+sample. Its integrator is kept small because it only has to follow the symbol clock error of a
+transmitter, and a wider one wandered by a tenth of a sample at 4 dB. The quadrant gear matters
+because a DA loop started near half a cycle off hangs at the unstable point and winds its
+integrator up meanwhile, and at 4 dB that often ends in a wrong quadrant at the UW.
+
+Amplitude, lock and Es/N0
+-------------------------
+
+The amplitude is the average of \|I(tau)\| + \|Q(tau+2)\| (about 2A, with the CORDIC gain of
+1.647 included) over the first 64 tracked symbols, which lie on the preamble, and is held for the
+rest of the burst. The soft decision is round(8 x / amplitude) limited to [-7, 7], so a rail
+amplitude A gives 4. The division is a shift by the amplitude's leading one and a multiply by a
+16-entry reciprocal table of its mantissa.
+
+The lock detector restarts on the first symbol with ``uw_found`` set and keeps two averages: the
+level \|I(tau)\| + \|Q(tau+2)\| over 32 symbols, and the surplus of the decision rails over the
+cross rails (\|Q(tau)\| + \|I(tau+2)\|) over 128 symbols. ``locked`` drops when the level falls
+below 5/8 of the amplitude or the surplus turns negative. When the signal goes away the level
+crosses in about 20 symbols at 10 dB, and a carrier parked on the wrong rails shows a negative
+surplus. Before the UW ``locked`` reads 1.
+
+Es/N0 uses a1, the average of \|I(tau)\| + \|Q(tau+2)\|, and a2, the average of
+I(tau)\ :sup:`2` + Q(tau+2)\ :sup:`2`, from the first symbol with ``uw_found`` set. The averages
+start as plain means and become 256-symbol running averages. Es/N0 = a1\ :sup:`2` /
+(2 a2 - a1\ :sup:`2`), taken through a leading-one detector and a 32-entry log2 table, and scaled
+to 0.25 dB as 193/1024 of the log2 difference in 1/64. The record carries the value from the
+moments before its own symbol. A noise moment of zero or less gives 40 dB, and no moments give 0.
+
+Context
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``timing.mu``
+     - Fraction of the next tau, 2\ :sup:`-16` sample
+   * - ``timing.integrator``
+     - Timing loop integrator, 2\ :sup:`-24` sample per symbol
+   * - ``carrier.phase``, ``carrier.phase_fraction``
+     - NCO phase at the last tau
+   * - ``carrier.freq``
+     - Loop frequency on top of ``coarse_freq``, 2\ :sup:`-24` cycle per symbol
+   * - ``carrier.coarse_freq``, ``carrier.detect_count``
+     - Copied from ``init`` on the first symbol
+   * - ``carrier.locked``, ``carrier.uw_seen``
+     - Last lock decision, and ``uw_found`` of the previous symbol
+   * - ``carrier.symbol_count``
+     - Tracked symbols, saturating at 255
+   * - ``carrier.amplitude``, ``carrier.lock_energy``
+     - 2A and the lock level, four fraction bits
+   * - ``carrier.lock_metric``
+     - Lock surplus, six fraction bits
+   * - ``carrier.moment_count``, ``carrier.moment_abs``, ``carrier.moment_square``
+     - Symbols since the UW (saturating at 256) and the Es/N0 moments
+
+On a ``first`` issue the timing and carrier sections are cleared and filled from ``init``, and
+``uw_found`` is read as clear because the frame sync section is not valid yet. A ``flush`` issue
+goes through the same pipeline and leaves with its context untouched and every computed field 0.
+The frame sync section always passes through unchanged.
+
+Verification
+------------
+
+The unit test (``dv/unit/demod``) draws bursts in NumPy: root-raised-cosine (0.35) transmit and
+matched filters at 4 samples per symbol, a 256-symbol preamble, the UW and random data, a carrier
+offset, a timing offset, noise and 12-bit quantization. The testbench stands in for the ingest
+(issues at least 8 cycles apart, round robin, random context on the first issue) and for frame
+sync (UW found at the first data symbol, rotation and timing preset from the true carrier and
+instants). It runs channel 0 alone, resets with another channel's symbols in flight, and then runs
+all channels interleaved. The bound checker ``sw_demod_chk`` asserts the issue rules, the fixed
+latency, the pass-through of the frame sync section and of flush records, and the record FIFO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Limit
+   * - Decision errors after the UW
+     - 1.5 times those of a NumPy receiver with the true timing and carrier, plus 8
+   * - Lock
+     - no drop on signal, down within 200 symbols after the carrier stops
+   * - Timing RMS error from the 64th data symbol
+     - 0.15 sample
+   * - Final frequency (coarse plus loop)
+     - 0.002 cycle per symbol
+   * - Es/N0 at the last symbol
+     - 1.5 dB up to 20 dB, at least 18 dB above
+   * - Channel 0 records alone and interleaved
+     - identical apart from the stand-ins' own fields
+
+``make unit-demod BUILD=small SEED=11`` passes, as does the large build. At 4 dB the error count
+sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. Note
+that a carrier offset of 0.1 of the symbol rate ahead of the matched filter leaves enough ISI in
+the NumPy bursts to cap the measured Es/N0 near 15 dB, so the high-SNR channels of the test use
+small offsets.

@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+"""OQPSK bursts and expected values for the demodulator unit test."""
+import argparse
+import os
+
+import numpy as np
+
+SPS = 4
+OVERSAMPLE = 32
+PREAMBLE = 256
+UW_SYMBOLS = 64
+DATA_START = PREAMBLE + UW_SYMBOLS
+LEAD = 24
+TAIL = 16
+ROLLOFF = 0.35
+SPAN = 12
+TRACK_START = 544
+UW_PATTERNS = [
+    'ab21157a2776f66a70887c31234cdbab',
+    '464fde2cc82c35abc31fc5fc440d9f44',
+    '33e055da6898e5c16f2c92bbec598335',
+    '586e4bfc8e815c31253e6a25e37d0ba6',
+]
+
+
+def rrc(samples_per_symbol):
+    t = np.arange(-SPAN * samples_per_symbol, SPAN * samples_per_symbol + 1) / samples_per_symbol
+    h = np.empty_like(t)
+    for k, x in enumerate(t):
+        if abs(x) < 1e-12:
+            h[k] = 1 - ROLLOFF + 4 * ROLLOFF / np.pi
+        elif abs(abs(4 * ROLLOFF * x) - 1) < 1e-12:
+            h[k] = ROLLOFF / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * ROLLOFF)) +
+                                           (1 - 2 / np.pi) * np.cos(np.pi / (4 * ROLLOFF)))
+        else:
+            h[k] = (np.sin(np.pi * x * (1 - ROLLOFF)) + 4 * ROLLOFF * x * np.cos(np.pi * x * (1 + ROLLOFF))) / \
+                (np.pi * x * (1 - (4 * ROLLOFF * x) ** 2))
+    return h
+
+
+def uw_bits(select):
+    bits = [int(c) for c in bin(int(UW_PATTERNS[select], 16))[2:].zfill(2 * UW_SYMBOLS)]
+    return np.array(bits[0::2]), np.array(bits[1::2])
+
+
+def lagrange(y, position):
+    base = int(np.floor(position))
+    mu = position - base
+    xm1, x0, x1, x2 = y[base - 1:base + 3]
+    c1 = -xm1 / 3 - x0 / 2 + x1 - x2 / 6
+    c2 = xm1 / 2 - x0 + x1 / 2
+    c3 = -xm1 / 6 + x0 / 2 - x1 / 2 + x2 / 6
+    return x0 + mu * (c1 + mu * (c2 + mu * c3))
+
+
+def make_channel(rng, config):
+    """Transmit RRC, carrier offset, noise, receive RRC, quantize to 12 bits."""
+    a_uw, b_uw = uw_bits(config['uw_select'])
+    data = config['data_symbols']
+    a = np.concatenate([np.zeros(PREAMBLE, int), a_uw, rng.integers(0, 2, data)])
+    b = np.concatenate([np.zeros(PREAMBLE, int), b_uw, rng.integers(0, 2, data)])
+    symbols = len(a)
+    total = (LEAD + symbols + TAIL) * SPS
+    t0 = LEAD * SPS + config['delay']
+
+    # Pulses at 32 times the sample rate, I at t0 + 4n and Q half a symbol later
+    fine = np.zeros(total * OVERSAMPLE, complex)
+    start = int(round(t0 * OVERSAMPLE))
+    step = SPS * OVERSAMPLE
+    fine[start + np.arange(symbols) * step] += 1 - 2 * a
+    fine[start + np.arange(symbols) * step + step // 2] += 1j * (1 - 2 * b)
+    h = rrc(SPS)
+    h_fine = rrc(SPS * OVERSAMPLE)
+    h_fine *= h[len(h) // 2] / h_fine[len(h_fine) // 2]
+    tx = np.convolve(fine, h_fine / np.sqrt(np.sum(h ** 2)), 'same')[::OVERSAMPLE]
+
+    n = np.arange(total)
+    tx = tx * np.exp(2j * np.pi * (config['freq'] * n / SPS + config['phase']))
+    if config['drop'] >= 0:
+        tx[int(t0) + SPS * config['drop']:] = 0
+    if config['esn0'] is not None:
+        sigma = np.sqrt(10 ** (-config['esn0'] / 10))
+        tx = tx + sigma * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
+    y = np.convolve(tx, h / np.sqrt(np.sum(h ** 2)), 'same') * config['amplitude']
+    y_int = np.clip(np.round(y.real), -2048, 2047) + 1j * np.clip(np.round(y.imag), -2048, 2047)
+
+    # Reference receiver with the true timing and carrier
+    errors = 0
+    last = symbols if config['drop'] < 0 else config['drop']
+    for k in range(DATA_START, last):
+        instant = t0 + SPS * k
+        rotate = lambda t: np.exp(-2j * np.pi * (config['freq'] * t / SPS + config['phase']))
+        i_value = (lagrange(y_int, instant) * rotate(instant)).real
+        q_value = (lagrange(y_int, instant + 2) * rotate(instant + 2)).imag
+        errors += int((i_value < 0) != a[k]) + int((q_value < 0) != b[k])
+    return y_int, a, b, t0, errors
+
+
+def channel_configs(rng, channels):
+    configs = []
+    for channel in range(channels):
+        config = dict(
+            uw_select=int(rng.integers(0, 4)),
+            data_symbols=int(rng.integers(400, 600)),
+            delay=float(rng.uniform(0, 4)),
+            freq=float(rng.uniform(-0.05, 0.05)),
+            residual=float(rng.uniform(-0.0012, 0.0012)),
+            phase=float(rng.uniform()),
+            amplitude=float(rng.uniform(128, 1024)),
+            esn0=float(rng.uniform(6, 16)),
+            detect_symbols=int(rng.integers(8, 24)),
+            drop=-1,
+            flush=-1,
+        )
+        configs.append(config)
+
+    # Fixed roles: clean, weakest, strong, noise-free, carrier drop, early flush
+    roles = [
+        dict(esn0=12.0),
+        dict(esn0=4.0, data_symbols=1200, freq=-0.02),
+        dict(esn0=20.0, freq=0.01, amplitude=1000.0),
+        dict(esn0=None, freq=0.01, amplitude=200.0),
+        dict(esn0=10.0, drop=DATA_START + 200),
+        dict(esn0=8.0, flush=60),
+    ]
+    for channel, role in enumerate(roles[:channels]):
+        configs[channel].update(role)
+    return configs
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument('--out', required=True)
+    parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--channels', type=int, default=8)
+    parser.add_argument('--depth', type=int, default=4)
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+    configs = channel_configs(rng, args.channels)
+    with open(os.path.join(args.out, 'channels.txt'), 'w') as index:
+        index.write(f'{args.channels}\n')
+        for channel, config in enumerate(configs):
+            y, a, b, t0, errors = make_channel(rng, config)
+            base_offset = int(rng.integers(0, 2 ** 48 - 2 ** 20))
+            detect = LEAD * SPS + SPS * config['detect_symbols']
+            freq_units = int(round(config['freq'] * 2 ** 24))
+            coarse = int(round((config['freq'] + config['residual']) * 2 ** 24))
+            phase_units = int(round(config['phase'] * 2 ** 24)) % 2 ** 24
+            t0_units = int(round(t0 * 2 ** 16))
+            esn0_quarter = -1 if config['esn0'] is None else int(round(config['esn0'] * 4))
+            # Allowed decision errors: the ideal receiver's plus margin for loop noise
+            max_errors = int(np.ceil(1.5 * errors + 8))
+            fields = [len(y), base_offset, base_offset + detect, base_offset + detect + TRACK_START,
+                      coarse, freq_units, phase_units, t0_units, config['uw_select'], len(a),
+                      DATA_START, config['drop'], config['flush'], esn0_quarter, errors, max_errors]
+            index.write(' '.join(str(value) for value in fields) + '\n')
+            with open(os.path.join(args.out, f'samples_{channel}.txt'), 'w') as handle:
+                for value in y:
+                    handle.write(f'{int(value.real)} {int(value.imag)}\n')
+            with open(os.path.join(args.out, f'bits_{channel}.txt'), 'w') as handle:
+                for bit_a, bit_b in zip(a, b):
+                    handle.write(f'{bit_a} {bit_b}\n')
+
+
+if __name__ == '__main__':
+    main()

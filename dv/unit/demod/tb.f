@@ -1,0 +1,1 @@
+dv/unit/demod/tb_demod.sv

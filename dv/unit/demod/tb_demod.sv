@@ -1,0 +1,511 @@
+// Demodulator unit testbench: NumPy bursts fed as the ingest would, frame sync stood in for
+
+module tb_demod #(
+    parameter int unsigned NumChannels = 8,
+    parameter int unsigned MaxDepth = 4
+);
+  import sw_pkg::*;
+  import sw_demod_pkg::*;
+  import sw_ctx_pkg::*;
+
+  localparam int unsigned ChannelIndexWidth = $clog2(NumChannels);
+  localparam longint SampleUnit = 64'd65536;
+  localparam int MaxGap = 14;
+  localparam int SettleSymbols = 64;
+  localparam int DropDeadline = 200;
+  localparam longint FreqTolerance = 64'd33554;  // 0.002 cycles per symbol
+  localparam real TimingRmsLimit = 0.15;  // samples
+  localparam int EsN0Tolerance = 6;  // 1.5 dB in quarter dB
+  localparam int EsN0Floor = 72;  // 18 dB
+
+  typedef struct {
+    longint samples;
+    longint base_offset;
+    longint detect;
+    longint track_start;
+    longint coarse;
+    longint freq;
+    longint phase;
+    longint t0;
+    int uw_select;
+    int symbols;
+    int data_start;
+    int drop;
+    int flush;
+    int esn0;
+    int ideal_errors;
+    int max_errors;
+  } config_t;
+
+  typedef struct {
+    bit active;
+    bit done;
+    bit in_flight;
+    bit first;
+    bit flush_issued;
+    bit found;
+    longint cursor;
+    int records;
+    int symbol;
+    ctx_t ctx;
+    step_t step;
+    ctx_t issued_ctx;
+    acq_result_t issued_init;
+    longint issued_base;
+  } state_t;
+
+  typedef struct {
+    int errors;
+    int bits;
+    int false_drops;
+    int drop_symbol;
+    real timing_square;
+    real timing_sum;
+    int timing_count;
+    longint freq_error;
+    int esn0;
+    bit esn0_seen;
+    int soft_sum;
+    int soft_count;
+    bit finished;
+  } result_t;
+
+  logic clk;
+  logic rst_n;
+  int failures;
+  int cycle;
+
+  config_t cfg[NumChannels];
+  int sample_i[NumChannels][$];
+  int sample_q[NumChannels][$];
+  int bit_a[NumChannels][$];
+  int bit_b[NumChannels][$];
+  state_t state[NumChannels];
+  result_t result[NumChannels];
+  symbol_t alone[$];
+  symbol_t together[$];
+  bit recording_alone;
+
+  sw_issue_if #(.NumChannels(NumChannels)) issue ();
+  sw_symbol_if #(.NumChannels(NumChannels)) symbol ();
+
+  sw_demod #(
+      .NumChannels(NumChannels)
+  ) u_dut (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .issue (issue.sink),
+      .symbol(symbol.source)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(input string message);
+    failures++;
+    if (failures < 20) $display("ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Vectors
+  task automatic load_vectors();
+    string directory;
+    int handle;
+    int count;
+    int value_a;
+    int value_b;
+    if (!$value$plusargs("vectors=%s", directory)) directory = ".";
+    handle = $fopen({directory, "/channels.txt"}, "r");
+    if (handle == 0) $fatal(1, "no channels.txt in %s", directory);
+    void'($fscanf(handle, "%d", count));
+    if (count != NumChannels) $fatal(1, "vectors are for %0d channels", count);
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      void'($fscanf(
+          handle,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          cfg[channel].samples,
+          cfg[channel].base_offset,
+          cfg[channel].detect,
+          cfg[channel].track_start,
+          cfg[channel].coarse,
+          cfg[channel].freq,
+          cfg[channel].phase,
+          cfg[channel].t0,
+          cfg[channel].uw_select,
+          cfg[channel].symbols,
+          cfg[channel].data_start,
+          cfg[channel].drop,
+          cfg[channel].flush,
+          cfg[channel].esn0,
+          cfg[channel].ideal_errors,
+          cfg[channel].max_errors
+      ));
+    end
+    $fclose(handle);
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      handle = $fopen($sformatf("%s/samples_%0d.txt", directory, channel), "r");
+      for (longint index = 0; index < cfg[channel].samples; index++) begin
+        void'($fscanf(handle, "%d %d", value_a, value_b));
+        sample_i[channel].push_back(value_a);
+        sample_q[channel].push_back(value_b);
+      end
+      $fclose(handle);
+      handle = $fopen($sformatf("%s/bits_%0d.txt", directory, channel), "r");
+      for (int index = 0; index < cfg[channel].symbols; index++) begin
+        void'($fscanf(handle, "%d %d", value_a, value_b));
+        bit_a[channel].push_back(value_a);
+        bit_b[channel].push_back(value_b);
+      end
+      $fclose(handle);
+    end
+  endtask
+
+  function automatic state_t cleared();
+    state_t value;
+    value.active = 1'b0;
+    value.done = 1'b0;
+    value.in_flight = 1'b0;
+    value.first = 1'b0;
+    value.flush_issued = 1'b0;
+    value.found = 1'b0;
+    value.cursor = 0;
+    value.records = 0;
+    value.symbol = 0;
+    value.ctx = '0;
+    value.step = '0;
+    value.issued_ctx = '0;
+    value.issued_init = '0;
+    value.issued_base = 0;
+    return value;
+  endfunction
+
+  function automatic void start_channel(int channel);
+    state[channel] = cleared();
+    state[channel].active = 1'b1;
+    state[channel].first = 1'b1;
+    state[channel].cursor = cfg[channel].track_start - cfg[channel].base_offset;
+    state[channel].step.need = StepWidth'(IssueSamples);
+    result[channel] = '{default: 0};
+  endfunction
+
+  // Frame sync stand-in: UW found once tau reaches the first symbol after the UW. The rotation
+  // and the carrier move for the new tau come from the true carrier, and the timing preset from
+  // the true symbol instants.
+  function automatic void find_uw(int channel, symbol_t record, longint tau);
+    longint instant;
+    longint next_symbol;
+    longint advance;
+    longint nco;
+    longint total_freq;
+    longint true_phase;
+    longint rotation;
+    longint move;
+    next_symbol = (tau + 2 * SampleUnit - cfg[channel].t0 + 4 * SampleUnit - 1) / (4 * SampleUnit);
+    instant = cfg[channel].t0 + 4 * SampleUnit * next_symbol;
+    advance = instant / SampleUnit - 2 - (record.base_count - cfg[channel].base_offset);
+    nco = {record.ctx.carrier.phase, record.ctx.carrier.phase_fraction};
+    total_freq = cfg[channel].coarse + longint'(record.ctx.carrier.freq);
+    true_phase = cfg[channel].phase + (cfg[channel].freq * tau) / (4 * SampleUnit);
+    rotation = (((true_phase - nco) % (64'd1 << 24) + (64'd1 << 24) + (64'd1 << 21)) >> 22) & 3;
+    move = instant - tau - 4 * SampleUnit;
+    nco = nco + (rotation << 22) + (total_freq * move) / (4 * SampleUnit);
+    state[channel].ctx.carrier.phase = nco[23:8];
+    state[channel].ctx.carrier.phase_fraction = nco[7:0];
+    state[channel].ctx.timing.mu = MuWidth'(instant % SampleUnit);
+    state[channel].ctx.fsync.uw_found = 1'b1;
+    state[channel].step.advance = StepWidth'(advance);
+    state[channel].step.fetch_offset = '0;
+    state[channel].step.need = StepWidth'(IssueSamples);
+    state[channel].found = 1'b1;
+    state[channel].symbol = int'(next_symbol);
+    if (advance < 0 || advance > 15)
+      fail($sformatf("channel %0d preset advance %0d", channel, advance));
+  endfunction
+
+  function automatic int magnitude(int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // One record back from the demodulator
+  function automatic void take_record(int channel, symbol_t record);
+    longint tau;
+    int n;
+    if (!state[channel].in_flight) begin
+      fail($sformatf("channel %0d record without issue", channel));
+      return;
+    end
+    state[channel].in_flight = 1'b0;
+    // Frame sync section and init are the stand-ins' own, the rest must not depend on the load
+    if (channel == 0) begin
+      symbol_t own;
+      own = record;
+      own.ctx.fsync = '0;
+      own.init = '0;
+      if (recording_alone) alone.push_back(own);
+      else together.push_back(own);
+    end
+
+    if (longint'(record.base_count) != state[channel].issued_base)
+      fail($sformatf("channel %0d base_count", channel));
+    if (record.ctx.fsync != state[channel].issued_ctx.fsync)
+      fail($sformatf("channel %0d fsync section changed", channel));
+    if (record.first != state[channel].first) fail($sformatf("channel %0d first flag", channel));
+    if (record.flush != state[channel].flush_issued)
+      fail($sformatf("channel %0d flush flag", channel));
+    if (record.flush) begin
+      if (record.ctx != state[channel].issued_ctx)
+        fail($sformatf("channel %0d flush changed the context", channel));
+      state[channel].done = 1'b1;
+      result[channel].finished = 1'b1;
+      return;
+    end
+    if (record.init != state[channel].issued_init) begin
+      fail($sformatf("channel %0d init not passed through", channel));
+    end
+    if (record.tau_position[CountWidth+MuWidth-1:MuWidth] != record.base_count + 2) begin
+      fail($sformatf("channel %0d tau sample", channel));
+    end
+
+    state[channel].first = 1'b0;
+    state[channel].records++;
+    state[channel].ctx  = record.ctx;
+    state[channel].step = record.step;
+    if (state[channel].records == 1) state[channel].ctx.fsync.uw_found = 1'b0;
+    tau = longint'(record.tau_position) - (cfg[channel].base_offset << 16);
+
+    if (state[channel].found) begin
+      n = state[channel].symbol;
+      if (n < cfg[channel].symbols && (cfg[channel].drop < 0 || n < cfg[channel].drop)) begin
+        result[channel].errors += int'((record.decision.i < 0) != (bit_a[channel][n] != 0));
+        result[channel].errors += int'((record.decision.q < 0) != (bit_b[channel][n] != 0));
+        result[channel].bits += 2;
+        result[channel].soft_sum += magnitude(
+            int'(record.decision.i)
+        ) + magnitude(
+            int'(record.decision.q)
+        );
+        result[channel].soft_count += 2;
+        if (!record.locked) result[channel].false_drops++;
+        if (n - cfg[channel].data_start >= SettleSymbols) begin
+          real error;
+          error = real'(tau - cfg[channel].t0 - 4 * SampleUnit * n) / real'(SampleUnit);
+          result[channel].timing_square += error * error;
+          result[channel].timing_sum += error;
+          result[channel].timing_count++;
+        end
+        if (n == cfg[channel].symbols - 1) begin
+          result[channel].esn0 = int'(record.esn0);
+          result[channel].esn0_seen = 1'b1;
+          result[channel].freq_error = cfg[channel].coarse + longint'(record.ctx.carrier.freq) - cfg[channel].freq;
+          result[channel].finished = 1'b1;
+        end
+      end else if (cfg[channel].drop >= 0 && n >= cfg[channel].drop && !record.locked) begin
+        result[channel].drop_symbol = n;
+        result[channel].finished = 1'b1;
+        state[channel].done = 1'b1;
+      end
+      state[channel].symbol++;
+      if (state[channel].symbol >= cfg[channel].symbols) state[channel].done = 1'b1;
+    end else if (tau >= cfg[channel].t0 + 4 * SampleUnit * cfg[channel].data_start) begin
+      find_uw(channel, record, tau);
+    end
+
+    state[channel].cursor += longint'(state[channel].step.advance) + longint'(state[channel].step.fetch_offset);
+    if (state[channel].cursor + IssueSamples > cfg[channel].samples) state[channel].done = 1'b1;
+  endfunction
+
+  function automatic acq_result_t init_of(int channel);
+    acq_result_t init;
+    init.coarse_freq = FreqWidth'(cfg[channel].coarse);
+    init.detect_count = CountWidth'(cfg[channel].detect);
+    init.uw_select = 2'(cfg[channel].uw_select);
+    init.sym_rate = 32'd256000;
+    return init;
+  endfunction
+
+
+  // Record monitor
+  always @(posedge clk) begin
+    if (rst_n && symbol.valid) begin
+      take_record(int'(symbol.channel), symbol.symbol);
+    end
+  end
+
+  // Ingest stand-in: round robin over channels with nothing in flight, at least 8 cycles apart
+  task automatic drive(input int max_cycles);
+    int gap;
+    int next;
+    int channel;
+    gap  = 0;
+    next = 0;
+    for (int run = 0; run < max_cycles; run++) begin
+      bit busy;
+      @(negedge clk);
+      issue.valid = 1'b0;
+      gap++;
+      busy = 1'b0;
+      for (int scan = 0; scan < NumChannels; scan++) begin
+        if (state[scan].active && (!state[scan].done || state[scan].in_flight)) busy = 1'b1;
+      end
+      if (!busy) break;
+      if (gap < 8 + int'($urandom_range(0, MaxGap - 8))) continue;
+      for (int scan = 0; scan < NumChannels; scan++) begin
+        channel = (next + scan) % NumChannels;
+        if (state[channel].active && !state[channel].done && !state[channel].in_flight) begin
+          issue_symbol(channel);
+          next = channel + 1;
+          gap  = 0;
+          break;
+        end
+      end
+    end
+    @(negedge clk);
+    issue.valid = 1'b0;
+  endtask
+
+  task automatic issue_symbol(int channel);
+    ctx_t ctx;
+    logic [$bits(ctx_t)-1:0] noise;
+    longint start;
+    ctx = state[channel].ctx;
+    if (state[channel].first) begin
+      for (int word = 0; word < $bits(ctx_t); word += 32) begin
+        noise = (noise << 32) | $bits(ctx_t)'($urandom);
+      end
+      ctx = ctx_t'(noise);
+    end
+    state[channel].flush_issued = (cfg[channel].flush >= 0 && state[channel].records == cfg[channel].flush);
+    start = state[channel].cursor + longint'(state[channel].step.fetch_offset);
+    issue.valid = 1'b1;
+    issue.channel = ChannelIndexWidth'(channel);
+    issue.first = state[channel].first;
+    issue.flush = state[channel].flush_issued;
+    issue.base_count = CountWidth'(cfg[channel].base_offset + start);
+    state[channel].issued_init = state[channel].first ? init_of(channel) :
+        acq_result_t'({$urandom, $urandom, $urandom, $urandom});
+    issue.init = state[channel].issued_init;
+    issue.ctx = ctx;
+    for (int index = 0; index < IssueSamples; index++) begin
+      if (state[channel].flush_issued) begin
+        issue.samples[index] = sample_t'($urandom);
+      end else begin
+        issue.samples[index].i = SampleWidth'(sample_i[channel][start+index]);
+        issue.samples[index].q = SampleWidth'(sample_q[channel][start+index]);
+      end
+    end
+    state[channel].issued_ctx  = ctx;
+    state[channel].issued_base = cfg[channel].base_offset + start;
+    state[channel].in_flight   = 1'b1;
+  endtask
+
+  task automatic reset_dut(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    issue.valid = 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (symbol.valid) fail("symbol valid in reset");
+    end
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    failures = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    issue.valid = 1'b0;
+    recording_alone = 1'b0;
+    load_vectors();
+    for (int channel = 0; channel < NumChannels; channel++) state[channel] = cleared();
+    reset_dut(4);
+
+    // Channel 0 alone
+    recording_alone = 1'b1;
+    start_channel(0);
+    drive(2000000);
+    recording_alone = 1'b0;
+    $display("channel 0 alone: %0d records", alone.size());
+
+    // Reset with symbols of channel 1 in flight, then nothing may come out
+    start_channel(1);
+    drive(400);
+    reset_dut(3);
+    for (int channel = 0; channel < NumChannels; channel++) state[channel] = cleared();
+    repeat (60) begin
+      @(negedge clk);
+      if (symbol.valid) fail("symbol after reset");
+    end
+
+    // All channels interleaved
+    for (int channel = 0; channel < NumChannels; channel++) start_channel(channel);
+    drive(20000000);
+
+    // Checks
+    if (alone.size() != together.size()) begin
+      fail($sformatf(
+           "channel 0 gave %0d records alone, %0d interleaved", alone.size(), together.size()));
+    end else begin
+      foreach (alone[index]) begin
+        if (alone[index] != together[index]) begin
+          fail($sformatf("channel 0 record %0d differs when interleaved", index));
+          break;
+        end
+      end
+    end
+    for (int channel = 0; channel < NumChannels; channel++) check_channel(channel);
+    if (failures == 0) begin
+      $display("PASS demod unit, %0d channels", NumChannels);
+    end else begin
+      $display("FAIL demod unit, %0d errors", failures);
+    end
+    $finish;
+  end
+
+  task automatic check_channel(int channel);
+    real rms;
+    rms = (result[channel].timing_count > 0) ?
+        $sqrt(result[channel].timing_square / result[channel].timing_count) : 0.0;
+    $display(
+        "channel %0d: errors %0d/%0d (ideal %0d, limit %0d) timing rms %.3f mean %.3f freq error %0d esn0 %0d/4 dB (true %0d/4) soft mean %.2f drop %0d",
+        channel, result[channel].errors, result[channel].bits, cfg[channel].ideal_errors,
+        cfg[channel].max_errors, rms,
+        (result[channel].timing_count > 0) ? result[channel].timing_sum / result[channel].timing_count : 0.0,
+        result[channel].freq_error, result[channel].esn0, cfg[channel].esn0,
+        (result[channel].soft_count > 0) ? real'(result[channel].soft_sum) / result[channel].soft_count : 0.0,
+        result[channel].drop_symbol);
+    if (!result[channel].finished) begin
+      fail($sformatf("channel %0d did not finish", channel));
+      return;
+    end
+    if (cfg[channel].flush >= 0) return;
+    if (result[channel].errors > cfg[channel].max_errors)
+      fail($sformatf("channel %0d decision errors", channel));
+    if (result[channel].false_drops > 0)
+      fail($sformatf(
+           "channel %0d lost lock %0d times on signal", channel, result[channel].false_drops));
+    if (rms > TimingRmsLimit) fail($sformatf("channel %0d timing rms %.3f", channel, rms));
+    if (cfg[channel].drop >= 0) begin
+      if (result[channel].drop_symbol == 0 || result[channel].drop_symbol > cfg[channel].drop + DropDeadline) begin
+        fail($sformatf("channel %0d lock not dropped in time", channel));
+      end
+      return;
+    end
+    if (result[channel].freq_error > FreqTolerance || result[channel].freq_error < -FreqTolerance) begin
+      fail($sformatf("channel %0d frequency off by %0d", channel, result[channel].freq_error));
+    end
+    if (!result[channel].esn0_seen) begin
+      fail($sformatf("channel %0d no Es/N0", channel));
+    end else if (cfg[channel].esn0 < 0 || cfg[channel].esn0 > 80) begin
+      if (result[channel].esn0 < EsN0Floor)
+        fail($sformatf("channel %0d Es/N0 %0d below 18 dB", channel, result[channel].esn0));
+    end else if (result[channel].esn0 > cfg[channel].esn0 + EsN0Tolerance ||
+                 result[channel].esn0 < cfg[channel].esn0 - EsN0Tolerance) begin
+      fail($sformatf(
+           "channel %0d Es/N0 %0d against %0d", channel, result[channel].esn0, cfg[channel].esn0));
+    end
+  endtask
+
+endmodule

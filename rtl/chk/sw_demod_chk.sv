@@ -1,0 +1,137 @@
+// Demodulator invariants: issue spacing, one symbol per channel, fixed latency and pass-through
+
+module sw_demod_chk
+  import sw_pkg::*;
+  import sw_ctx_pkg::*;
+#(
+    parameter int unsigned NumChannels = 32,
+    localparam int unsigned ChannelIndexWidth = $clog2(NumChannels)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                         issue_valid_i,
+    input logic [ChannelIndexWidth-1:0] issue_channel_i,
+    input logic                         issue_flush_i,
+    input ctx_t                         issue_ctx_i,
+
+    input logic                            symbol_valid_i,
+    input logic    [ChannelIndexWidth-1:0] symbol_channel_i,
+    input symbol_t                         symbol_i,
+
+    input logic entry_push_i,
+    input logic entry_ready_i,
+    input logic entry_pop_i,
+    input logic entry_valid_i,
+    input logic measure_valid_i,
+    input logic rotated_valid_i,
+    input logic [2:0] rotated_index_i
+);
+
+  localparam int unsigned Latency = 38;
+  localparam int unsigned Spacing = 8;
+  localparam int unsigned GapWidth = 4;
+
+  logic [GapWidth-1:0] gap;
+  logic [NumChannels-1:0] in_flight;
+
+  // Cycles since the last issue, saturating
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      gap <= GapWidth'(Spacing);
+    end else if (issue_valid_i) begin
+      gap <= '0;
+    end else if (gap != '1) begin
+      gap <= gap + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_flight <= '0;
+    end else begin
+      if (symbol_valid_i) begin
+        in_flight[symbol_channel_i] <= 1'b0;
+      end
+      if (issue_valid_i) begin
+        in_flight[issue_channel_i] <= 1'b1;
+      end
+    end
+  end
+
+  // Issue rules the pipeline relies on
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i |-> gap >= GapWidth'(Spacing - 1))
+  else $error("issues closer than %0d cycles", Spacing);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_i |-> !in_flight[issue_channel_i] ||
+      (symbol_valid_i && symbol_channel_i == issue_channel_i))
+  else $error("second symbol of channel %0d in flight", issue_channel_i);
+
+  // One record per issue after the fixed latency, same channel
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_i |-> ##Latency symbol_valid_i && symbol_channel_i == $past(
+      issue_channel_i, Latency
+  ))
+  else $error("record missing or late");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) symbol_valid_i |-> $past(
+      issue_valid_i, Latency
+  ))
+  else $error("record without issue");
+
+  // Frame sync section untouched, the whole context on a flush visit
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i |-> symbol_i.ctx.fsync == $past(
+      issue_ctx_i.fsync, Latency
+  ))
+  else $error("frame sync context changed");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i && symbol_i.flush |->
+      $past(
+      issue_flush_i, Latency
+  ) && symbol_i.ctx == $past(
+      issue_ctx_i, Latency
+  ))
+  else $error("flush record changed");
+
+  // Record FIFO and interpolant sequence
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_push_i |-> entry_ready_i)
+  else $error("record FIFO overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_pop_i |-> entry_valid_i)
+  else $error("record FIFO underflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rotated_valid_i && rotated_index_i != 3'd4 |=> rotated_valid_i &&
+      rotated_index_i == $past(
+      rotated_index_i
+  ) + 1'b1)
+  else $error("interpolants out of sequence");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) measure_valid_i |=> !measure_valid_i)
+  else $error("measure longer than a cycle");
+
+endmodule
+
+bind sw_demod sw_demod_chk #(
+    .NumChannels(NumChannels)
+) u_demod_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .issue_valid_i   (issue.valid),
+    .issue_channel_i (issue.channel),
+    .issue_flush_i   (issue.flush),
+    .issue_ctx_i     (issue.ctx),
+    .symbol_valid_i  (symbol.valid),
+    .symbol_channel_i(symbol.channel),
+    .symbol_i        (symbol.symbol),
+    .entry_push_i    (entry_push),
+    .entry_ready_i   (entry_ready),
+    .entry_pop_i     (entry_pop),
+    .entry_valid_i   (entry_valid),
+    .measure_valid_i (measure.valid),
+    .rotated_valid_i (rotated.valid),
+    .rotated_index_i (rotated.index)
+);

@@ -1,0 +1,347 @@
+// Timing and carrier recovery for one symbol of one channel per issue. The Farrow filter
+// forms five interpolants a sample apart, the CORDIC derotates them by the carrier NCO, and
+// the loops, lock detector, Es/N0 estimator and soft quantizer then update the channel's
+// context. Every issue leaves as one symbol record after a fixed latency, and the record's
+// pass-through fields wait in a small FIFO meanwhile.
+
+module sw_demod
+  import sw_pkg::*;
+  import sw_demod_pkg::*;
+  import sw_ctx_pkg::*;
+#(
+    parameter int unsigned NumChannels = 32,
+    localparam int unsigned ChannelIndexWidth = $clog2(NumChannels)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    sw_issue_if.sink    issue,
+    sw_symbol_if.source symbol
+);
+
+  // The record enters the FIFO once the front end has its NCO phase and Es/N0, and leaves
+  // when the back end has finished, which fixes the latency at 38 cycles.
+  localparam int unsigned EntryDelay = 7;
+  localparam int unsigned ResultDelay = 6;
+  localparam int unsigned FifoDepth = 5;
+  localparam logic [SymbolCountWidth-1:0] SymbolCountMax = '1;
+
+  typedef struct packed {
+    logic [ChannelIndexWidth-1:0] channel;
+    logic first;
+    logic flush;
+    logic uw_found;
+    logic [CountWidth-1:0] base_count;
+    logic [CountWidth-1:0] tau_sample;
+    acq_result_t init;
+    ctx_t ctx;
+    logic [NcoWidth-1:0] phase_tau;
+    logic signed [EsN0Width-1:0] esn0;
+  } entry_t;
+
+  localparam int unsigned EntryWidth = $bits(entry_t);
+
+  logic captured;
+  logic [ChannelIndexWidth-1:0] channel;
+  logic first;
+  logic flush;
+  logic [CountWidth-1:0] base_count;
+  logic [CountWidth-1:0] tau_sample;
+  sample_t [IssueSamples-1:0] samples;
+  acq_result_t init;
+  ctx_t issued_ctx;
+  ctx_t ctx;
+
+  logic [EntryDelay-1:0] entry_delay;
+  logic [NcoWidth-1:0] phase_tau;
+  logic [CordicPhaseWidth-1:0] phases[NumInterp];
+  logic signed [EsN0Width-1:0] esn0;
+  entry_t entry_in;
+  entry_t entry;
+  logic entry_push;
+  logic entry_pop;
+  // FIFO status is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic entry_ready;
+  logic entry_valid;
+  logic [$clog2(FifoDepth+1)-1:0] entry_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cplx_t [NumInterp-2:0] staging;
+  logic [ResultDelay-1:0] result_delay;
+
+  logic [NcoWidth-1:0] loop_phase;
+  logic signed [FreqWidth-1:0] loop_freq;
+  logic [MuWidth-1:0] loop_mu;
+  logic signed [TimingIntegratorWidth-1:0] loop_integrator;
+  logic [StepWidth-1:0] loop_advance;
+  logic [LevelWidth-1:0] lock_energy;
+  logic signed [LockMetricWidth-1:0] lock_metric;
+  logic locked;
+  logic [LevelWidth-1:0] amplitude;
+  soft_t decision;
+  logic [MomentCountWidth-1:0] moment_count;
+  logic [MomentAbsWidth-1:0] moment_abs;
+  logic [MomentSquareWidth-1:0] moment_square;
+
+  sw_demod_interp_if interp ();
+  sw_demod_rotated_if rotated ();
+  sw_demod_measure_if measure ();
+
+  // Issue capture, held for the eight cycles to the next issue
+  always_ff @(posedge clk_i) begin
+    if (issue.valid) begin
+      channel <= issue.channel;
+      first <= issue.first;
+      flush <= issue.flush;
+      base_count <= issue.base_count;
+      samples <= issue.samples;
+      init <= issue.init;
+      issued_ctx <= issue.ctx;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      captured <= 1'b0;
+    end else begin
+      captured <= issue.valid;
+    end
+  end
+
+  // Context of the symbol, fresh loop state on the first symbol of a burst. The frame sync
+  // section is not valid on that symbol either, so its UW flag is read as clear.
+  always_comb begin
+    ctx = issued_ctx;
+    if (first && !flush) begin
+      ctx.timing = '0;
+      ctx.carrier = '0;
+      ctx.carrier.coarse_freq = init.coarse_freq;
+      ctx.carrier.detect_count = init.detect_count;
+      ctx.carrier.locked = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (captured) begin
+      tau_sample <= base_count + CountWidth'(2);
+    end
+  end
+
+  // Front end
+  sw_carrier_nco u_nco (
+      .clk_i        (clk_i),
+      .advance_i    (!first),
+      .phase_i      ({ctx.carrier.phase, ctx.carrier.phase_fraction}),
+      .coarse_freq_i(ctx.carrier.coarse_freq),
+      .freq_i       (ctx.carrier.freq),
+      .phase_tau_o  (phase_tau),
+      .phases_o     (phases)
+  );
+
+  sw_farrow u_farrow (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (captured),
+      .samples_i(samples),
+      .mu_i     (ctx.timing.mu),
+      .phases_i (phases),
+      .interp   (interp.source)
+  );
+
+  sw_esn0 u_esn0 (
+      .clk_i   (clk_i),
+      .count_i (ctx.carrier.moment_count),
+      .abs_i   (ctx.carrier.moment_abs),
+      .square_i(ctx.carrier.moment_square),
+      .esn0_o  (esn0)
+  );
+
+  sw_cordic u_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .interp (interp.sink),
+      .rotated(rotated.source)
+  );
+
+  // Record FIFO
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      entry_delay <= '0;
+    end else begin
+      entry_delay <= {entry_delay[EntryDelay-2:0], captured};
+    end
+  end
+
+  always_comb begin
+    entry_in = '0;
+    entry_in.channel = channel;
+    entry_in.first = first;
+    entry_in.flush = flush;
+    entry_in.uw_found = !first && issued_ctx.fsync.uw_found;
+    entry_in.base_count = base_count;
+    entry_in.tau_sample = tau_sample;
+    entry_in.init = init;
+    entry_in.ctx = ctx;
+    entry_in.phase_tau = phase_tau;
+    entry_in.esn0 = esn0;
+  end
+
+  assign entry_push = entry_delay[EntryDelay-1];
+
+  sw_fifo #(
+      .Width(EntryWidth),
+      .Depth(FifoDepth)
+  ) u_records (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (entry_push),
+      .in_ready_o (entry_ready),
+      .in_data_i  (entry_in),
+      .out_valid_o(entry_valid),
+      .out_ready_i(entry_pop),
+      .out_data_o (entry),
+      .count_o    (entry_count)
+  );
+
+  // Interpolants of one symbol
+  always_ff @(posedge clk_i) begin
+    if (rotated.valid && (rotated.index != 3'(NumInterp - 1))) begin
+      staging[2'(rotated.index)] <= rotated.value;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rotated.valid && (rotated.index == 3'(NumInterp - 1))) begin
+      measure.interp <= {rotated.value, staging[NumInterp-2:0]};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      measure.valid <= 1'b0;
+      result_delay  <= '0;
+    end else begin
+      measure.valid <= rotated.valid && (rotated.index == 3'(NumInterp - 1));
+      result_delay  <= {result_delay[ResultDelay-2:0], measure.valid};
+    end
+  end
+
+  // Back end
+  sw_carrier_loop u_carrier_loop (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .measure       (measure.sink),
+      .phase_tau_i   (entry.phase_tau),
+      .freq_i        (entry.ctx.carrier.freq),
+      .amplitude_i   (entry.ctx.carrier.amplitude),
+      .symbol_count_i(entry.ctx.carrier.symbol_count),
+      .track_count_i (entry.ctx.carrier.uw_seen ? entry.ctx.carrier.moment_count : '0),
+      .since_detect_i(FreezeCountWidth'(entry.base_count - entry.ctx.carrier.detect_count)),
+      .uw_found_i    (entry.uw_found),
+      .phase_o       (loop_phase),
+      .freq_o        (loop_freq)
+  );
+
+  sw_timing_loop u_timing_loop (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .measure     (measure.sink),
+      .mu_i        (entry.ctx.timing.mu),
+      .integrator_i(entry.ctx.timing.integrator),
+      .amplitude_i (entry.ctx.carrier.amplitude),
+      .uw_found_i  (entry.uw_found),
+      .mu_o        (loop_mu),
+      .integrator_o(loop_integrator),
+      .advance_o   (loop_advance)
+  );
+
+  sw_lock_detector u_lock_detector (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .measure    (measure.sink),
+      .amplitude_i(entry.ctx.carrier.amplitude),
+      .energy_i   (entry.ctx.carrier.lock_energy),
+      .metric_i   (entry.ctx.carrier.lock_metric),
+      .uw_found_i (entry.uw_found),
+      .uw_seen_i  (entry.ctx.carrier.uw_seen),
+      .energy_o   (lock_energy),
+      .metric_o   (lock_metric),
+      .locked_o   (locked)
+  );
+
+  sw_esn0_moments u_moments (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .measure   (measure.sink),
+      .count_i   (entry.ctx.carrier.moment_count),
+      .abs_i     (entry.ctx.carrier.moment_abs),
+      .square_i  (entry.ctx.carrier.moment_square),
+      .uw_found_i(entry.uw_found),
+      .uw_seen_i (entry.ctx.carrier.uw_seen),
+      .count_o   (moment_count),
+      .abs_o     (moment_abs),
+      .square_o  (moment_square)
+  );
+
+  sw_soft_quantizer u_soft_quantizer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .measure       (measure.sink),
+      .amplitude_i   (entry.ctx.carrier.amplitude),
+      .symbol_count_i(entry.ctx.carrier.symbol_count),
+      .amplitude_o   (amplitude),
+      .decision_o    (decision)
+  );
+
+  // Symbol record
+  assign entry_pop = result_delay[ResultDelay-1];
+
+  always_ff @(posedge clk_i) begin
+    symbol_t record;
+    if (entry_pop) begin
+      record = '0;
+      record.first = entry.first;
+      record.flush = entry.flush;
+      record.base_count = entry.base_count;
+      record.init = entry.init;
+      record.ctx = entry.ctx;
+      if (!entry.flush) begin
+        record.tau_position = {entry.tau_sample, entry.ctx.timing.mu};
+        record.interp = measure.interp;
+        record.decision = decision;
+        record.locked = locked;
+        record.esn0 = entry.esn0;
+        record.step.advance = loop_advance;
+        record.step.fetch_offset = '0;
+        record.step.need = StepWidth'(IssueSamples);
+        record.ctx.timing.mu = loop_mu;
+        record.ctx.timing.integrator = loop_integrator;
+        record.ctx.carrier.phase = loop_phase[NcoWidth-1-:PhaseWidth];
+        record.ctx.carrier.phase_fraction = loop_phase[PhaseFractionWidth-1:0];
+        record.ctx.carrier.freq = loop_freq;
+        record.ctx.carrier.locked = locked;
+        record.ctx.carrier.uw_seen = entry.uw_found;
+        record.ctx.carrier.symbol_count = (entry.ctx.carrier.symbol_count == SymbolCountMax) ?
+            SymbolCountMax : entry.ctx.carrier.symbol_count + 1'b1;
+        record.ctx.carrier.amplitude = amplitude;
+        record.ctx.carrier.lock_energy = lock_energy;
+        record.ctx.carrier.lock_metric = lock_metric;
+        record.ctx.carrier.moment_count = moment_count;
+        record.ctx.carrier.moment_abs = moment_abs;
+        record.ctx.carrier.moment_square = moment_square;
+      end
+      symbol.channel <= entry.channel;
+      symbol.symbol  <= record;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      symbol.valid <= 1'b0;
+    end else begin
+      symbol.valid <= entry_pop;
+    end
+  end
+
+endmodule

@@ -1,0 +1,126 @@
+// Decision-directed moments for the Es/N0 estimate, taken over the decision rails from the
+// symbol where frame sync reports the UW. Each average starts as a plain mean (shift by the
+// leading one of the count) and becomes a running average over 256 symbols.
+
+module sw_esn0_moments
+  import sw_pkg::*;
+  import sw_demod_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    sw_demod_measure_if.sink measure,
+
+    input  logic [ MomentCountWidth-1:0] count_i,
+    input  logic [   MomentAbsWidth-1:0] abs_i,
+    input  logic [MomentSquareWidth-1:0] square_i,
+    input  logic                         uw_found_i,
+    input  logic                         uw_seen_i,
+    output logic [ MomentCountWidth-1:0] count_o,
+    output logic [   MomentAbsWidth-1:0] abs_o,
+    output logic [MomentSquareWidth-1:0] square_o
+);
+
+  localparam int unsigned AbsFraction = MomentAbsWidth - RailSumWidth;
+  localparam int unsigned SquareFraction = MomentSquareWidth - SquareWidth;
+  localparam int unsigned ProductWidth = 2 * InterpWidth;
+  localparam logic [MomentCountWidth-1:0] CountMax = MomentCountWidth'(2 ** MomentShiftMax);
+
+  logic [3:0] valid;
+  logic valid_square;
+  logic [InterpWidth-1:0] magnitude_i;
+  logic [InterpWidth-1:0] magnitude_q;
+  logic [RailSumWidth-1:0] level[2];
+  logic [MomentCountWidth-1:0] count[2];
+  logic [3:0] shift[2];
+  logic [SquareWidth-1:0] power;
+  logic signed [MomentAbsWidth+1:0] abs_difference;
+  logic signed [MomentSquareWidth+1:0] square_difference;
+  logic signed [ProductWidth-1:0] square_i_rail;
+  logic signed [ProductWidth-1:0] square_q_rail;
+
+  function automatic logic [InterpWidth-1:0] magnitude(input logic signed [InterpWidth-1:0] value);
+    return value[InterpWidth-1] ? InterpWidth'(-value) : InterpWidth'(value);
+  endfunction
+
+  // Rails and the averaging shift
+  always_ff @(posedge clk_i) begin
+    logic [MomentCountWidth-1:0] previous;
+    logic [5:0] msb;
+    if (measure.valid) begin
+      magnitude_i <= magnitude(measure.interp[1].i);
+      magnitude_q <= magnitude(measure.interp[3].q);
+      level[0] <= RailSumWidth'(magnitude(
+          measure.interp[1].i
+      )) + RailSumWidth'(magnitude(
+          measure.interp[3].q
+      ));
+      previous = (uw_found_i && uw_seen_i) ? count_i : '0;
+      msb = leading_one(48'(previous) + 48'd1);
+      shift[0] <= (msb > 6'(MomentShiftMax)) ? 4'(MomentShiftMax) : 4'(msb);
+      count[0] <= (previous == CountMax) ? CountMax : previous + 1'b1;
+    end
+  end
+
+  sw_demod_multiplier #(
+      .AWidth(InterpWidth),
+      .BWidth(InterpWidth)
+  ) u_square_i (
+      .clk_i    (clk_i),
+      .a_i      ($signed(magnitude_i)),
+      .b_i      (magnitude_i),
+      .product_o(square_i_rail)
+  );
+
+  sw_demod_multiplier #(
+      .AWidth(InterpWidth),
+      .BWidth(InterpWidth)
+  ) u_square_q (
+      .clk_i    (clk_i),
+      .a_i      ($signed(magnitude_q)),
+      .b_i      (magnitude_q),
+      .product_o(square_q_rail)
+  );
+
+  always_ff @(posedge clk_i) begin
+    level[1] <= level[0];
+    shift[1] <= shift[0];
+    count[1] <= count[0];
+  end
+
+  // Average update over three stages: differences, scaled steps, sums
+  always_ff @(posedge clk_i) begin
+    if (valid[2]) begin
+      power <= SquareWidth'(square_i_rail + square_q_rail);
+      abs_difference <= $signed({2'b0, level[1], AbsFraction'(0)}) - $signed({2'b0, abs_i});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid[3]) begin
+      square_difference <= $signed({2'b0, power, SquareFraction'(0)}) - $signed({2'b0, square_i});
+      count_o <= uw_found_i ? count[1] : '0;
+      abs_o <= uw_found_i ? MomentAbsWidth'($signed(
+          {2'b0, abs_i}
+      ) + (abs_difference >>> shift[1])) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_square) begin
+      square_o <= uw_found_i ?
+          MomentSquareWidth'($signed({2'b0, square_i}) + (square_difference >>> shift[1])) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid <= '0;
+      valid_square <= 1'b0;
+    end else begin
+      valid_square <= valid[3];
+      valid <= {valid[2:0], measure.valid};
+    end
+  end
+
+endmodule

@@ -1,0 +1,118 @@
+// Early-late gate timing loop on the staggered rails. The I rail compares the interpolants a
+// quarter symbol either side of tau, the Q rail those either side of tau + T/2, each signed by
+// its own decision. The proportional-integral output moves the next tau, which gives the
+// cursor advance and the new mu. Until frame sync finds the UW the loop holds at 4 samples
+// per symbol, because the preamble carries no timing information.
+
+module sw_timing_loop
+  import sw_pkg::*;
+  import sw_demod_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    sw_demod_measure_if.sink measure,
+
+    input  logic        [              MuWidth-1:0] mu_i,
+    input  logic signed [TimingIntegratorWidth-1:0] integrator_i,
+    input  logic        [           LevelWidth-1:0] amplitude_i,
+    input  logic                                    uw_found_i,
+    output logic        [              MuWidth-1:0] mu_o,
+    output logic signed [TimingIntegratorWidth-1:0] integrator_o,
+    output logic        [            StepWidth-1:0] advance_o
+);
+
+  localparam int unsigned ShiftedWidth = ErrorWidth + 16;
+  localparam int signed NormMax = 2 ** (NormErrorWidth - 1) - 1;
+  localparam int unsigned ControlWidth = TimingIntegratorWidth + 2;
+  localparam int unsigned ControlShift = TimingIntegratorWidth - MuWidth;
+  // At most half a sample of correction per symbol, in 2^-16 samples
+  localparam int signed StepMax = 2 ** (MuWidth - 1);
+  localparam int unsigned PositionWidth = MuWidth + StepWidth;
+
+  logic [3:0] valid;
+  logic [2:0] tracking;
+  logic signed [ErrorWidth-1:0] error;
+  logic [5:0] level_msb;
+  logic signed [NormErrorWidth-1:0] norm_error;
+  logic signed [ControlWidth-1:0] proportional;
+  logic signed [MuWidth+1:0] correction;
+
+  // Early-late error
+  always_ff @(posedge clk_i) begin
+    logic signed [ErrorWidth-1:0] rail_i;
+    logic signed [ErrorWidth-1:0] rail_q;
+    if (measure.valid) begin
+      rail_i = ErrorWidth'(measure.interp[2].i) - ErrorWidth'(measure.interp[0].i);
+      rail_q = ErrorWidth'(measure.interp[4].q) - ErrorWidth'(measure.interp[2].q);
+      error <= (measure.interp[1].i[InterpWidth-1] ? -rail_i : rail_i) +
+          (measure.interp[3].q[InterpWidth-1] ? -rail_q : rail_q);
+      level_msb <= leading_one(48'(amplitude_i));
+    end
+  end
+
+  // Normalize to the amplitude
+  always_ff @(posedge clk_i) begin
+    logic signed [ShiftedWidth-1:0] shifted;
+    shifted = (ShiftedWidth'(error) <<< 16) >>> level_msb;
+    if (shifted > ShiftedWidth'(NormMax)) begin
+      norm_error <= NormErrorWidth'(NormMax);
+    end else if (shifted < -ShiftedWidth'(NormMax)) begin
+      norm_error <= -NormErrorWidth'(NormMax);
+    end else begin
+      norm_error <= NormErrorWidth'(shifted);
+    end
+  end
+
+  // Loop filter, both paths in 2^-24 samples per symbol
+  always_ff @(posedge clk_i) begin
+    if (valid[1]) begin
+      if (tracking[1]) begin
+        integrator_o <= integrator_i + (TimingIntegratorWidth'(norm_error) >>> (-TimingKi));
+        proportional <= ControlWidth'(norm_error) <<< TimingKp;
+      end else begin
+        integrator_o <= integrator_i;
+        proportional <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic signed [ControlWidth-1:0] control;
+    logic signed [ControlWidth-1:0] step;
+    if (valid[2]) begin
+      control = proportional + ControlWidth'(integrator_o);
+      step = control >>> ControlShift;
+      if (!tracking[2]) begin
+        correction <= '0;
+      end else if (step > ControlWidth'(StepMax)) begin
+        correction <= (MuWidth + 2)'(StepMax);
+      end else if (step < -ControlWidth'(StepMax)) begin
+        correction <= -(MuWidth + 2)'(StepMax);
+      end else begin
+        correction <= (MuWidth + 2)'(step);
+      end
+    end
+  end
+
+  // Next tau from this one plus a symbol plus the correction
+  always_ff @(posedge clk_i) begin
+    logic [PositionWidth-1:0] position;
+    if (valid[3]) begin
+      position = {StepWidth'(SamplesPerSymbol), mu_i} + PositionWidth'(correction);
+      advance_o <= position[MuWidth+:StepWidth];
+      mu_o <= position[MuWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid <= '0;
+      tracking <= '0;
+    end else begin
+      valid <= {valid[2:0], measure.valid};
+      tracking <= {tracking[1:0], uw_found_i};
+    end
+  end
+
+endmodule
