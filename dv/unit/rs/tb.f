@@ -1,0 +1,1 @@
+dv/unit/rs/tb_rs.sv
