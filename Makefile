@@ -27,15 +27,16 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 UNITS := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
 
-.PHONY: all lint test elab unit top clean $(addprefix unit-,$(UNITS)) $(addprefix top-,$(TOP_TESTS))
+.PHONY: all lint test elab unit top tbcheck top-rs synth pnr clean $(addprefix unit-,$(UNITS)) $(addprefix top-,$(TOP_TESTS))
 
 all: lint test elab
 
 # Lint
 
+# The bound checkers are linted with the RTL, so signals that only they read count as used
 lint:
-	verilator --lint-only -Wall -Wno-MULTITOP -f $(RTL_F) --top-module sw_bdm_top
-	slang --top sw_bdm_top -f $(RTL_F) -q
+	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) -f $(CHK_F) --top-module sw_bdm_top
+	slang --top sw_bdm_top -f $(RTL_F) -f $(CHK_F) -q
 
 # Structural check
 
@@ -59,9 +60,11 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	cd $(OUT)/unit/$* && ./obj/tb_$* $(SIM_ARGS) +vectors=. | tee sim.log
 	grep -q "^PASS" $(OUT)/unit/$*/sim.log
 
-top: $(addprefix top-,$(TOP_TESTS))
+top: tbcheck $(addprefix top-,$(TOP_TESTS)) top-rs
 
-$(OUT)/tb/obj/tb_top: $(shell cat rtl/*.f rtl/*/*.f dv/tb/tb.f 2>/dev/null | grep '\.sv')
+TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
+
+$(OUT)/tb/obj/tb_top: $(shell cat rtl/*.f rtl/*/*.f 2>/dev/null | grep '\.sv') $(TB_SOURCES)
 	mkdir -p $(OUT)/tb
 	verilator $(VERILATOR_FLAGS) -Mdir $(OUT)/tb/obj -f $(RTL_F) -f $(CHK_F) -f dv/tb/tb.f \
 	  --top-module tb_top -o tb_top
@@ -70,6 +73,43 @@ $(addprefix top-,$(TOP_TESTS)): top-%: $(OUT)/tb/obj/tb_top
 	mkdir -p $(OUT)/tests/$*
 	cd $(OUT)/tests/$* && $(CURDIR)/$(OUT)/tb/obj/tb_top $(SIM_ARGS) +test=$* | tee sim.log
 	grep -q "^PASS" $(OUT)/tests/$*/sim.log
+
+# Testbench models against the NumPy model, before any RTL is involved
+$(OUT)/tbcheck/obj/tb_model_check: $(TB_SOURCES)
+	mkdir -p $(OUT)/tbcheck
+	verilator $(VERILATOR_FLAGS) -Mdir $(OUT)/tbcheck/obj -f dv/tb/model_check.f \
+	  --top-module tb_model_check -o tb_model_check
+
+tbcheck: $(OUT)/tbcheck/obj/tb_model_check
+	cd $(OUT)/tbcheck && ./obj/tb_model_check $(SIM_ARGS) > sim.log
+	$(PYTHON) dv/model/check_tb.py $(OUT)/tbcheck | tee $(OUT)/tbcheck/check.log
+	grep -q "^PASS" $(OUT)/tbcheck/check.log
+
+# Every codeword the testbench encoded, checked once because galois takes long to load
+top-rs: tbcheck $(addprefix top-,$(TOP_TESTS))
+	cat $(OUT)/tbcheck/codewords.txt $(addsuffix /codewords.txt,$(addprefix $(OUT)/tests/,$(TOP_TESTS))) > $(OUT)/codewords.txt
+	$(PYTHON) dv/model/check_rs.py $(OUT)/codewords.txt --decodes $(OUT)/tbcheck/decodes.txt | tee $(OUT)/rs.log
+	grep -q "^PASS" $(OUT)/rs.log
+
+# Synthesis and layout on ASAP7 with the OpenROAD flow (SYN_TOP may name one unit instead)
+
+FLOW_HOME ?= /opt/orfs/flow
+SYN_TOP ?= sw_bdm_top
+SYN_WORK ?= $(OUT)/syn
+NUM_CORES ?= 4
+SYN_SOURCES = $(abspath $(shell slang --parse-only -q -f rtl/sw_bdm.f \
+  rtl/common/sw_macro_sp.sv rtl/common/sw_macro_1r1w.sv --Mmodule /dev/stdout))
+ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(SYN_WORK)) \
+  SW_ROOT=$(CURDIR) SW_TOP=$(SYN_TOP) SW_CHANNELS=$(CHANNELS) SW_DEPTH=$(DEPTH) BUILD=$(BUILD) \
+  SW_VERILOG_FILES="$(SYN_SOURCES)" NUM_CORES=$(NUM_CORES)
+
+synth:
+	$(ORFS) synth
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_timing
+
+pnr:
+	$(ORFS) finish
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=6_signoff
 
 clean:
 	rm -rf build

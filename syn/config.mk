@@ -1,29 +1,35 @@
-# OpenROAD flow configuration for Spreadwing-BDM on ASAP7, BUILD selects the build
+# OpenROAD flow configuration for Spreadwing-BDM on ASAP7
 
 export PLATFORM = asap7
-export DESIGN_NAME = sw_bdm_top
-export DESIGN_NICKNAME = sw_bdm_$(BUILD)
+export DESIGN_NAME = $(SW_TOP)
+export DESIGN_NICKNAME = $(SW_TOP)_$(BUILD)
 
 export VERILOG_FILES = $(SW_VERILOG_FILES)
 export VERILOG_DEFINES = -D SW_MACROS
 export VERILOG_TOP_PARAMS = NumChannels $(SW_CHANNELS) MaxDepth $(SW_DEPTH)
 export SDC_FILE = $(SW_ROOT)/syn/constraints.sdc
 
+# A unit synthesized alone keeps its interface ports
 export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
+# Macros the RAM wrappers can choose from
 SW_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_128x64 \
   fakeram7_64x256 fakeram7_64x28 fakeram_32x46 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(SW_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(SW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export GDS_ALLOW_EMPTY = fake.*
 
+# Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2

@@ -63,10 +63,10 @@ module sw_macro_1r1w #(
             .rclk     (clk_i),
             .wclk     (clk_i),
             .ren_in   (read_select),
-            .raddr_in (read_address_i[MacroAddrWidth-1:0]),
+            .raddr_in (MacroAddrWidth'(read_address_i)),
             .rdata_out(rdata),
             .wen_in   (write_select),
-            .waddr_in (write_address_i[MacroAddrWidth-1:0]),
+            .waddr_in (MacroAddrWidth'(write_address_i)),
             .wdata_in (wdata_padded[c*MacroWidth+:MacroWidth]),
             .wmask_in ('1)
         );
@@ -75,10 +75,10 @@ module sw_macro_1r1w #(
             .rclk     (clk_i),
             .wclk     (clk_i),
             .ren_in   (read_select),
-            .raddr_in (read_address_i[MacroAddrWidth-1:0]),
+            .raddr_in (MacroAddrWidth'(read_address_i)),
             .rdata_out(rdata),
             .wen_in   (write_select),
-            .waddr_in (write_address_i[MacroAddrWidth-1:0]),
+            .waddr_in (MacroAddrWidth'(write_address_i)),
             .wdata_in (wdata_padded[c*MacroWidth+:MacroWidth]),
             .wmask_in ('1)
         );
@@ -87,10 +87,10 @@ module sw_macro_1r1w #(
             .rclk     (clk_i),
             .wclk     (clk_i),
             .ren_in   (read_select),
-            .raddr_in (read_address_i[MacroAddrWidth-1:0]),
+            .raddr_in (MacroAddrWidth'(read_address_i)),
             .rdata_out(rdata),
             .wen_in   (write_select),
-            .waddr_in (write_address_i[MacroAddrWidth-1:0]),
+            .waddr_in (MacroAddrWidth'(write_address_i)),
             .wdata_in (wdata_padded[c*MacroWidth+:MacroWidth]),
             .wmask_in ('1)
         );

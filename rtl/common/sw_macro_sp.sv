@@ -57,7 +57,7 @@ module sw_macro_sp #(
       logic [MacroWidth-1:0] wdata;
       logic [MacroWidth-1:0] rdata;
 
-      assign address = address_i[MacroAddrWidth-1:0];
+      assign address = MacroAddrWidth'(address_i);
       assign wdata = wdata_padded[c*MacroWidth+:MacroWidth];
       assign rdata_row[r][c*MacroWidth+:MacroWidth] = rdata;
 

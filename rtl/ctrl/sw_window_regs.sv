@@ -1,0 +1,236 @@
+// Window staging registers and the active and next window sets of every channel. A write to
+// CH_WIN_CMD runs through a short pipeline that forms close_at = open_at + 4 len_sym in two
+// halves and then updates the sets in one step, taking a window retirement of the same cycle
+// into account. The command is answered only after that step, so no other write overlaps it.
+
+module sw_window_regs #(
+    parameter int unsigned NumChannels = 32,
+    localparam int unsigned ChannelIndexWidth = (NumChannels > 1) ? $clog2(NumChannels) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Register bus
+    input  logic                                  write_i,
+    input  logic                                  write_global_i,
+    input  logic [         ChannelIndexWidth-1:0] write_channel_i,
+    input  logic [sw_ctrl_pkg::RegIndexWidth-1:0] write_index_i,
+    input  logic [    sw_ctrl_pkg::DataWidth-1:0] write_data_i,
+    output logic                                  command_done_o,
+    output logic                                  command_error_o,
+    input  logic                                  read_i,
+    input  logic                                  read_global_i,
+    input  logic [         ChannelIndexWidth-1:0] read_channel_i,
+    input  logic [sw_ctrl_pkg::RegIndexWidth-1:0] read_index_i,
+    output logic [    sw_ctrl_pkg::DataWidth-1:0] read_data_o,
+
+    // Active window to the datapath and its retirement
+    output logic                          window_valid_o      [NumChannels],
+    output logic                          window_free_run_o   [NumChannels],
+    output logic [sw_pkg::CountWidth-1:0] window_open_at_o    [NumChannels],
+    output logic [sw_pkg::CountWidth-1:0] window_close_at_o   [NumChannels],
+    input  logic                          window_pop_i,
+    input  logic [ ChannelIndexWidth-1:0] window_pop_channel_i,
+
+    // Set occupancy for CH_STATUS
+    output logic [NumChannels-1:0] active_window_o,
+    output logic [NumChannels-1:0] next_window_o
+);
+
+  import sw_pkg::*;
+  import sw_ctrl_pkg::*;
+
+  localparam int unsigned HighWidth = CountWidth - DataWidth;
+
+  typedef struct packed {
+    logic valid;
+    logic free_run;
+    logic [CountWidth-1:0] open_at;
+    logic [CountWidth-1:0] close_at;
+  } window_t;
+
+  // Staging registers
+  logic [DataWidth-1:0] stage_open_low[NumChannels];
+  logic [HighWidth-1:0] stage_open_high[NumChannels];
+  logic stage_free_run[NumChannels];
+  logic [DataWidth-1:0] stage_length[NumChannels];
+
+  for (genvar ch = 0; ch < NumChannels; ch++) begin : g_stage
+    logic selected;
+
+    assign selected = write_i && !write_global_i && (write_channel_i == ChannelIndexWidth'(ch));
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        stage_open_low[ch]  <= '0;
+        stage_open_high[ch] <= '0;
+        stage_free_run[ch]  <= 1'b0;
+        stage_length[ch]    <= '0;
+      end else if (selected) begin
+        case (write_index_i)
+          ChWinOpenLo: stage_open_low[ch] <= write_data_i;
+          ChWinOpenHi: begin
+            stage_open_high[ch] <= write_data_i[HighWidth-1:0];
+            stage_free_run[ch]  <= write_data_i[WinFreeRunBit];
+          end
+          ChWinLen:    stage_length[ch] <= write_data_i;
+          default:     ;
+        endcase
+      end
+    end
+  end
+
+  // Command pipeline: capture, low half of close_at, high half
+  logic capture_valid;
+  logic [ChannelIndexWidth-1:0] capture_channel;
+  logic capture_arm;
+  logic capture_cancel;
+  logic capture_free_run;
+  logic [CountWidth-1:0] capture_open_at;
+  logic [DataWidth-1:0] capture_length;
+
+  logic low_valid;
+  logic [ChannelIndexWidth-1:0] low_channel;
+  logic low_arm;
+  logic low_cancel;
+  logic low_free_run;
+  logic [CountWidth-1:0] low_open_at;
+  logic [1:0] low_length_high;
+  logic [DataWidth:0] low_sum;
+
+  logic apply_valid;
+  logic [ChannelIndexWidth-1:0] apply_channel;
+  logic apply_arm;
+  logic apply_cancel;
+  window_t apply_window;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      capture_valid <= 1'b0;
+      low_valid     <= 1'b0;
+      apply_valid   <= 1'b0;
+    end else begin
+      capture_valid <= write_i && !write_global_i && (write_index_i == ChWinCmd);
+      low_valid     <= capture_valid;
+      apply_valid   <= low_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    capture_channel <= write_channel_i;
+    capture_arm <= write_data_i[WinCmdArmBit];
+    capture_cancel <= write_data_i[WinCmdCancelBit];
+    capture_free_run <= stage_free_run[write_channel_i];
+    capture_open_at <= {stage_open_high[write_channel_i], stage_open_low[write_channel_i]};
+    capture_length <= stage_length[write_channel_i];
+
+    low_channel <= capture_channel;
+    low_arm <= capture_arm;
+    low_cancel <= capture_cancel;
+    low_free_run <= capture_free_run;
+    low_open_at <= capture_open_at;
+    low_length_high <= capture_length[DataWidth-1-:2];
+    low_sum          <= {1'b0, capture_open_at[DataWidth-1:0]} +
+                        {1'b0, capture_length[DataWidth-3:0], 2'b00};
+
+    apply_channel <= low_channel;
+    apply_arm <= low_arm;
+    apply_cancel <= low_cancel;
+    apply_window.valid <= 1'b1;
+    apply_window.free_run <= low_free_run;
+    apply_window.open_at <= low_open_at;
+    apply_window.close_at <= {
+      low_open_at[CountWidth-1:DataWidth] + HighWidth'(low_length_high) + HighWidth'(low_sum[DataWidth]),
+      low_sum[DataWidth-1:0]
+    };
+  end
+
+  // Window sets, control bits reset apart from the counts
+  logic [1:0] active_flags[NumChannels];
+  logic [1:0] next_flags[NumChannels];
+  logic [2*CountWidth-1:0] active_counts[NumChannels];
+  logic [2*CountWidth-1:0] next_counts[NumChannels];
+  logic [NumChannels-1:0] reject;
+
+  for (genvar ch = 0; ch < NumChannels; ch++) begin : g_sets
+    logic pop;
+    logic command;
+    window_t active;
+    window_t next;
+    window_t active_new;
+    window_t next_new;
+
+    assign pop = window_pop_i && (window_pop_channel_i == ChannelIndexWidth'(ch));
+    assign command = apply_valid && (apply_channel == ChannelIndexWidth'(ch));
+    assign active = {active_flags[ch], active_counts[ch]};
+    assign next = {next_flags[ch], next_counts[ch]};
+
+    // Retire first, then cancel, then arm, all in one step. CANCEL and ARM written together
+    // replace whatever was queued by the staged window.
+    always_comb begin
+      active_new = active;
+      next_new   = next;
+      if (pop) begin
+        active_new = next;
+        next_new.valid = 1'b0;
+      end
+
+      reject[ch] = 1'b0;
+      if (command && apply_cancel) begin
+        active_new.valid = 1'b0;
+        next_new.valid   = 1'b0;
+      end
+      if (command && apply_arm) begin
+        if (!active_new.valid) begin
+          active_new = apply_window;
+        end else if (!next_new.valid) begin
+          next_new = apply_window;
+        end else begin
+          reject[ch] = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        active_flags[ch] <= '0;
+        next_flags[ch]   <= '0;
+      end else begin
+        active_flags[ch] <= {active_new.valid, active_new.free_run};
+        next_flags[ch]   <= {next_new.valid, next_new.free_run};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      active_counts[ch] <= {active_new.open_at, active_new.close_at};
+      next_counts[ch]   <= {next_new.open_at, next_new.close_at};
+    end
+
+    assign window_valid_o[ch]    = active.valid;
+    assign window_free_run_o[ch] = active.free_run;
+    assign window_open_at_o[ch]  = active.open_at;
+    assign window_close_at_o[ch] = active.close_at;
+    assign active_window_o[ch]   = active.valid;
+    assign next_window_o[ch]     = next.valid;
+  end
+
+  assign command_done_o  = apply_valid;
+  assign command_error_o = |reject;
+
+  // Register reads
+  always_ff @(posedge clk_i) begin
+    read_data_o <= '0;
+    if (read_i && !read_global_i) begin
+      case (read_index_i)
+        ChWinOpenLo: read_data_o <= stage_open_low[read_channel_i];
+        ChWinOpenHi: begin
+          read_data_o <= DataWidth'(stage_open_high[read_channel_i]);
+          read_data_o[WinFreeRunBit] <= stage_free_run[read_channel_i];
+        end
+        ChWinLen:    read_data_o <= stage_length[read_channel_i];
+        default:     read_data_o <= '0;
+      endcase
+    end
+  end
+
+endmodule
