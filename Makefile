@@ -3,6 +3,7 @@
 BUILD ?= small
 SEED ?= 11
 JOBS ?= $(shell nproc)
+MUTANT_JOBS ?= 4
 PYTHON ?= python3
 OUT := build/$(BUILD)
 
@@ -27,7 +28,7 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 UNITS := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
 
-.PHONY: all lint test elab unit top tbcheck top-rs synth pnr clean $(addprefix unit-,$(UNITS)) $(addprefix top-,$(TOP_TESTS))
+.PHONY: all lint test elab mutants unit top tbcheck top-rs synth pnr clean $(addprefix unit-,$(UNITS)) $(addprefix top-,$(TOP_TESTS))
 
 all: lint test elab
 
@@ -60,7 +61,13 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	cd $(OUT)/unit/$* && ./obj/tb_$* $(SIM_ARGS) +vectors=. | tee sim.log
 	grep -q "^PASS" $(OUT)/unit/$*/sim.log
 
-top: tbcheck $(addprefix top-,$(TOP_TESTS)) top-rs
+# Top tests run side by side, then the RS cross-check reads every test's codewords
+top: tbcheck $(OUT)/tb/obj/tb_top
+	printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory top-{} > /dev/null; \
+	  status=$$?; \
+	  for test in $(TOP_TESTS); do grep -h -E "^(PASS|FAIL)" $(OUT)/tests/$$test/sim.log || echo "FAIL $$test: no verdict"; done; \
+	  test $$status -eq 0
+	$(MAKE) --no-print-directory top-rs
 
 TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
 
@@ -71,7 +78,7 @@ $(OUT)/tb/obj/tb_top: $(shell cat rtl/*.f rtl/*/*.f 2>/dev/null | grep '\.sv') $
 
 $(addprefix top-,$(TOP_TESTS)): top-%: $(OUT)/tb/obj/tb_top
 	mkdir -p $(OUT)/tests/$*
-	cd $(OUT)/tests/$* && $(CURDIR)/$(OUT)/tb/obj/tb_top $(SIM_ARGS) +test=$* | tee sim.log
+	cd $(OUT)/tests/$* && $(CURDIR)/$(OUT)/tb/obj/tb_top $(SIM_ARGS) +test=$* > sim.log 2>&1; tail -3 sim.log
 	grep -q "^PASS" $(OUT)/tests/$*/sim.log
 
 # Testbench models against the NumPy model, before any RTL is involved
@@ -86,7 +93,7 @@ tbcheck: $(OUT)/tbcheck/obj/tb_model_check
 	grep -q "^PASS" $(OUT)/tbcheck/check.log
 
 # Every codeword the testbench encoded, checked once because galois takes long to load
-top-rs: tbcheck $(addprefix top-,$(TOP_TESTS))
+top-rs:
 	cat $(OUT)/tbcheck/codewords.txt $(addsuffix /codewords.txt,$(addprefix $(OUT)/tests/,$(TOP_TESTS))) > $(OUT)/codewords.txt
 	$(PYTHON) dv/model/check_rs.py $(OUT)/codewords.txt --decodes $(OUT)/tbcheck/decodes.txt | tee $(OUT)/rs.log
 	grep -q "^PASS" $(OUT)/rs.log
@@ -110,6 +117,12 @@ synth:
 pnr:
 	$(ORFS) finish
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=6_signoff
+
+# Deliberate one-line faults of dv/mutants/mutants.tsv, each run on its own copy of the tree
+MUTANT_UNITS ?= ingest acq demod fsync vit rs ctrl
+
+mutants:
+	MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(MUTANT_UNITS)
 
 clean:
 	rm -rf build

@@ -23,7 +23,7 @@ OPERATORS = [
     (r'(?<![<>=-])>(?![>=])', '>='),
     (r'(?<=[\w)\]]) \+ ', ' - '),
     (r'(?<=[\w)\]]) - ', ' + '),
-    (r'<<', '>>'),
+    (r'(?<!<)<<(?!<)', '>>'),
     (r'>>>', '>>'),
     (r'!(?=[\w(])', ''),
     (r' & ', ' | '),
@@ -31,8 +31,10 @@ OPERATORS = [
     (r' \^ ', ' & '),
 ]
 
-CONTROL = re.compile(r'\b(if|case|valid|ready|state|enable|start|done|busy|last|first|mode|'
-                     r'request|grant|take|pop|push|full|empty)\b')
+CONTROL = re.compile(r'\b(if|case|while|for)\b|(valid|ready|state|enable|start|done|busy|last|first|mode|'
+                     r'request|grant|take|pop|push|full|empty|flush|wait|pending|select|phase)|'
+                     r"1'b[01];")
+ARITHMETIC = re.compile(r'(?<=[\w)\]]) [-+] |<<|>>| \^ ')
 SKIP = re.compile(r'^\s*(//|module|endmodule|import|input|output|logic|localparam|parameter|'
                   r'typedef|end|begin|\)|\(|genvar|default|always|assign\s+\w+\s*=\s*\w+;$)')
 
@@ -45,19 +47,28 @@ def candidates():
                 if not code.strip() or SKIP.match(code) or '<=' not in code and '=' not in code \
                         and 'if' not in code:
                     continue
-                if not any(re.search(pattern, code) for pattern, _ in OPERATORS):
+                if mutate(text) is None:
                     continue
-                kind = 'control' if CONTROL.search(code) else 'data'
+                if 'rst_ni' in code:
+                    continue
+                if CONTROL.search(code):
+                    kind = 'control'
+                elif ARITHMETIC.search(code):
+                    kind = 'data'
+                else:
+                    continue
                 yield f'{unit}\t{path.relative_to(ROOT)}\t{number}\t{kind}'
 
 
 def mutate(text):
     code, _, comment = text.partition('//')
     for pattern, replacement in OPERATORS:
-        if pattern == r'<=(?= *[^=])' and re.match(r'^\s*\w[\w\[\]\.: ]*<=', code):
-            continue
-        if re.search(pattern, code):
-            new = re.sub(pattern, replacement, code, count=1)
+        for match in re.finditer(pattern, code):
+            # A <= outside parentheses is a nonblocking assignment, not a compare
+            before = code[:match.start()]
+            if pattern.startswith('<=') and before.count('(') <= before.count(')'):
+                continue
+            new = code[:match.start()] + replacement + code[match.end():]
             return new + ('//' + comment if comment else '')
     return None
 
@@ -72,7 +83,9 @@ def main():
     taken = set()
     rows = []
     if TABLE.exists():
-        for line in TABLE.read_text().splitlines()[1:]:
+        for line in TABLE.read_text().splitlines():
+            if line.startswith('#') or line.startswith('id\t'):
+                continue
             fields = line.split('\t')
             taken.add((fields[2], fields[3]))
             rows.append(line)
@@ -86,14 +99,14 @@ def main():
                                   input=lines, capture_output=True, text=True, check=True).stdout
         picked = 0
         for line in shuffled.splitlines():
+            if picked >= args.count // 2:
+                break
             unit, path, number, _ = line.split('\t')
             if (path, number) in taken:
                 continue
             drawn.append((unit, path, number, kind))
             taken.add((path, number))
             picked += 1
-            if picked == args.count // 2:
-                break
 
     header = 'id\tunit\tfile\tline\tkind\told\tnew\ttest\tresult'
     for unit, path, number, kind in drawn:
@@ -102,7 +115,9 @@ def main():
         rows.append('\t'.join([f'M{next_id:02d}', unit, path, number, kind, old.strip(),
                                new.strip(), '', 'not run']))
         next_id += 1
-    TABLE.write_text(header + '\n' + '\n'.join(rows) + '\n')
+    note = ('# Deliberate test bugs: one-line faults applied only to copies of the tree by run.sh, '
+            'never to the design.')
+    TABLE.write_text(note + '\n' + header + '\n' + '\n'.join(rows) + '\n')
 
 
 if __name__ == '__main__':

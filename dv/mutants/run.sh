@@ -1,65 +1,76 @@
 #!/usr/bin/env bash
-# Apply each mutant of mutants.tsv to a copy of the tree and run its test.
-# Usage: run.sh [unit ...]   (default: every unit named in MUTANT_UNITS or all rows)
+# Run the mutants of mutants.tsv, each on its own copy of the tree, against the test in its row.
+# Usage: run.sh [unit ...]   Only rows of the named units run, all rows without arguments.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 work=$root/build/mutants
-limit=${MUTANT_TIMEOUT:-1200}
+jobs=${MUTANT_JOBS:-4}
 mkdir -p "$work"
-units=" ${*:-${MUTANT_UNITS:-}} "
-results=$work/results.tsv
-printf 'id\tunit\ttest\toutcome\n' > "$results"
-survivors=0
+units=" $* "
 
-while IFS=$'\t' read -r id unit file line kind old new test expected; do
-  [ "$id" = id ] && continue
-  if [ "$units" != "  " ] && [[ "$units" != *" $unit "* ]]; then
-    continue
-  fi
-  if [[ "$expected" == waived* ]]; then
-    printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$expected" >> "$results"
-    continue
-  fi
-  if [ -z "$test" ]; then
-    printf '%s\t%s\t-\tno test\n' "$id" "$unit" >> "$results"
-    survivors=$((survivors + 1))
-    continue
-  fi
-  copy=$work/$id
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
   (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
-  current=$(sed -n "${line}p" "$copy/$file")
-  if [ "$(echo "$current" | sed 's/^ *//')" != "$old" ]; then
-    printf '%s\t%s\t%s\tline changed\n' "$id" "$unit" "$test" >> "$results"
-    continue
+
+  # The row's line number may have moved, so the old text is looked up when it no longer matches
+  local target
+  target=$(MUTANT_OLD="$old" python3 - "$copy/$file" "$line" <<'PY'
+import os, sys
+path, number = sys.argv[1], int(sys.argv[2])
+old = os.environ['MUTANT_OLD']
+lines = open(path).read().split('\n')
+if number <= len(lines) and lines[number - 1].strip() == old:
+    print(number)
+else:
+    hits = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
+    print(hits[0] if len(hits) == 1 else 0)
+PY
+)
+  if [ "$target" = 0 ]; then
+    echo "$id $unit $test line gone"
+    return
   fi
-  MUTANT_OLD="$old" MUTANT_NEW="$new" python3 - "$copy/$file" "$line" <<'PY'
+  MUTANT_NEW="$new" python3 - "$copy/$file" "$target" <<'PY'
 import os, sys
 path, number = sys.argv[1], int(sys.argv[2])
 lines = open(path).read().split('\n')
-indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-lines[number - 1] = indent + os.environ['MUTANT_NEW']
+text = lines[number - 1]
+lines[number - 1] = text[:len(text) - len(text.lstrip())] + os.environ['MUTANT_NEW']
 open(path, 'w').write('\n'.join(lines))
 PY
-  timeout "$limit" make -C "$copy" "$test" BUILD=small SEED=11 > "$copy/run.log" 2>&1
-  status=$?
-  log=$(ls "$copy"/build/small/unit/*/sim.log "$copy"/build/small/tests/*/sim.log 2>/dev/null | head -n 1)
+  timeout "${MUTANT_TIMEOUT:-1800}" make -C "$copy" "$test" BUILD=small SEED=11 JOBS=2 \
+    > "$copy/run.log" 2>&1
+  local status=$?
+  local log
+  log=$(ls "$copy"/build/small/unit/*/sim.log "$copy"/build/small/tests/*/sim.log 2>/dev/null \
+    | head -n 1)
   if [ "$status" -eq 124 ]; then
-    outcome="wall-clock time-out (not a kill)"
-    survivors=$((survivors + 1))
+    echo "$id $unit $test wall-clock time-out"
   elif [ -z "$log" ]; then
-    outcome="build error (not a kill, row to be removed)"
-  elif grep -q '^PASS' "$log" && [ "$status" -eq 0 ]; then
-    outcome="survived"
-    survivors=$((survivors + 1))
+    echo "$id $unit $test build error"
+  elif [ "$status" -eq 0 ] && grep -q '^PASS' "$log"; then
+    echo "$id $unit $test survived"
   else
-    outcome="killed"
+    echo "$id $unit $test killed"
   fi
-  printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$outcome" >> "$results"
-  echo "$id $unit $test: $outcome"
-done < "$table"
+}
+export -f run_one
+export work root
 
-column -t -s $'\t' "$results"
-[ "$survivors" -eq 0 ]
+grep -v -e "^#" -e "^id	" "$table" | while IFS=$'\t' read -r id unit file line kind old new test result; do
+  if [ "$units" != "  " ] && [[ "$units" != *" $unit "* ]]; then
+    continue
+  fi
+  if [[ "$result" == waived* ]]; then
+    echo "$id $unit $test waived" >&2
+    continue
+  fi
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$work/results.txt"
+
+# Anything but a kill fails the run, a build error or a vanished line means the row must go
+! grep -v ' killed$' "$work/results.txt"
