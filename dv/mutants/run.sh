@@ -14,7 +14,7 @@ run_one() {
   local copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+  git -C "$root" archive HEAD | tar -x -C "$copy"
 
   # The row's line number may have moved, so the old text is looked up when it no longer matches
   local target
