@@ -23,7 +23,7 @@ report stream. It is built from the blocks below, all on ``clk_i`` with the sync
    * - ``sw_descriptor_store``
      - Two descriptor slots per channel in a ``sw_ram_1r1w``
    * - ``sw_report_queue``
-     - Finished bursts from the RS decoder, ``NumChannels`` entries
+     - Finished bursts from the RS decoder, eight entries
    * - ``sw_report_formatter``
      - Report beats, payload reads and byte packing, output stream
 
@@ -55,9 +55,9 @@ Channel configuration
 ---------------------
 
 ``CH_CFG.ENABLE`` drives ``cfg.enable``. A write of 1 sets it only while ``cfg.mode`` reads idle
-(or leaves it set), and a write of 0 clears it at once. The datapath treats a clear enable on a channel
-that is not idle as the disable request, which ``CH_STATUS.DISABLE_PENDING`` shows. The other configuration
-fields go to the datapath as written and are sampled there at detection.
+(or leaves it set), and a write of 0 clears it at once. The datapath treats a clear enable on a
+channel that is not idle as the disable request, which ``CH_STATUS.DISABLE_PENDING`` shows. The
+other configuration fields go to the datapath as written and are sampled there at detection.
 
 Windows
 -------
@@ -92,12 +92,13 @@ register, which every ``_HI`` register returns.
 Counters and interrupt
 ----------------------
 
-Events from ingest, acquisition and frame sync are registered first and counted in the next cycle.
-Every source may report one event per cycle and all of them may land on the same counter, so a
-counter adds up to three in one cycle. ``CH_WIN_DISCARD`` counts window retirements with
-``cfg.window_pop_discarded`` set. The acquisition unit also reports these as
-``EventWindowDiscard``, and we ignore that event to avoid counting the same discard twice. The
-report counters count the status of each report when its last beat leaves.
+Events from ingest, acquisition and frame sync are registered first and counted in the next
+cycle. Every unit may report one event per cycle and all of them may land on the same counter, so
+a counter adds up to three in one cycle.
+
+``CH_WIN_DISCARD`` counts window retirements with ``cfg.window_pop_discarded`` set. The acquisition
+unit also reports these as ``EventWindowDiscard``, and we ignore that event to avoid counting the
+same discard twice. The report counters count the status of each report when its last beat leaves.
 
 .. list-table::
    :header-rows: 1
@@ -128,11 +129,13 @@ in the large build.
 Report formatter
 ----------------
 
-The formatter takes one entry at a time from the report queue. It reads the descriptor (one cycle),
-computes I k' from the header in two registered stages, and sends the four report beats. A report
-with status ``truncated`` whose descriptor has ``header_ok`` clear shows all header fields as 0.
-For ``ok`` and ``rs_fail`` the payload follows. For the other outcomes beat 3 is zero and ``tlast``
-is on beat 3.
+The report queue holds eight finished bursts. A report with payload takes the decoder longer to
+finish than the formatter needs to send it, so the queue rarely holds more than a few, and when it
+is full the decoder simply waits. The formatter takes one entry at a time from the report queue. It
+reads the descriptor (one cycle), computes I k' from the header in two registered stages, and sends
+the four report beats. A report with status ``truncated`` whose descriptor has ``header_ok`` clear
+shows all header fields as 0. For ``ok`` and ``rs_fail`` the payload follows. For the other
+outcomes beat 3 is zero and ``tlast`` is on beat 3.
 
 Payload words are requested from the RS decoder in slot order (word ``{codeword, position[7:3]}``)
 while the report beats go out. Read data has no backpressure, so every request takes one of four
@@ -149,12 +152,13 @@ to 4, codeword 1 bytes 0 to 2) and a last beat with ``tkeep`` = 0x03 follows.
 
 Beats pass a two-entry output queue, which keeps ``m_axis_tready_i`` out of the formatter's logic.
 The entry carries the channel, slot and status, so the counters, the ``REPORT`` interrupt and the
-slot release act when the last beat is accepted.
+slot release act when the last beat is accepted. Without a beat, ``tkeep``, ``tlast`` and ``tuser``
+read zero, so they are known straight after reset.
 
 Checkers
 --------
 
 Bound checkers cover the AXI4-Lite and AXI4-Stream rules (including quiet outputs in reset and
-readiness right after it), the report queue bound, slot allocation (never a slot in use, release
-in allocation order, writes only to allocated slots), payload reads within the credits, one
-release per payload report, and window retirement of a live window only.
+readiness right after it), the report queue bound, slot allocation (never a slot in use, release in
+allocation order, writes only to allocated slots), payload reads within the credits, one release
+per payload report, and window retirement of a live window only.

@@ -63,6 +63,10 @@ module sw_control #(
 
   localparam int unsigned ChannelIndexWidth = (NumChannels > 1) ? $clog2(NumChannels) : 1;
 
+  // The formatter drains a report faster than the RS decoder finishes one with payload, so a few
+  // entries are enough, and a full queue only holds the decoder back.
+  localparam int unsigned ReportQueueDepth = 8;
+
   // Protection bits and write strobes carry nothing for this block
   logic unused_axil;
   assign unused_axil = ^{s_axil_awprot_i, s_axil_arprot_i, s_axil_wstrb_i};
@@ -287,7 +291,8 @@ module sw_control #(
   logic [sw_pkg::MaxDepth-1:0][7:0] queue_corrected;
 
   sw_report_queue #(
-      .NumChannels(NumChannels)
+      .NumChannels(NumChannels),
+      .Depth      (ReportQueueDepth)
   ) u_report_queue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

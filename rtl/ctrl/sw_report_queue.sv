@@ -2,7 +2,7 @@
 
 module sw_report_queue #(
     parameter int unsigned NumChannels = 32,
-    parameter int unsigned Depth = NumChannels,
+    parameter int unsigned Depth = 8,
     localparam int unsigned ChannelIndexWidth = (NumChannels > 1) ? $clog2(NumChannels) : 1
 ) (
     input logic clk_i,
