@@ -198,6 +198,10 @@ with a ``truncated`` report, an earlier one ends without a report, and the chann
 Reports of the channel's earlier bursts still queued in the decoders are delivered normally.
 Writing ``ENABLE`` as 1 has an effect only while the channel reads idle.
 
+A burst that waits for its header decoding when a disable or a drop ends it is reported at once,
+but the channel stays in track until that decoding has come back, because the decoder keeps only
+one header job per channel. Only then is the ring emptied or the channel made idle.
+
 Decoding
 ~~~~~~~~
 
@@ -287,8 +291,8 @@ Registers
 ---------
 
 Addresses are byte addresses. Global registers sit at 0x0000. Channel *c* has a block at
-0x1000 + 0x80 *c* for *c* below ``NumChannels``. Every other address is unmapped and answers
-SLVERR, and a write to it has no effect. A write to a read-only register is ignored and answered
+0x1000 + 0x80 *c* for *c* below ``NumChannels``. Every other address, and every address that is not
+a multiple of 4, is unmapped and answers SLVERR, and a write to it has no effect. A write to a read-only register is ignored and answered
 OKAY. Reads of ``CH_WIN_CMD`` return 0.
 
 .. list-table:: Global registers
@@ -458,7 +462,8 @@ PPS latch
 ``pps_i`` passes a two-stage synchronizer. Let E be the first clock edge at which ``pps_i`` is
 sampled high after being sampled low. Every channel's ``CH_PPS_LATCH`` then holds the number of
 samples of that channel accepted at clock edges up to and including E + 1, ``PPS_COUNT``
-increments, and ``IRQ_STATUS.PPS`` is set.
+increments, and ``IRQ_STATUS.PPS`` is set. The synchronizer leaves reset low, so ``pps_i`` held high
+through the end of reset counts as an edge.
 
 Requests that meet
 ------------------
@@ -474,6 +479,8 @@ Requests that meet
      - The read returns the value before the increment
    * - ``ARM`` with both window sets full
      - SLVERR, the sets are unchanged
+   * - ``ARM`` and ``CANCEL`` in one write
+     - Both sets are emptied, then the staged window becomes the active one
    * - ``ARM`` or ``CANCEL`` while the channel tracks a burst
      - Acts at once on the window sets, the burst continues
    * - ``ENABLE`` cleared while a symbol of the channel is in flight
