@@ -124,3 +124,15 @@ Where that test is not yet in the suite, the row says so.
        its UW.
      - Backpressure holding one report while two more bursts of the channel arrive. Planned, not
        yet in the suite.
+   * - 15
+     - A burst flushed while its header job is still queued leaves that job behind. Frame sync
+       dropped the channel's next header result, but the Viterbi merges the next burst's header
+       post into the queued job, so the dropped result was the next burst's own header and that
+       burst waited until it was truncated.
+     - High
+     - A channel flushed while it waits for its header result is reported at once but stays in
+       track, with its cursor held, until the result is back and taken. Only then does the flush
+       apply. A channel never posts a header while its previous header job is out.
+     - Frame sync unit test, a flush in the header wait whose result is held past the next
+       burst's header post, then a good burst on the same channel. Checker assertions on header
+       posts and on bursts left with a header job out.

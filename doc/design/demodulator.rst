@@ -6,7 +6,10 @@ issue. The Farrow filter forms five interpolants a sample apart, the CORDIC dero
 carrier NCO, and the back end runs the carrier loop, the timing loop, the lock detector, the Es/N0
 moments and the soft quantizer. The result leaves as one symbol record for frame sync, exactly 38
 cycles after the issue, whatever the channel and whatever else is in flight. The record's
-pass-through fields (context, init, base count) wait in a five-deep flop FIFO meanwhile.
+pass-through fields (context, init, base count) wait in a four-deep flop FIFO meanwhile. Each
+entry is held from cycle 8 to cycle 37 after its issue, so four entries are enough with issues 8
+cycles apart, and the FIFO (826 bits wide in the large build) stays under the 4,096-bit limit
+on inferred memories of the synthesis flow.
 
 The pipeline relies on two rules of the ingest: issues are at least 8 cycles apart, and a channel
 has at most one symbol in flight. The first rule lets each front-end stage hold its result for a

@@ -195,9 +195,14 @@ Failures and flushes
      - ``truncated``, header kept
      - search, ``rearm_wait``, ``flush`` on a flush
 
-A flush can reach a channel that waits for its header result. If the result is not back yet, the
-channel's ``discard`` bit is set and the result is taken and dropped when it arrives, so that it
-cannot be read as the next burst's header.
+A flush can reach a channel that waits for its header result. The burst is reported and its
+marker posted at once, as in the table. If the result is not back yet, the write-back keeps the
+channel in track in ``FsDrain`` with ``wait_header``, without moving the cursor and without the
+flush. The ingest keeps issuing flush records, and the first one that finds the result takes it
+and leaves with ``flush`` and ``rearm_wait``. We hold the channel because the Viterbi keeps one
+header job per channel and merges a second post into a job still queued. If the next burst could
+post its header before the old result was back, the two would come back as one result, and
+nothing could tell whose it was.
 
 Pipeline
 --------
@@ -238,7 +243,10 @@ field, the posts and soft symbols, the end cursor, the hdr_fail, truncation, flu
 UW miss cases, that two channels with the same samples give the same TOA, and the TOA RMS error at
 6 and 10 dB against 1.5 times the MCRB. The bound checker ``sw_fsync_chk`` asserts the 24-cycle
 retirement, the record spacing, one symbol in flight per channel, one descriptor write per
-allocated slot and the order of posts and soft writes.
+allocated slot, the order of posts and soft writes, and that a channel never posts a header
+while its last header job is out and never leaves a burst with one out. The held-header case
+flushes a burst in ``FsWaitHead`` and returns its header result only after 4000 cycles per
+channel, well after the same channel's next burst would have posted its own header.
 
 .. list-table::
    :header-rows: 1
@@ -249,14 +257,14 @@ allocated slot and the order of posts and soft writes.
      - TOA RMS at 6 dB
      - Worst TOA error, no noise
    * - small, 11
-     - 181
-     - 1.11 (limit 1.43)
-     - 1.44 (limit 2.27)
+     - 182
+     - 1.06 (limit 1.43)
+     - 1.69 (limit 2.27)
      - 1.6
    * - large, 11
-     - 301
-     - 1.15 (limit 1.43)
-     - 1.49 (limit 2.27)
+     - 302
+     - 1.25 (limit 1.43)
+     - 1.81 (limit 2.27)
      - 4.0
 
 Errors are in 1/64 symbol. Without noise the 4-bit window has no dither, so the error depends on

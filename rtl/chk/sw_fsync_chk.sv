@@ -9,10 +9,11 @@ module sw_fsync_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                         symbol_valid_i,
-    input logic [ChannelIndexWidth-1:0] symbol_channel_i,
-    input logic                         writeback_valid_i,
-    input logic [ChannelIndexWidth-1:0] writeback_channel_i,
+    input logic                          symbol_valid_i,
+    input logic  [ChannelIndexWidth-1:0] symbol_channel_i,
+    input logic                          writeback_valid_i,
+    input logic  [ChannelIndexWidth-1:0] writeback_channel_i,
+    input mode_e                         writeback_mode_i,
 
     input logic                         soft_valid_i,
     input logic [ChannelIndexWidth-1:0] soft_channel_i,
@@ -63,6 +64,7 @@ module sw_fsync_chk
   logic [15:0] written[NumChannels];
   logic [15:0] expected[NumChannels];
   logic [1:0] slot_of[NumChannels];
+  logic [NumChannels-1:0] header_out;
 
   // Retirement
   always_ff @(posedge clk_i) begin
@@ -172,7 +174,26 @@ module sw_fsync_chk
       post_valid_i && post_kind_i == KindAbort |-> burst[post_channel_i] == BurstPayload &&
       write_i && write_channel_i == post_channel_i);
 
-  // Header results
+  // Header results. One header job per channel, and none left behind by a finished burst.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      header_out <= '0;
+    end else begin
+      if (take_i) begin
+        header_out[take_channel_i] <= 1'b0;
+      end
+      if (post_valid_i && post_kind_i == KindHeader) begin
+        header_out[post_channel_i] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      post_valid_i && post_kind_i == KindHeader |-> !header_out[post_channel_i]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i && writeback_mode_i != ModeTrack |-> !header_out[writeback_channel_i]);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take_i |-> header_ready_i[take_channel_i]);
 
@@ -194,6 +215,7 @@ bind sw_frame_sync sw_fsync_chk #(
     .symbol_channel_i   (symbol.channel),
     .writeback_valid_i  (writeback.valid),
     .writeback_channel_i(writeback.channel),
+    .writeback_mode_i   (writeback.mode),
     .soft_valid_i       (soft_ring.valid),
     .soft_channel_i     (soft_ring.channel),
     .soft_room_i        (soft_ring.room),

@@ -23,7 +23,9 @@ module sw_demod
   // when the back end has finished, which fixes the latency at 38 cycles.
   localparam int unsigned EntryDelay = 7;
   localparam int unsigned ResultDelay = 6;
-  localparam int unsigned FifoDepth = 5;
+  // Entries stay from cycle 8 to cycle 37 after their issue, so with issues 8 cycles apart at
+  // most four are held. Depth 4 also keeps the FIFO under the synthesis memory limit.
+  localparam int unsigned FifoDepth = 4;
   localparam logic [SymbolCountWidth-1:0] SymbolCountMax = '1;
 
   typedef struct packed {

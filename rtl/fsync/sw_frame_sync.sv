@@ -82,6 +82,7 @@ module sw_frame_sync
     post_kind_e post_kind;
     status_e post_status;
     logic take;
+    logic hold_for_header;
     logic report;
     status_e report_status;
     logic report_header_ok;
@@ -123,10 +124,14 @@ module sw_frame_sync
   logic [ToaWidth-1:0] toa;
   logic [PhaseWidth-1:0] preset_phase;
 
-  // Headers that arrive after their burst was flushed
-  logic [NumChannels-1:0] discard;
-  logic discard_take;
-  logic [ChannelIndexWidth-1:0] discard_channel;
+  // Flushed while its header job was still out
+  logic holding;
+
+  // The fetch base is also in tau_position, which is what we use
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CountWidth-1:0] unused_base_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_base_count = symbol.symbol.base_count;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -375,6 +380,7 @@ module sw_frame_sync
         decision.take = 1'b1;
         if (late.flush || !late.locked) begin
           end_burst = 1'b1;
+          decision.hold_for_header = 1'b1;
         end else if (!late.header_ok) begin
           decision.post_valid = 1'b1;
           decision.post_kind = KindMarker;
@@ -420,6 +426,14 @@ module sw_frame_sync
         end
       end
 
+      FsDrain: begin
+        decision.take = 1'b1;
+        decision.hold_for_header = 1'b1;
+        decision.mode = ModeSearch;
+        decision.rearm_wait = 1'b1;
+        step_select = StepLeave;
+      end
+
       default: begin
         end_burst = 1'b1;
       end
@@ -447,9 +461,10 @@ module sw_frame_sync
       step_select = StepLeave;
     end
 
+    // A drained burst leaves as the flush that started the drain
     if (decision.mode == ModeSearch) begin
-      decision.flush = late.flush;
-      decision.rearm_wait = decision.rearm_wait || late.flush;
+      decision.flush = late.flush || (late.ctx.fsync.state == FsDrain);
+      decision.rearm_wait = decision.rearm_wait || decision.flush;
       fsync.state = FsPreamble;
       fsync.uw_found = 1'b0;
     end
@@ -550,38 +565,24 @@ module sw_frame_sync
 
   assign events.kind = EventUwMiss;
 
-  // A flushed burst may leave a header job behind. Its result is taken and dropped when it
-  // arrives, so that it cannot be mistaken for the next burst's header.
-  always_comb begin
-    discard_take = 1'b0;
-    discard_channel = '0;
-    for (int channel = NumChannels - 1; channel >= 0; channel--) begin
-      if (discard[channel] && header.ready[channel]) begin
-        discard_take = 1'b1;
-        discard_channel = ChannelIndexWidth'(channel);
+  // Header take. A burst flushed before its header result is back keeps the channel in FsDrain
+  // until the result arrives and is taken here. The Viterbi holds one header job per channel, so
+  // the next burst must not post its header while this one is still out.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      header.take <= 1'b0;
+      header.take_channel <= '0;
+    end else begin
+      header.take <= stage[21] && outcome.take && header.ready[late.channel];
+      if (stage[21]) begin
+        header.take_channel <= late.channel;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      header.take <= 1'b0;
-      header.take_channel <= '0;
-      discard <= '0;
-    end else begin
-      header.take <= 1'b0;
-      if (stage[21] && outcome.take) begin
-        if (header.ready[late.channel]) begin
-          header.take <= 1'b1;
-          header.take_channel <= late.channel;
-        end else begin
-          discard[late.channel] <= 1'b1;
-        end
-      end else if (discard_take) begin
-        header.take <= 1'b1;
-        header.take_channel <= discard_channel;
-        discard[discard_channel] <= 1'b0;
-      end
+    if (stage[21]) begin
+      holding <= outcome.hold_for_header && !header.ready[late.channel];
     end
   end
 
@@ -610,13 +611,22 @@ module sw_frame_sync
         step.fetch_offset = '0;
         step.need = StepWidth'(IssueSamples);
       end
+
+      // Stay in track without moving the cursor until the header result can be taken
+      if (holding) begin
+        ctx.fsync.state = FsDrain;
+        step.advance = '0;
+        step.fetch_offset = '0;
+        step.need = StepWidth'(IssueSamples);
+      end
+
       writeback.channel <= late.channel;
       writeback.ctx <= ctx;
-      writeback.mode <= outcome.mode;
+      writeback.mode <= holding ? ModeTrack : outcome.mode;
       writeback.step <= step;
-      writeback.flush <= outcome.flush;
-      writeback.rearm_wait <= outcome.rearm_wait;
-      writeback.wait_header <= outcome.wait_header;
+      writeback.flush <= outcome.flush && !holding;
+      writeback.rearm_wait <= outcome.rearm_wait && !holding;
+      writeback.wait_header <= outcome.wait_header || holding;
       writeback.wait_descriptor <= outcome.wait_descriptor;
     end
   end

@@ -9,7 +9,8 @@ package sw_fsync_pkg;
     FsHeader   = 3'd1,
     FsWaitHead = 3'd2,
     FsPayload  = 3'd3,
-    FsFinal    = 3'd4
+    FsFinal    = 3'd4,
+    FsDrain    = 3'd5
   } fsync_state_e;
 
   // UW window, one RAM per timing phase, positions are symbol numbers modulo 64

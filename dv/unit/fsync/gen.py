@@ -17,7 +17,7 @@ SPAN = 12
 OK, HDR_FAIL, TRUNCATED, UW_MISS, QUIET = range(5)
 # Events it injects, and where
 NONE, LOCK, FLUSH = range(3)
-AT_NONE, AT_PREAMBLE, AT_HEADER, AT_WAIT, AT_PAYLOAD = range(5)
+AT_NONE, AT_PREAMBLE, AT_HEADER, AT_WAIT, AT_PAYLOAD, AT_WAIT_HELD = range(6)
 PUNCTURE_KEPT = {0: [2], 1: [2, 1], 2: [2, 1, 1], 3: [2, 1, 1, 1, 1], 4: [2, 1, 1, 1, 1, 1, 1]}
 
 
@@ -159,6 +159,8 @@ def plan(rng, channels, max_depth):
         (TRUNCATED, LOCK, AT_PAYLOAD, 0), (TRUNCATED, FLUSH, AT_HEADER, 0),
         (TRUNCATED, FLUSH, AT_WAIT, 0), (TRUNCATED, FLUSH, AT_PAYLOAD, 0),
         (QUIET, FLUSH, AT_PREAMBLE, 0), (UW_MISS, NONE, AT_NONE, 0),
+        # Header result held past the next burst's header, which must still decode
+        (TRUNCATED, FLUSH, AT_WAIT_HELD, 0),
     ]
     for index, (outcome, event, where, bad) in enumerate(specials):
         add(index % channels, outcome, event=event, where=where, bad_field=bad)

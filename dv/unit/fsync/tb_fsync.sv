@@ -25,8 +25,10 @@ module tb_fsync
   localparam int AtHeader = 2;
   localparam int AtWait = 3;
   localparam int AtPayload = 4;
+  localparam int AtWaitHeld = 5;
   localparam int TestEsN0 = 37;
   localparam longint WatchdogCycles = 20_000_000;
+  localparam int HeldHeaderCycles = 4000 * NumChannels;
 
   typedef struct {
     int channel;
@@ -326,14 +328,16 @@ module tb_fsync
         s = scenario[current[channel]];
         flush = 1'b0;
         locked = !seen[channel].lock_lost;
-        if (s.event_kind == EventFlush && !seen[channel].flush_sent) begin
+        // Like the ingest, keep flushing until a write-back carries the flush
+        if (s.event_kind == EventFlush) begin
           unique case (s.where)
             AtPreamble: flush = seen[channel].visits >= 100;
             AtHeader: flush = seen[channel].header_visits >= 10;
-            AtWait: flush = wait_header[channel];
+            AtWait, AtWaitHeld: flush = wait_header[channel];
             AtPayload: flush = seen[channel].payload_visits >= 20;
             default: flush = 1'b0;
           endcase
+          flush = flush || seen[channel].flush_sent;
         end
         if (s.event_kind == EventLock) begin
           unique case (s.where)
@@ -469,11 +473,17 @@ module tb_fsync
         2'd0: begin
           seen[channel].header_posted = 1'b1;
           if (seen[channel].header_written != HeaderSymbols) fail("header post after wrong count");
+          if (header_timer[channel] != 0 || header.ready[channel]) begin
+            fail($sformatf("channel %0d: header post while the last header job is out", channel));
+          end
           header_pending[channel] <= s.header40;
-          header_timer[channel] <= (s.event_kind == EventFlush && s.where == AtWait) ? 3000 :
-              20 + int'($urandom_range(
-              0, 400
-          ));
+          if (s.event_kind == EventFlush && s.where == AtWait) begin
+            header_timer[channel] <= 3000;
+          end else if (s.event_kind == EventFlush && s.where == AtWaitHeld) begin
+            header_timer[channel] <= HeldHeaderCycles;
+          end else begin
+            header_timer[channel] <= 20 + int'($urandom_range(0, 400));
+          end
         end
         2'd1: begin
           seen[channel].burst_posted = 1'b1;
@@ -653,7 +663,8 @@ module tb_fsync
     if (finished < scenario.size())
       fail($sformatf("watchdog, %0d of %0d bursts finished", finished, scenario.size()));
     if (header.ready != '0) fail("a header result was left behind");
-    if (stray_takes != 1) fail($sformatf("%0d discarded header results, expected 1", stray_takes));
+    if (stray_takes != 0)
+      fail($sformatf("%0d header results taken outside a header wait", stray_takes));
     for (int group = 0; group < 2; group++) begin
       real rms;
       real bound;
