@@ -1,0 +1,194 @@
+Synthesis and timing
+====================
+
+The block is synthesized for ASAP7 with Yosys through the synthesis step of the OpenROAD flow,
+then timed with OpenSTA at the slow corner (WC) against the one 575 MHz clock. The flow reads the
+design through its slang front end from ``rtl/sw_bdm.f`` with the define ``SW_MACROS``, so every
+array over 4,096 bits goes to an ASAP7 fake memory macro through ``sw_macro_sp`` or
+``sw_macro_1r1w``. The checkers in ``rtl/chk`` are simulation only and are not read.
+
+Running it
+----------
+
+.. code-block:: sh
+
+   make synth BUILD=large
+   make synth BUILD=large SYN_TOP=sw_demod
+
+``SYN_TOP`` names the module to synthesize, ``sw_bdm_top`` by default. A unit synthesized alone
+keeps its interface ports, which only works with the build whose channel count matches the
+interfaces' defaults (the large build). Results go to ``build/<build>/syn`` unless ``SYN_WORK``
+says otherwise, and ``NUM_CORES`` (4 by default) and ``FLOW_HOME`` (``/opt/orfs/flow``) can be set
+on the command line. The files in ``syn`` are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``config.mk``
+     - Flow settings, macro libraries and LEFs, corners
+   * - ``constraints.sdc``
+     - Clock and port delays, shared by synthesis and layout
+   * - ``timing.tcl``
+     - Size and slow-corner timing per unit after synthesis
+   * - ``signoff.tcl``
+     - Routing, DRC and slack checks after layout
+   * - ``models/sw_fake_macros.v``
+     - Simulation models of the macros, for netlist simulation
+
+``timing.tcl`` writes ``reports/asap7/<top>_<build>/base/1_timing.txt`` (cells, area, macros and the worst path of each unit) and
+``1_timing_paths.txt`` (the ten worst paths in full).
+
+Constraints
+-----------
+
+The clock ``core_clock`` on ``clk_i`` has a period of 1,739 ps and 50 ps of uncertainty. Every
+input and output port has a maximum delay of 30% and a minimum delay of 5% of the period, because
+the far side is assumed to be registered on the same clock. ``pps_i`` is the one exception. It is
+asynchronous and passes the two-flop synchronizer, so paths from it are false.
+
+Two steps in ``timing.tcl`` stand in for what placement does later. Paths from ``rst_ni`` are not
+timed, because the reset net has no buffer tree yet. Nets that break the slew or load limits are
+buffered and resized by ``repair_design`` before the report. Without that, a RAM address bit that
+fans out to 64 macros (the RS payload slot) shows about 4.5 ns of slew and a violation of almost a
+nanosecond that the layout never has. Hold slack is shown with ideal clocks for reference only.
+
+Memories
+--------
+
+Arrays over 4,096 bits map to macros as below in the large build. The wrapper picks the macro by
+depth and tiles it in rows and columns, so unused bits of a macro word are wasted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits
+     - Macros
+   * - Ingest sample rings
+     - 8,192 x 24
+     - 4 ``fakeram7_2048x39``
+   * - Ingest loop context
+     - 32 x 576
+     - 13 ``fakeregfile_32x46``
+   * - Acquisition FFT input buffer
+     - 4,096 x 28
+     - 32 ``fakeregfile_128x64``
+   * - Acquisition channel state
+     - 32 x 267
+     - 6 ``fakeregfile_32x46``
+   * - UW windows (four phases)
+     - 4 x 128 x 128
+     - 8 ``fakeram7_128x64``
+   * - Viterbi soft ring
+     - 1,024 x 64
+     - 8 ``fakeregfile_128x64``
+   * - Viterbi path metric context
+     - 128 x 160
+     - 3 ``fakeregfile_128x64``
+   * - Viterbi survivor rings and header buffer
+     - 33 x 128 x 64
+     - 33 ``fakeregfile_128x64``
+   * - RS syndromes and staging
+     - 256 x 320
+     - 10 ``fakeregfile_128x64``
+   * - RS payload slots
+     - 8,192 x 64
+     - 64 ``fakeregfile_128x64``
+   * - Report descriptors
+     - 64 x 137
+     - 3 ``fakeregfile_64x64``
+
+Results
+-------
+
+These are the results for the whole block in the large build, with the units kept as separate
+modules. Synthesis takes about 45 minutes, nearly all of it in ABC on one core. Area is the sum of cell and macro areas.
+Slack is the worst setup slack at the slow corner over the paths that end in the unit, and depth
+counts the cells between the launching register or port and the capturing one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+     - Slack (ps)
+     - Depth
+     - Worst path
+   * - ``sw_ingest``
+     - 58,678
+     - 22,753
+     - 17
+     - 242
+     - 16
+     - ``s_axis_tuser_i`` to a 48-bit sample counter
+   * - ``sw_acq``
+     - 140,064
+     - 29,159
+     - 38
+     - 259
+     - 28
+     - FFT stage 3 twiddle address to the first stage of the twiddle multiply
+   * - ``sw_demod``
+     - 80,680
+     - 10,814
+     - 0
+     - 392
+     - 26
+     - Record FIFO to the lock detector energy
+   * - ``sw_frame_sync``
+     - 53,216
+     - 9,763
+     - 8
+     - 147
+     - 31
+     - UW correlator tree word to an I-rail half-symbol sum
+   * - ``sw_viterbi``
+     - 85,240
+     - 23,335
+     - 44
+     - 296
+     - 31
+     - Channel write pointer to the scheduler's grant register
+   * - ``sw_rs_decoder``
+     - 80,615
+     - 31,746
+     - 74
+     - 344
+     - 2
+     - Syndrome slot write address to the payload slot macros
+   * - ``sw_control``
+     - 158,312
+     - 21,335
+     - 3
+     - 783
+     - 17
+     - Counter update channel to a per-channel event counter
+   * - Whole block
+     - 656,805
+     - 148,905
+     - 184
+     - 147
+     -
+     -
+
+No path fails. The paths to the output ports have 864 ps of slack. The hold slack with ideal
+clocks is -52 ps at worst, which is left to the hold repair after clock tree synthesis. Before
+buffering, the worst setup slack was -672 ps, on high-fanout nets that placement will buffer. Every unit was also synthesized alone as its own top while the design was being
+written, and none failed there either.
+
+Most of the logic is in three places: the per-channel counters and window registers in
+``sw_control`` (about 63,000 and 48,000 cells), the FFT in ``sw_acq`` (about 114,000 cells) and
+the job scheduler in ``sw_viterbi`` (about 50,000 cells).
+
+Layout
+------
+
+``make pnr BUILD=<build> SYN_TOP=<module>`` runs the flow to its final stage from the same
+``config.mk`` and ``constraints.sdc`` and then ``signoff.tcl``, which fails on unrouted nets, any
+router DRC violation, or negative setup slack at WC or hold slack at BC with propagated clocks.
+It has not been run yet. Every unit is above the 40,000 cells that route in reasonable time, so
+the layout has to be done at reduced sizes.
