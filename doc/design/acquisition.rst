@@ -133,6 +133,8 @@ Measured results
        80,000 cycles with a pull latency of 3 and a quarter of the pulls refused
    * - Whole-unit scenarios
      - Detection points, updates, events and window pops identical to the model
+   * - Synthesis of the unit alone, large build
+     - 140,336 cells and 38 macros, 259 ps of setup slack at the slow corner before placement
 
 Verification
 ------------

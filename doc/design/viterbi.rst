@@ -190,8 +190,10 @@ like the RS decoder, varies ``decoded.ready`` between always, 50 %, 5 % and held
 the unit in mid-traffic before the checked run, which starts in the first cycle after reset.
 Every byte, marker, flag, slot and header field and every header
 result is compared with the reference. The bound checker ``sw_vit_chk`` checks the output
-handshake, ring overflow, one header job per channel, header results held until taken, and that a
-channel's job and traceback never overlap.
+handshake, ring overflow, header results held until taken, and that a channel's job and traceback
+never overlap. It also checks that a channel posts a header only once its previous header job,
+traceback included, has finished and the result was taken, so every header post gives exactly one
+result.
 
 .. list-table::
    :header-rows: 1
@@ -215,5 +217,7 @@ channel's job and traceback never overlap.
      - 132.1 Msteps/s
      - 2,492 cycles
 
-Seeds 1 to 12 of the small build and 1 to 4 of the large build also pass. The unit has not yet
-run inside the top level, and it has not been synthesized.
+Seeds 1 to 12 and 21 to 26 of the small build and 1 to 4 and 21 to 23 of the large build also
+pass. The unit also runs in every top-level test. Synthesized alone with the large-build parameters
+(85,161 cells and 44 macros), it meets 575 MHz at the slow corner with 191 ps of setup slack
+before placement.

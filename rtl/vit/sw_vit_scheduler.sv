@@ -150,6 +150,8 @@ module sw_vit_scheduler
     logic header_queued_d;
     logic header_reading_q;
     logic header_reading_d;
+    logic header_tracing_q;
+    logic header_tracing_d;
     logic [PointerWidth-1:0] header_start_q;
     logic [PointerWidth-1:0] header_start_d;
     logic header_ready_q;
@@ -187,6 +189,7 @@ module sw_vit_scheduler
       busy_d = busy_q;
       header_queued_d = header_queued_q;
       header_reading_d = header_reading_q;
+      header_tracing_d = header_tracing_q;
       header_start_d = header_start_q;
       header_ready_d = header_ready_q;
       tail = queue_q[1].valid;
@@ -239,12 +242,14 @@ module sw_vit_scheduler
       end
       if (end_hit && job_end_i.is_header) begin
         header_reading_d = 1'b0;
+        header_tracing_d = 1'b1;
       end
       if (take_hit) begin
         header_ready_d = 1'b0;
       end
       if (done_hit && done_header_i) begin
-        header_ready_d = 1'b1;
+        header_tracing_d = 1'b0;
+        header_ready_d   = 1'b1;
       end
 
       // Retire the head, then append a new burst
@@ -287,6 +292,7 @@ module sw_vit_scheduler
         busy_q <= 1'b0;
         header_queued_q <= 1'b0;
         header_reading_q <= 1'b0;
+        header_tracing_q <= 1'b0;
         header_start_q <= '0;
         header_ready_q <= 1'b0;
       end else begin
@@ -298,6 +304,7 @@ module sw_vit_scheduler
         busy_q <= busy_d;
         header_queued_q <= header_queued_d;
         header_reading_q <= header_reading_d;
+        header_tracing_q <= header_tracing_d;
         header_start_q <= header_start_d;
         header_ready_q <= header_ready_d;
       end
@@ -343,7 +350,8 @@ module sw_vit_scheduler
     assign header_ready_o[channel] = header_ready_q;
     assign header_bits_o[channel] = header_bits_q;
     assign busy_o[channel] = busy_q;
-    assign header_busy_o[channel] = header_queued_q || header_reading_q || header_ready_q;
+    assign header_busy_o[channel] = header_queued_q || header_reading_q || header_tracing_q ||
+        header_ready_q;
   end
 
   // Output lookup of the head burst

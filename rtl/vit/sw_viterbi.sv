@@ -66,7 +66,8 @@ module sw_viterbi
   logic dequeue_valid;
   logic [IndexWidth-1:0] dequeue_channel;
 
-  // Engine status, also watched by the checker
+  // Engine status, read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumChannels-1:0] channel_busy;
   logic [NumChannels-1:0] header_busy;
   logic acs_active;
@@ -75,6 +76,7 @@ module sw_viterbi
   logic traceback_active;
   logic [ChannelWidth-1:0] traceback_channel;
   logic traceback_header;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   sw_vit_scheduler #(
       .NumChannels(NumChannels)

@@ -281,6 +281,9 @@ module tb_vit #(
     out_byte[channel]++;
     if (decoded.last) begin
       release_timer[channel] = $urandom_range(0, 3000);
+      if (release_timer[channel] == 0) begin
+        slot_busy[channel] = 1'b0;
+      end
       out_next[channel]++;
       out_byte[channel] = 0;
       outstanding[channel]--;
