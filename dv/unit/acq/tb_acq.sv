@@ -22,6 +22,18 @@ module tb_acq #(
     forever #1 clk = !clk;
   end
 
+  // Cycle watchdog
+  localparam longint unsigned WatchdogCycles = 64'd4_000_000;
+  longint unsigned watchdog_count = 0;
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count == WatchdogCycles) begin
+      $display("FAIL acq: watchdog, no verdict after %0d cycles", WatchdogCycles);
+      $finish;
+    end
+  end
+
   // Input buffer, written by the testbench
   logic buffer_write;
   logic [BufferAddrWidth-1:0] buffer_write_address;

@@ -103,6 +103,18 @@ module tb_demod #(
     forever #1 clk = !clk;
   end
 
+  // Cycle watchdog
+  localparam longint unsigned WatchdogCycles = 64'd40_000_000;
+  longint unsigned watchdog_count = 0;
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count == WatchdogCycles) begin
+      $display("FAIL demod: watchdog, no verdict after %0d cycles", WatchdogCycles);
+      $finish;
+    end
+  end
+
   always @(posedge clk) cycle <= cycle + 1;
 
   function automatic void fail(input string message);
