@@ -47,6 +47,24 @@ elab:
 	  hierarchy -top sw_bdm_top; proc; flatten; opt_clean; check -assert -noinit; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 
+# Proofs
+
+# Tasks run one at a time, and a proof that fails or cannot run still lets the others report
+# before the target fails
+FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+
+.PHONY: formal
+
+formal:
+	test -n "$(FORMAL_PROOFS)"
+	mkdir -p build/formal
+	status=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  (cd formal && sby -f -j 1 --sequential --prefix ../build/formal/$$proof $$proof.sby) > build/formal/$$proof.log 2>&1 || status=1; \
+	  grep -E "DONE|Elapsed clock" build/formal/$$proof.log || echo "FAIL $$proof: no verdict"; \
+	done; \
+	test $$status -eq 0
+
 # Tests
 
 test: unit top
@@ -63,7 +81,7 @@ $(addprefix unit-,$(UNITS)): unit-%:
 
 # Top tests run side by side, then the RS cross-check reads every test's codewords
 top: tbcheck $(OUT)/tb/obj/tb_top
-	printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory top-{} > /dev/null; \
+	printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory run-top-{} > /dev/null; \
 	  status=$$?; \
 	  for test in $(TOP_TESTS); do grep -h -E "^(PASS|FAIL)" $(OUT)/tests/$$test/sim.log || echo "FAIL $$test: no verdict"; done; \
 	  test $$status -eq 0
@@ -76,7 +94,11 @@ $(OUT)/tb/obj/tb_top: $(shell cat rtl/*.f rtl/*/*.f 2>/dev/null | grep '\.sv') $
 	verilator $(VERILATOR_FLAGS) -Mdir $(OUT)/tb/obj -f $(RTL_F) -f $(CHK_F) -f dv/tb/tb.f \
 	  --top-module tb_top -o tb_top
 
-$(addprefix top-,$(TOP_TESTS)): top-%: $(OUT)/tb/obj/tb_top
+top-%: $(OUT)/tb/obj/tb_top
+	$(MAKE) --no-print-directory run-top-$*
+
+# Runs a test on the binary as it is, so that parallel runs never rebuild it
+run-top-%:
 	mkdir -p $(OUT)/tests/$*
 	cd $(OUT)/tests/$* && $(CURDIR)/$(OUT)/tb/obj/tb_top $(SIM_ARGS) +test=$* > sim.log 2>&1; tail -3 sim.log
 	grep -q "^PASS" $(OUT)/tests/$*/sim.log
@@ -97,6 +119,29 @@ top-rs:
 	cat $(OUT)/tbcheck/codewords.txt $(addsuffix /codewords.txt,$(addprefix $(OUT)/tests/,$(TOP_TESTS))) > $(OUT)/codewords.txt
 	$(PYTHON) dv/model/check_rs.py $(OUT)/codewords.txt --decodes $(OUT)/tbcheck/decodes.txt | tee $(OUT)/rs.log
 	grep -q "^PASS" $(OUT)/rs.log
+
+# Coverage
+
+# Every unit and top-level test is rerun with line and user coverage into its own tree. The units
+# run beside the top-level tests, and a failing test does not stop the run because the report
+# names it and fails on it.
+COV_OUT := build/coverage/$(BUILD)
+COV_SIM_ARGS := $(SIM_ARGS) +verilator+coverage+file+coverage.dat
+COV_MAKE = $(MAKE) --no-print-directory -k OUT=$(COV_OUT) \
+  VERILATOR_FLAGS="$(VERILATOR_FLAGS) --coverage-line --coverage-user" SIM_ARGS="$(COV_SIM_ARGS)"
+
+.PHONY: coverage
+
+coverage:
+	mkdir -p $(COV_OUT)
+	rm -f $(COV_OUT)/unit/*/coverage.dat $(COV_OUT)/unit/*/sim.log $(COV_OUT)/tests/*/coverage.dat $(COV_OUT)/tests/*/sim.log
+	$(COV_MAKE) unit > $(COV_OUT)/unit.log 2>&1 & \
+	  $(COV_MAKE) $(COV_OUT)/tb/obj/tb_top > $(COV_OUT)/top.log 2>&1; \
+	  printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} sh -c 'mkdir -p $(COV_OUT)/tests/{} && \
+	    cd $(COV_OUT)/tests/{} && $(CURDIR)/$(COV_OUT)/tb/obj/tb_top $(COV_SIM_ARGS) +test={} > sim.log 2>&1'; \
+	  wait
+	$(PYTHON) dv/coverage/report.py --out $(COV_OUT) --exclusions dv/coverage/exclusions --depth $(DEPTH) \
+	  --units $(UNITS) --tests $(TOP_TESTS)
 
 # Synthesis and layout on ASAP7 with the OpenROAD flow (SYN_TOP may name one unit instead)
 

@@ -57,8 +57,9 @@ Every channel's samples are one stream of bursts with their lead and guard, and 
 of each stretch is that of its burst. The detection threshold written to ``CH_THRESHOLD`` lies
 halfway between the largest noise power and the smallest preamble power of the channel's bursts.
 
-The CI tests feed samples faster than real time. A channel gets one sample every 24 to 64 cycles
-(about 2.2 to 6 Msym/s per channel against 512 ksym/s on air) unless the test says otherwise.
+The CI tests feed samples faster than real time. A channel gets one sample every 24 to 48 cycles
+(about 3 to 6 Msym/s per channel against 512 ksym/s on air) unless the test says otherwise. The
+single-channel tests keep k' at 120 or below to keep the run short.
 
 Checks
 ------
@@ -115,6 +116,9 @@ holds at rate 1/2 from 6 dB and at every rate from 10 dB.
 Tests
 -----
 
+Every test below is in ``top_tests.txt`` and runs in CI on both builds. The channel is drawn at
+random, and so are the symbol rate, UW select and ``ACQ_RANGE`` of every channel used.
+
 .. list-table::
    :header-rows: 1
 
@@ -140,53 +144,65 @@ Tests
    * - ``back_to_back``
      - five bursts at the minimum guard of 8 symbols, 10 dB
      - sample count
+   * - ``codes``
+     - every inner rate with both RS codes, noise-free, and one burst at I = ``MaxDepth``
+     -
+   * - ``rs_errors``
+     - byte errors injected before the inner code, up to t, exactly t and t + 1 to t + 4 per
+       codeword
+     - ``rs_fail``, corrected counts and uncorrected bytes as predicted
+   * - ``hdr_fail``
+     - bad CRC, rate, k' and depth, each followed at minimum guard by a good burst
+     - ``hdr_fail`` reports with the decoded fields
+   * - ``rotation``
+     - eight bursts whose UW, header and payload are turned by 0 to 3 quarter turns against the
+       preamble
+     - reported rotation equals the turn (counterclockwise, as multiplication by j), every
+       rotation seen
+   * - ``freq_edge``
+     - offsets on both edges of ``ACQ_RANGE``, 10 dB
+     -
+   * - ``truncated``
+     - carrier dropped 400 symbols into the payload, then a good burst at minimum guard
+     - ``truncated`` report with header fields and TOA
+   * - ``multichannel``
+     - two bursts on every channel with random codes, I up to 2 and 10 to 15 dB, each channel
+       fed one sample every 8 to 12 ``NumChannels`` cycles
+     - sample counts
+   * - ``same_cycle``
+     - every channel ends a burst in the same round of the input, each channel fed one sample
+       every 9 ``NumChannels`` cycles so that the input runs at the peak load
+     -
+   * - ``windows``
+     - a burst before any window, one in a scheduled window and one in the queued next window
+     - no report for the first, ``CH_DETECT`` = 2, ``CH_WIN_DISCARD`` = 0
+   * - ``pps``
+     - three PPS edges inside a burst
+     - every latch against the driver's count at E + 1, ``PPS_COUNT``
+   * - ``disable``
+     - enable cleared past the header, then a good burst after re-enabling
+     - one ``truncated`` report, mode idle
+   * - ``registers``
+     - ``ID``, ``BUILD``, unmapped and unaligned addresses, a write to a read-only register, a
+       third ``ARM``, ``ARM`` with ``CANCEL``, then ``clean``
+     - SLVERR and OKAY as specified, window set bits in ``CH_STATUS``
 
-The following tests are written and run by name (``make top-<name>``). They join
-``top_tests.txt`` once they pass.
+Two tests are too long for CI and run by name (``make top-<name>``).
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Stimulus and extra checks
-   * - ``codes``
-     - every inner rate with both RS codes, noise-free, and one burst at I = ``MaxDepth``
-   * - ``rs_errors``
-     - byte errors injected before the inner code, up to t, exactly t and t + 1 to t + 4 per
-       codeword, with ``rs_fail`` and uncorrected bytes predicted
-   * - ``hdr_fail``
-     - bad CRC, rate, k' and depth, each followed at minimum guard by a good burst
-   * - ``rotation``
-     - eight bursts whose UW, header and payload are turned by 0 to 3 quarter turns against the
-       preamble. The reported rotation must equal the turn (counterclockwise, as multiplication
-       by j)
-   * - ``freq_edge``
-     - offsets on both edges of ``ACQ_RANGE``
-   * - ``truncated``
-     - carrier dropped 400 symbols into the payload, then a good burst at minimum guard
-   * - ``multichannel``
-     - two bursts on every channel with random codes and 10 to 15 dB
-   * - ``same_cycle``
-     - every channel ends a burst in the same round of the input, each channel fed one sample
-       every 9 ``NumChannels`` cycles so that the input runs at the peak load
-   * - ``windows``
-     - a burst before any window (no report), one in a scheduled window and one in the queued
-       next window
-   * - ``pps``
-     - three PPS edges inside a burst, latches against the driver's counts at E + 1, ``PPS_COUNT``
-   * - ``disable``
-     - enable cleared past the header, a ``truncated`` report, idle, then a good burst
-   * - ``toa_rms``
-     - 24 short bursts each at 6 and 10 dB (``+bursts=N``), RMS against 1.5 times the bound
    * - ``full_load``
      - every channel at 512 ksym/s in real time (one sample per 280 or 281 cycles), three bursts
        each at minimum guard, ``CH_DROPPED`` must stay 0
-   * - ``registers``
-     - ``ID``, ``BUILD``, SLVERR on unmapped addresses, writes to read-only registers, then
-       ``clean``
+   * - ``toa_rms``
+     - 64 short bursts each at 6 and 10 dB (``+bursts=N`` changes the count), RMS TOA error
+       against 1.5 times the bound. With 64 bursts the measured RMS itself scatters by about 9 %
 
-Still planned are the worst-case latency test (every channel
-ending together at 64 ksym/s with I = 8), disables at random points including the FFT wait, a
+Still planned are the worst-case latency test (every channel ending together at 64 ksym/s with
+I = 8, too long to simulate in real time), disables at random points including the FFT wait, a
 ``hdr_fail`` burst run alone and under load with a bit-identical report for the next burst, and
 the packet error rate comparison against the NumPy model.
 
@@ -206,6 +222,112 @@ Cover points
      - ``reset``
    * - A PPS edge inside a burst
      - ``pps``
+
+Coverage
+--------
+
+``make coverage BUILD=small`` (or ``BUILD=large``) reruns the unit tests and every test of
+``top_tests.txt`` with Verilator's line and user coverage, in ``build/coverage/<build>``.
+``dv/coverage/report.py`` then merges the databases with ``verilator_coverage`` and prints the
+figures per unit, a unit being a folder under ``rtl/``. The bound checkers in ``rtl/chk`` and the
+testbench are not counted. The ASAP7 macros are not simulated, so the RAM wrappers are measured
+with their flop arrays.
+
+A line or branch is covered when any instance took it in any test, so the unit tests and the
+top-level tests add up. Lines are the statements Verilator marks. Branches are both arms of every
+``if`` and ``?:`` (an implicit ``else`` included), every ``case`` item and every ``else if`` arm.
+The target fails unless every unit reaches 90 % of its lines and 90 % of its branches, every cover
+property is hit, every cover point of the test plan is seen and every test passes, and it names
+whatever fell short. The run also leaves the annotated sources in ``annotated/``, the uncovered
+line ranges, largest first, in ``uncovered.txt`` and the excluded points in ``excluded.txt``.
+
+The test plan's cover points are read as follows. Status, rotation, inner rate and RS code come
+from the scoreboard's line for each report of a passing top-level test, and so does the
+interleave depth, taken from ``ok`` and ``rs_fail`` reports only. The cover properties of
+``tb_protocol_chk`` and of the bound checkers are read from the coverage database. The points
+after reset and the PPS edge inside a burst count as seen when ``reset`` and ``pps`` pass.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions`` holds one pattern per line with its reason. A pattern names the files
+and a regular expression that must match the point's source text or the header of the function
+around it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Points
+     - Reason
+   * - Arms that end in ``return``
+     - 28
+     - Verilator 5.052 increments an arm's counter after its statements, so an arm that returns
+       never counts, even when it is taken. These arms are unmeasured rather than covered. They
+       are the gear select, the gain shift and the frequency saturation of ``sw_carrier_loop``,
+       the output saturation of ``sw_cordic`` and ``sw_uw_correlator``, and the rate decodes
+       ``puncture_period`` and ``job_symbols`` of ``sw_vit_pkg``.
+   * - ``crc_masks`` and ``crc_of_init`` in ``sw_fsync_header``
+     - 6
+     - They only compute localparams during elaboration.
+   * - ``default`` of the post-processing state of ``sw_acq_peak``
+     - 1
+     - The six unused encodings of a reset state register that is only assigned named states.
+   * - ``default`` of the formatter state of ``sw_report_formatter``
+     - 1
+     - All eight encodings are named states.
+
+Results
+~~~~~~~
+
+Measured with ``make coverage BUILD=small SEED=11``. Every unit and top-level test passed, every
+cover property and test plan cover point was hit, and the target passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``ingest``
+     - 294 / 294 (100.0 %)
+     - 91 / 91 (100.0 %)
+   * - ``acq``
+     - 497 / 503 (98.8 %)
+     - 167 / 169 (98.8 %)
+   * - ``demod``
+     - 540 / 544 (99.3 %)
+     - 152 / 155 (98.1 %)
+   * - ``fsync``
+     - 613 / 615 (99.7 %)
+     - 201 / 202 (99.5 %)
+   * - ``vit``
+     - 534 / 534 (100.0 %)
+     - 225 / 226 (99.6 %)
+   * - ``rs``
+     - 407 / 407 (100.0 %)
+     - 162 / 162 (100.0 %)
+   * - ``ctrl``
+     - 503 / 516 (97.5 %)
+     - 209 / 221 (94.6 %)
+   * - ``common``
+     - 52 / 52 (100.0 %)
+     - 29 / 29 (100.0 %)
+   * - Total
+     - 3440 / 3465 (99.3 %)
+     - 1236 / 1255 (98.5 %)
+
+These are the regions no test reaches yet, largest first. Each wants a test rather than an
+exclusion.
+
+- A disable request or a ring overflow that arrives while the channel waits for its FFT result
+  (``sw_acq``). The planned disable test at random points covers it.
+- A register read of the window registers, ``CH_SYM_RATE`` and ``IRQ_ENABLE``, a write of
+  ``IRQ_ENABLE`` and the clear of ``IRQ_STATUS`` (``sw_window_regs``, ``sw_channel_regs``,
+  ``sw_axil_regs``). No test enables or clears the interrupt.
+- The step clamp of the timing loop (``sw_timing_loop``).
+- A sample with a channel number past the last channel (``STRAY_COUNT`` in ``sw_counters``).
+- Lock loss or a flush on the final symbol of a burst (``sw_frame_sync``).
 
 Testbench checks
 ----------------

@@ -266,9 +266,11 @@ def receive(samples, start_guess, uw_select, rate, rs_code, kprime, depth, freq_
     bin_index = peak if peak < 64 else peak - 128
     freq = (bin_index + delta) / 128.0 if freq_guess is None else freq_guess
 
-    # The carrier loop settles on the preamble, here a phase-slope estimate over the same sums
-    residual = sums * np.exp(-2j * np.pi * freq * (np.arange(128) + 0.375))
-    freq += np.angle(np.sum(residual[1:] * np.conj(residual[:-1]))) / (2 * np.pi)
+    # The carrier loop settles on the preamble, here a finer peak of the zero-padded spectrum
+    fine = np.abs(np.fft.fft(sums, 128 * 64)) ** 2
+    bins = (np.round(freq * 128 * 64).astype(int) + np.arange(-96, 97)) % (128 * 64)
+    peak_fine = bins[int(np.argmax(fine[bins]))]
+    freq = (peak_fine if peak_fine < 64 * 64 else peak_fine - 128 * 64) / (128.0 * 64)
     n = np.arange(len(samples))
     derotated = samples * np.exp(-2j * np.pi * freq * n / 4.0)
 

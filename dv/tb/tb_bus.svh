@@ -38,7 +38,7 @@ class tb_sample_driver;
   longint next_due[32];
   tb_burst watch[32][$];
   int min_gap = 24;
-  int max_gap = 64;
+  int max_gap = 48;
   int pointer;
   int pending_channel = -1;
 

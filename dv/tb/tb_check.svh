@@ -224,7 +224,8 @@ class tb_scoreboard;
       end
     end
 
-    tb_log::note($sformatf("report for burst %0d: %s corrected %016h", b.id, r.describe(), r.beat[3]));
+    tb_log::note($sformatf("report for burst %0d: %s corrected %016h toa error %0.2f timing %0d", b.id,
+                           r.describe(), r.beat[3], real'(r.toa()) - b.toa_true, b.timing_step));
     if (tb_log::errors != errors_before) begin
       tb_log::note($sformatf("  sent     %s", b.describe()));
       tb_log::note($sformatf("  received %s", r.describe()));

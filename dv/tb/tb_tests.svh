@@ -58,6 +58,7 @@ class tb_tests;
             rate == 0;
             rs_code == 0;
             depth == 1;
+            kprime <= 120;
             noise_free == quiet;
             esn0_qdb == level_qdb;
             amplitude inside {[level : level + level / 5]};
@@ -516,7 +517,7 @@ class tb_tests;
   // TOA spread against the bound at 6 and 10 dB
   task toa_rms();
     int channel = pick_channel();
-    int count = 24;
+    int count = 64;
     tb_burst b;
     int level = amplitude_level();
     real rms;
@@ -594,6 +595,8 @@ class tb_tests;
   task registers();
     bit [31:0] value;
     bit [1:0] response;
+    bit [15:0] command;
+    int channel;
     env.regs.read_ok(tb_register_bfm::RegId, value);
     if (value != 32'h53574244) tb_log::error($sformatf("ID %08h", value));
     env.regs.read_ok(tb_register_bfm::RegBuild, value);
@@ -606,6 +609,26 @@ class tb_tests;
     if (response != 2'b00) tb_log::error($sformatf("write to ID answered %0d", response));
     env.regs.read_ok(tb_register_bfm::RegId, value);
     if (value != 32'h53574244) tb_log::error($sformatf("ID after a write %08h", value));
+    env.regs.read(16'h0006, value, response);
+    if (response != 2'b10) tb_log::error($sformatf("unaligned read answered %0d", response));
+
+    // Window sets: two arms fill them, a third is refused, ARM with CANCEL leaves one
+    channel = pick_channel();
+    command = tb_register_bfm::channel_address(channel, tb_register_bfm::ChWinCmd);
+    env.regs.sw_window(channel, 48'h7000_0000_0000, 100);
+    env.regs.sw_window(channel, 48'h7000_0001_0000, 100);
+    env.regs.write(command, 32'h1, response);
+    if (response != 2'b10) tb_log::error($sformatf("ARM with both sets full answered %0d", response));
+    env.regs.read_channel(channel, tb_register_bfm::ChStatus, value);
+    if (value[4:3] != 2'b11) tb_log::error($sformatf("CH_STATUS %08h with both window sets full", value));
+    env.regs.write_ok(command, 32'h3);
+    env.regs.read_channel(channel, tb_register_bfm::ChStatus, value);
+    if (value[4:3] != 2'b01) tb_log::error($sformatf("CH_STATUS %08h after ARM with CANCEL", value));
+    env.regs.read_channel(channel, tb_register_bfm::ChWinCmd, value);
+    if (value != 0) tb_log::error($sformatf("CH_WIN_CMD reads %08h", value));
+    env.regs.write_ok(command, 32'h2);
+    env.regs.read_channel(channel, tb_register_bfm::ChStatus, value);
+    if (value[4:3] != 2'b00) tb_log::error($sformatf("CH_STATUS %08h after CANCEL", value));
     clean();
   endtask
 

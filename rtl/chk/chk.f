@@ -6,3 +6,4 @@
 -f rtl/chk/vit.f
 -f rtl/chk/rs.f
 -f rtl/chk/ctrl.f
+-f rtl/chk/formal.f
