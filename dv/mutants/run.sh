@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Run the mutants of mutants.tsv, each on its own copy of the tree, against the test in its row.
 # Usage: run.sh [unit ...]   Only rows of the named units run, all rows without arguments.
+# MUTANT_IDS, if set, limits the run to the listed rows.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
@@ -63,6 +64,9 @@ export work root
 
 grep -v -e "^#" -e "^id	" "$table" | while IFS=$'\t' read -r id unit file line kind old new test result; do
   if [ "$units" != "  " ] && [[ "$units" != *" $unit "* ]]; then
+    continue
+  fi
+  if [ -n "${MUTANT_IDS:-}" ] && [[ " $MUTANT_IDS " != *" $id "* ]]; then
     continue
   fi
   if [[ "$result" == waived* ]]; then
