@@ -28,7 +28,7 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 UNITS := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
 
-.PHONY: all lint test elab mutants unit top tbcheck top-rs synth pnr clean $(addprefix unit-,$(UNITS)) $(addprefix top-,$(TOP_TESTS))
+.PHONY: all lint test elab mutants unit top tbcheck top-rs synth pnr clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -94,7 +94,8 @@ $(OUT)/tb/obj/tb_top: $(shell cat rtl/*.f rtl/*/*.f 2>/dev/null | grep '\.sv') $
 	verilator $(VERILATOR_FLAGS) -Mdir $(OUT)/tb/obj -f $(RTL_F) -f $(CHK_F) -f dv/tb/tb.f \
 	  --top-module tb_top -o tb_top
 
-top-%: $(OUT)/tb/obj/tb_top
+# Static pattern, because make does not apply pattern rules to phony targets
+$(addprefix top-,$(TOP_TESTS)): top-%: $(OUT)/tb/obj/tb_top
 	$(MAKE) --no-print-directory run-top-$*
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it

@@ -38,12 +38,14 @@ one-entry registers, so they can arrive in any order and with any gap. A write c
 are held and no response is waiting. One access of each kind is handled at a time, which is plenty
 for firmware.
 
-``RVALID`` rises two cycles after the read address is accepted. The decoded address is registered
-when it is accepted, every block then registers its own word (zero when the register is not its
-own), and the slave ORs the words into ``RDATA`` one cycle later. Because all blocks sample in the
-cycle right after the read was accepted, and a write accepted in the same cycle commits no earlier
-than that, a read and a write accepted together on one address return the old value. The same rule
-makes a counter read in the cycle of its increment return the old count.
+``RVALID`` rises three cycles after the read address is accepted. The decoded address is
+registered when it is accepted, and every block samples its registers in the next cycle. Most
+blocks then register their own word (zero when the register is not theirs), which the slave ORs
+together. The counter block needs one more cycle for its RAM and adder, and the slave adds its word
+last. Because all blocks sample in the cycle right after the read was accepted, and a write accepted
+in the same cycle commits no earlier than that, a read and a write accepted together on one address
+return the old value. The same rule makes a counter read in the cycle of its increment return the
+old count.
 
 A write to ``CH_WIN_CMD`` is answered only after the window sets have changed, three cycles after
 the commit. Until then no other write commits.
@@ -95,6 +97,18 @@ Counters and interrupt
 Events from ingest, acquisition and frame sync are registered first and counted in the next
 cycle. Every unit may report one event per cycle and all of them may land on the same counter, so
 a counter adds up to three in one cycle.
+
+The 32-bit counts sit in a ``sw_ram_1r1w`` with one word of nine counters per channel (32 x 288
+bits in the large build, seven ``fakeregfile_32x46``). Events go to a small pending count per
+counter in flops instead, 8 bits wide in the large build and 6 in the small. A scanner visits one
+channel per cycle: it reads the channel's RAM word and takes its pending counts, which restart from
+the events of that cycle, and two cycles later it writes the word back with the counts added. A
+counter read takes the RAM read port from the scanner for one cycle and returns the RAM word plus
+the pending count plus any amount still in the scanner's two stages. The result is the same count a
+plain flop counter would hold in that cycle. Reads are at least four cycles apart, so each channel
+is visited at least once every 2 ``NumChannels`` cycles and a pending count stays below 3 x 2
+``NumChannels``, which its width covers. A RAM word counts as zero until the scanner has first
+written it after reset, so the RAM needs no clearing.
 
 ``CH_WIN_DISCARD`` counts window retirements with ``cfg.window_pop_discarded`` set. The acquisition
 unit also reports these as ``EventWindowDiscard``, and we ignore that event to avoid counting the
@@ -161,4 +175,5 @@ Checkers
 Bound checkers cover the AXI4-Lite and AXI4-Stream rules (including quiet outputs in reset and
 readiness right after it), the report queue bound, slot allocation (never a slot in use, release in
 allocation order, writes only to allocated slots), payload reads within the credits, one release
-per payload report, and window retirement of a live window only.
+per payload report, window retirement of a live window only, and pending counter counts that
+never wrap.

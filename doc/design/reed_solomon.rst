@@ -109,6 +109,37 @@ Slot RAM access
 Formatter reads are answered in request order, with ``report.data_valid`` exactly two cycles after
 the accepted request. With no correction pending, one word is read every cycle.
 
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Large build
+     - Small build
+     - ASAP7 macros, large and small
+   * - Slot RAM
+     - 8192 x 64
+     - 1024 x 64
+     - 64 and 8 ``fakeregfile_128x64``
+   * - Syndrome RAM
+     - 256 x 320
+     - 32 x 320
+     - 10 ``fakeregfile_128x64``, 7 ``fakeregfile_32x46``
+   * - Fix buffer
+     - 32 x 69
+     - 32 x 69
+     - flops
+
+We keep both large RAMs one-read-one-write. A single-port bank per channel would suit the slot RAM,
+because a channel's slot is written, corrected and read out in separate phases, but the correction
+read-modify-write would then meet its own write in the bank and run at half rate. The single-port
+macros are also larger here: 32 ``fakeram_256x64`` take about 22,000 um\ :sup:`2` against
+17,600 um\ :sup:`2` for the 64 register files. The syndrome RAM is read and written in every cycle
+of a run of bytes, so a single-port version would halve the input rate for a saving of about
+140 um\ :sup:`2`, and only in the small build.
+
 Reports and slots
 -----------------
 
@@ -170,7 +201,7 @@ t.
      - 2,079
      - 256 codewords in 8,761 cycles after the last byte
 
-Seeds 1 to 6 of the small build and 7 and 8 of the large build pass as well. A user cover build
+Seeds 1 to 24 of the small build and 1 to 8 of the large build pass as well. A user cover build
 reaches every cover point of the checkers, among them a byte held back by a correction read,
-forwarding from both write stages and an aborted burst. The unit has not yet run inside the
-full design.
+forwarding from both write stages and an aborted burst. The unit also runs in every top-level
+test of the full design.

@@ -1,8 +1,9 @@
 // AXI4-Lite slave of the register map. Writes and reads are decoded into a small register bus
 // that every register block of the unit listens to. A read samples the registers in the cycle
 // after its address is accepted, and a write commits no earlier than that, so a read and a write
-// accepted together on one address return the old value. The global identification and interrupt
-// registers live here as well.
+// accepted together on one address return the old value. Most blocks answer one cycle after the
+// sample and the counters one cycle later. The global identification and interrupt registers live
+// here as well.
 
 module sw_axil_regs #(
     parameter int unsigned NumChannels = 32,
@@ -45,6 +46,7 @@ module sw_axil_regs #(
     output logic [         ChannelIndexWidth-1:0] read_channel_o,
     output logic [sw_ctrl_pkg::RegIndexWidth-1:0] read_index_o,
     input  logic [    sw_ctrl_pkg::DataWidth-1:0] read_data_i,
+    input  logic [    sw_ctrl_pkg::DataWidth-1:0] read_late_data_i,
 
     // Interrupt
     input  logic [sw_ctrl_pkg::NumIrq-1:0] irq_set_i,
@@ -152,17 +154,19 @@ module sw_axil_regs #(
   assign write_index_o   = aw_access.index;
   assign write_data_o    = w_data;
 
-  // Read pipeline: address, register sample, response
+  // Read pipeline: address, register sample, block words, counter word, response
   logic ar_full;
   access_t ar_access;
   logic read_wait;
+  logic read_late;
   logic read_mapped;
+  logic [DataWidth-1:0] early_data;
   logic r_valid;
   resp_e r_resp;
   logic [DataWidth-1:0] r_data;
   logic [DataWidth-1:0] own_read_data;
 
-  assign s_axil_arready_o = rst_ni && !ar_full && !read_wait && !r_valid;
+  assign s_axil_arready_o = rst_ni && !ar_full && !read_wait && !read_late && !r_valid;
   assign s_axil_rvalid_o  = rst_ni && r_valid;
   assign s_axil_rresp_o   = r_resp;
   assign s_axil_rdata_o   = r_data;
@@ -172,6 +176,7 @@ module sw_axil_regs #(
       ar_full     <= 1'b0;
       ar_access   <= '0;
       read_wait   <= 1'b0;
+      read_late   <= 1'b0;
       read_mapped <= 1'b0;
       r_valid     <= 1'b0;
       r_resp      <= RespOkay;
@@ -185,17 +190,24 @@ module sw_axil_regs #(
       end
 
       read_wait <= ar_full;
+      read_late <= read_wait;
       if (ar_full) begin
         read_mapped <= ar_access.mapped;
       end
 
-      if (read_wait) begin
+      if (read_late) begin
         r_valid <= 1'b1;
         r_resp  <= read_mapped ? RespOkay : RespSlvErr;
-        r_data  <= read_mapped ? (own_read_data | read_data_i) : '0;
+        r_data  <= read_mapped ? (early_data | read_late_data_i) : '0;
       end else if (s_axil_rready_i) begin
         r_valid <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_wait) begin
+      early_data <= own_read_data | read_data_i;
     end
   end
 

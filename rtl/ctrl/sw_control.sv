@@ -128,7 +128,8 @@ module sw_control #(
       .read_global_o   (read_global),
       .read_channel_o  (read_channel),
       .read_index_o    (read_index),
-      .read_data_i     (channel_read_data | window_read_data | pps_read_data | counter_read_data),
+      .read_data_i     (channel_read_data | window_read_data | pps_read_data),
+      .read_late_data_i(counter_read_data),
       .irq_set_i       (irq_set),
       .irq_o           (irq_o)
   );
