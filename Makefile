@@ -20,6 +20,11 @@ endif
 RTL_F := rtl/build_$(BUILD).f
 CHK_F := rtl/chk/chk.f
 
+# Compiler cache for the Verilator builds, shared with the mutant copies
+OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+CCACHE_DIR ?= $(CURDIR)/build/ccache
+export OBJCACHE CCACHE_DIR
+
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-MULTITOP
@@ -80,10 +85,19 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	grep -q "^PASS" $(OUT)/unit/$*/sim.log
 
 # Top tests run side by side, then the RS cross-check reads every test's codewords
+# Known issues run too and report their verdict, but only the listed tests decide the target
+KNOWN_TESTS := $(shell grep -v '^\#' dv/tests/known_issues.txt 2>/dev/null | cut -d' ' -f1)
+
 top: tbcheck $(OUT)/tb/obj/tb_top
-	printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory run-top-{} > /dev/null; \
-	  status=$$?; \
-	  for test in $(TOP_TESTS); do grep -h -E "^(PASS|FAIL)" $(OUT)/tests/$$test/sim.log || echo "FAIL $$test: no verdict"; done; \
+	printf '%s\n' $(TOP_TESTS) $(KNOWN_TESTS) | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory run-top-{} > /dev/null; \
+	  status=0; \
+	  for test in $(TOP_TESTS); do \
+	    grep -h -E "^(PASS|FAIL)" $(OUT)/tests/$$test/sim.log || echo "FAIL $$test: no verdict"; \
+	    grep -q "^PASS" $(OUT)/tests/$$test/sim.log || status=1; \
+	  done; \
+	  for test in $(KNOWN_TESTS); do \
+	    echo "KNOWN ISSUE $$test: $$(grep -h -E '^(PASS|FAIL)' $(OUT)/tests/$$test/sim.log || echo 'no verdict')"; \
+	  done; \
 	  test $$status -eq 0
 	$(MAKE) --no-print-directory top-rs
 

@@ -231,7 +231,8 @@ A report is four beats with ``tuser`` high, followed by the payload beats. Burst
      - Status: 0 ``ok``, 1 ``rs_fail``, 2 ``hdr_fail``, 3 ``truncated``
    * - 0
      - 11:10
-     - UW rotation in multiples of 90 degrees
+     - UW rotation *r*: the UW and everything after it arrive multiplied by j\ :sup:`r` against
+       the preamble's carrier
    * - 0
      - 14:12
      - Inner rate code
@@ -261,7 +262,8 @@ A report is four beats with ``tuser`` high, followed by the payload beats. Burst
      - Es/N0 in 0.25 dB steps, two's complement
    * - 3
      - 8c+7:8c
-     - Corrected byte count of codeword *c*, or 0xFF if it failed, 0 for *c* >= I
+     - Corrected byte count of codeword *c*, or 0xFF if it failed, 0 for *c* >= I and for reports
+       without payload
    * - payload
      - 
      - Data bytes of codeword 0, then codeword 1 and so on, byte 0 in bits 7:0

@@ -61,6 +61,7 @@ PY
 }
 export -f run_one
 export work root
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
 grep -v -e "^#" -e "^id	" "$table" | while IFS=$'\t' read -r id unit file line kind old new test result; do
   if [ "$units" != "  " ] && [[ "$units" != *" $unit "* ]]; then
