@@ -32,6 +32,8 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
+# Known issues run with the others and report their verdict, but do not decide make test
+KNOWN_TESTS := $(shell grep -v '^\#' dv/tests/known_issues.txt 2>/dev/null | cut -d' ' -f1)
 
 .PHONY: all lint test elab mutants unit top tbcheck top-rs synth pnr clean $(addprefix unit-,$(UNITS))
 
@@ -85,9 +87,6 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	grep -q "^PASS" $(OUT)/unit/$*/sim.log
 
 # Top tests run side by side, then the RS cross-check reads every test's codewords
-# Known issues run too and report their verdict, but only the listed tests decide the target
-KNOWN_TESTS := $(shell grep -v '^\#' dv/tests/known_issues.txt 2>/dev/null | cut -d' ' -f1)
-
 top: tbcheck $(OUT)/tb/obj/tb_top
 	printf '%s\n' $(TOP_TESTS) $(KNOWN_TESTS) | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory run-top-{} > /dev/null; \
 	  status=0; \
@@ -108,8 +107,10 @@ $(OUT)/tb/obj/tb_top: $(shell cat rtl/*.f rtl/*/*.f 2>/dev/null | grep '\.sv') $
 	verilator $(VERILATOR_FLAGS) -Mdir $(OUT)/tb/obj -f $(RTL_F) -f $(CHK_F) -f dv/tb/tb.f \
 	  --top-module tb_top -o tb_top
 
+LONG_TESTS := $(shell grep -v '^\#' dv/tests/long_tests.txt 2>/dev/null)
+
 # Static pattern, because make does not apply pattern rules to phony targets
-$(addprefix top-,$(TOP_TESTS)): top-%: $(OUT)/tb/obj/tb_top
+$(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/obj/tb_top
 	$(MAKE) --no-print-directory run-top-$*
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it
