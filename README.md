@@ -53,11 +53,57 @@ The specification is in `doc/`: `burst_format.rst` (the burst and its codes) and
 ## Running
 
 ```
-make test BUILD=small SEED=11     # unit and top-level tests
-make lint BUILD=small             # Verilator -Wall and slang
+make test BUILD=small SEED=11     # unit tests and top-level tests
+make lint BUILD=small             # Verilator -Wall and slang, RTL with its bound checkers
 make elab BUILD=small             # Yosys structural check
+make formal                       # SymbiYosys proofs
+make mutants                      # deliberate one-line faults against their tests
+make synth BUILD=large            # ASAP7 synthesis and slow-corner timing
 ```
 
-The tests need Verilator 5.052, slang, Yosys with `read_slang`, and Python 3 with numpy, galois and
-reedsolo. `.ci/run` installs the Python packages in a virtual environment and runs lint, elab and
-test.
+The tests need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, ccache, and Python 3
+with numpy, galois and reedsolo. `.ci/run` installs the Python packages in a virtual environment
+and runs lint and elab on both builds, the small build's tests, the proofs and the mutants. The
+register header for firmware is `sw/include/sw_bdm_regs.h`.
+
+## Measured results
+
+| Result | Figure | Measured by |
+|---|---|---|
+| Unit tests (acquisition, demodulator, frame sync, Viterbi, RS) | pass, small and large builds | `make unit-<unit> BUILD=small SEED=11`, `BUILD=large` |
+| Top-level tests, 18 tests from one channel to all channels | pass, small and large builds | `make top BUILD=small SEED=11`, and each `top-<test>` with `BUILD=large` |
+| Full load, every channel at 512 ksym/s in real time | no sample dropped, small build | `make top-full_load BUILD=small SEED=11` |
+| Report latency | worst 499 cycles in `clean`, every burst checked against 23,000 | `make top-clean BUILD=small SEED=11` |
+| TOA RMS error at 10 dB, 64 bursts | 1.394/64 symbol against 1.430/64 (1.5 x MCRB) | `make top-toa_rms BUILD=small SEED=11` (fails, see below) |
+| Proofs | 6 proofs pass, one bounded at 28 cycles | `make formal` |
+| Large build size before placement | 656,805 cells, 148,905 um2, 184 macros | `make synth BUILD=large` (see below) |
+| Worst setup slack, slow corner, before placement | +147 ps at 575 MHz | `make synth BUILD=large` (see below) |
+
+The synthesis figures come from one run of the whole large build in which the flow's memory limit
+was raised to 4,200 bits on the command line, on a revision whose demodulator record FIFO was 4,130
+bits. That FIFO and the control counters have shrunk since, and the plain target has not been rerun
+on the final RTL. Layout (`make pnr`) has not been run.
+
+## Known issues
+
+- `toa_rms` fails. A clean 10 dB burst (burst 121 with seed 11) finds its UW but decodes a wrong
+  header and ends as `hdr_fail`, and the 10 dB TOA spread sits just inside its limit over 64 bursts
+  and above it over 24. The test runs in `make test` as a known issue.
+- About 2 bursts in 450 at 6 dB are decoded at a wrong rotation. The frequency error left when the
+  carrier loop holds at D + 928 turns the phase by 45 to 60 degrees before the UW is found.
+- At large frequency offsets (0.1 of the symbol rate) the Es/N0 estimate saturates near 15 dB,
+  below the specification's 18 dB for bursts above 20 dB.
+- Not yet tested at the top level: the worst-case report latency (every channel ending together at
+  64 ksym/s with I = 8), a burst's report being bit-identical alone and under load, packet error
+  rate against the floating-point model, disables at random points of a burst, and the directed
+  cases for dropped samples, stopped samples and descriptor exhaustion.
+- The floating-point receiver in `dv/model` takes the header fields as known and models neither
+  energy detection nor the timing loop.
+- Mutant survivors are listed in `dv/mutants/mutants.tsv`.
+- `make pnr` has not been run. Hold slack is -52 ps with ideal clocks before clock-tree synthesis.
+  `sw_viterbi` and `sw_control` do not elaborate as their own top in the small build, because
+  their interface ports take the large build's default channel count.
+- The large build is big. The acquisition FFT input buffer uses 32 register-file macros at 28 of
+  64 bits, and the RS payload slots 64 macros.
+- A channel disabled while it waits for a header result stays in track until that result is back,
+  and its ring can drop samples meanwhile, which are counted.
