@@ -11,6 +11,7 @@ mkdir -p "$work"
 units=" $* "
 
 run_one() {
+  [ "$#" -eq 7 ] && [ -n "$1" ] && [ -n "$7" ] || return 0
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local copy=$work/$id
   rm -rf "$copy"
