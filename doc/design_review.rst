@@ -23,16 +23,18 @@ Where that test is not yet in the suite, the row says so.
      - Separate I-rail and Q-rail partial sums, C_I + C_Q at the symbol alignment and C_Q - C_I at
        the half-symbol alignment. The rotation turns the carrier NCO and, for 90 and 270 degrees,
        moves the timing by half a symbol.
-     - Top-level bursts rotated 0, 90, 180 and 270 degrees with exact payload and TOA within the
-       bound. Planned, not yet in the suite.
+     - ``rotation``: bursts turned by 0 to 3 quarter turns after the preamble, each rotation
+       reported, exact payload, TOA within 1/4 symbol. Passes in both builds.
    * - 2
      - A channel's next Viterbi job overwrites survivors its own traceback still reads, when its
        jobs run back to back after backpressure is released. A header job could overwrite them too.
      - High
      - A channel is not eligible for its next job until its traceback has finished. Header jobs use
        a survivor buffer of their own. ACS writes and traceback reads never meet on one macro.
-     - Viterbi unit test with channels posting back to back; top-level burst under held and released
-       backpressure. The top-level case with interleaved header jobs is planned.
+     - Viterbi unit test with channels posting back to back and long output holds, and
+       ``backpressure`` at the top level. Both pass. The proof ``vit_scheduler`` shows no payload
+       job while the channel's previous job or traceback is open. A top-level case with header
+       jobs of other channels interleaved is still planned.
    * - 3
      - The timing loop cannot lock on the constant preamble, so a stamp read at the UW end is taken
        mid pull-in, and a start near half a symbol slips by one symbol.
@@ -40,65 +42,71 @@ Where that test is not yet in the suite, the row says so.
      - The timing NCO runs at nominal rate until the UW is found. The UW is correlated at four phases
        T/4 apart, the TOA comes from a parabola over phase with a bias table, and the NCO is preset
        from it.
-     - TOA RMS error at 6 and 10 dB with timing offsets over a whole symbol against 1.5 times the
-       MCRB. Planned, not yet in the suite.
+     - ``toa_rms``, 64 bursts at each of 6 and 10 dB with timing offsets over a whole symbol,
+       against 1.5 times the MCRB. It fails as a listed known issue: the 10 dB spread is at the
+       limit and one clean burst decodes a wrong header (row 12's residual).
    * - 4
      - Where search resumes after ``hdr_fail`` depends on other channels' load, because the header
        result returns whenever the Viterbi backlog allows.
      - High
      - A channel issues no payload symbol until its header result is back.
-     - A ``hdr_fail`` burst followed at minimum guard by a good one, alone and under load, with a
-       bit-identical second report. Planned, not yet in the suite.
+     - ``hdr_fail`` runs each failing header followed at minimum guard by a good burst, and
+       passes. The same pair under load with a bit-identical second report is still planned.
    * - 5
      - After a failure in mid-burst the channel detects inside the failed burst and loses the
        next burst's preamble.
      - Medium
      - After ``hdr_fail``, truncation or a UW miss, detection is held off until the short energy
        average falls below the threshold.
-     - A ``hdr_fail`` burst and a carrier-drop burst, each followed at minimum guard by a good
-       burst. Planned, not yet in the suite.
+     - ``hdr_fail`` and ``truncated`` (carrier dropped in the payload), each followed at minimum
+       guard by a good burst. Both pass.
    * - 6
      - Disabling a channel races with its in-flight write-back, which stores track mode again.
      - Medium-high
      - A disable is a request that the writer of the current mode applies, posting ``truncated``
        for a burst past its UW. Enable is accepted only while idle. Queued work drains.
-     - Disables at random points of a burst, then a clean re-enable. Planned, not yet in the suite.
+     - ``disable`` clears enable past the header and re-enables for a good burst, and passes.
+       Disables at random points, the FFT wait included, are still planned.
    * - 7
      - A window written while the channel is busy, or with ``open_at`` already passed, never opens.
      - Medium
      - Window registers act at once with an active and a next set. A window is open over
        [open_at, close). A window whose close has passed is discarded and counted.
-     - Next window queued during a burst, a window opened in the past, a window already closed.
-       Planned, not yet in the suite.
+     - ``windows`` (a burst before any window, one in a scheduled window, one in the queued next
+       window) passes. The acquisition unit test covers a window already closed when it becomes
+       active. A window opened in the past at the top level is still planned.
    * - 8
      - The latency budget undercounted the end of the burst, and two-stage GF multiplies doubled
        Berlekamp-Massey, together exceeding 23,000 cycles.
      - Medium
      - The final symbol issues once its decision samples are in. Berlekamp-Massey alternates
        between two codewords.
-     - Report latency checked on every burst by the scoreboard. The worst case (32 channels ending
-       together at 64 ksym/s with I = 8) is planned.
+     - Report latency is checked on every burst by the scoreboard (worst 1,003 cycles in
+       ``full_load``). The worst case (32 channels ending together at 64 ksym/s with I = 8) is
+       still planned.
    * - 9
      - A five-cycle demodulator issue cannot be met through one sample-ring port.
      - Medium
      - The budget is 9 cycles per issue, 64 Msym/s against 16.4 Msym/s needed.
-     - Full load with every channel at 512 ksym/s and bursts at minimum guard, no sample dropped.
-       Planned, not yet in the suite.
+     - ``full_load``, every channel at 512 ksym/s in real time at minimum guard, no sample
+       dropped. Passes in the small build, not run in the large build.
    * - 10
      - After samples are dropped, the ring's contents skip the gap, so the cursor's count falls
        behind the sample count and every later TOA and window of the channel is off.
      - High
      - From the first drop every sample of the channel is dropped until the burst is abandoned.
        The ring is then emptied and the cursor restarts at the next sample's own number.
-     - Backpressure held until a channel drops, then a good burst with an exact TOA. Planned, not
-       yet in the suite.
+     - The ``ingest`` proof shows the ring fill equals sample count minus cursor (bounded, 28
+       cycles). The top-level case, backpressure held until a channel drops and then a good
+       burst with an exact TOA, is still planned.
    * - 11
      - A false detection just before a good preamble fails the peak test, and the hold-off rule
        then waits for the energy to fall, which the good burst prevents, so it is lost.
      - Medium
      - A failed peak test keeps the energy averages and re-detects at once. Only ``hdr_fail``,
        truncation and a UW miss hold detection off.
-     - A noise burst ending just before a good preamble. Planned, not yet in the suite.
+     - The acquisition unit test repeats detections on a noise burst that fails the peak test.
+       The top-level case, a noise burst just before a good preamble, is still planned.
    * - 12
      - The decision-directed carrier loop keeps running through the UW at unknown timing. At
        half a symbol off its stable points move by 90 degrees, so the phase turns within the UW
@@ -106,15 +114,17 @@ Where that test is not yet in the suite, the row says so.
      - High
      - The carrier loop holds its frequency and stops updating at a fixed sample offset after the
        detection point (D + 928) until the UW is found.
-     - Bursts with timing offsets near half a symbol at high Es/N0, with exact payload. Planned,
-       not yet in the suite.
+     - ``rotation`` and ``toa_rms`` draw timing offsets over a whole symbol. The hold leaves a
+       residual: the frequency error left at the hold turns the phase by 30 to 60 degrees before
+       the UW in about 2 bursts in 450 at 6 dB, a listed known issue.
    * - 13
      - A channel whose samples stop can never be disabled, because the disable waits for a
        write-back that needs a new sample.
      - Medium
      - A pending disable with nothing in flight issues a visit that needs neither samples nor
        soft-ring room. Its write-back applies the disable.
-     - Samples stopped mid-burst, then a disable that reaches idle. Planned, not yet in the suite.
+     - Still planned at the top level (samples stopped mid-burst, then a disable that reaches
+       idle).
    * - 14
      - A later burst's header overwrites the only header register while an earlier burst still
        waits for its payload decoding, which then runs with the wrong code.
@@ -122,8 +132,9 @@ Where that test is not yet in the suite, the row says so.
      - Each burst's fields travel in a descriptor, two per channel. Decoding parameters travel with
        the Viterbi post and the decoded bytes. A channel without a free descriptor stalls before
        its UW.
-     - Backpressure holding one report while two more bursts of the channel arrive. Planned, not
-       yet in the suite.
+     - The ``descriptor_store`` proof shows a slot never has two owners. The top-level case,
+       backpressure holding one report while two more bursts of the channel arrive, is still
+       planned.
    * - 15
      - A burst flushed while its header job is still queued leaves that job behind. Frame sync
        dropped the channel's next header result, but the Viterbi merges the next burst's header
