@@ -71,8 +71,8 @@ register header for firmware is `sw/include/sw_bdm_regs.h`.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, frame sync, Viterbi, RS) | pass, small and large builds | `make unit-<unit> BUILD=small SEED=11`, `BUILD=large` |
-| Top-level tests, 18 tests from one channel to all channels | pass, small and large builds | `make top BUILD=small SEED=11`, and each `top-<test>` with `BUILD=large` |
-| Full load, every channel at 512 ksym/s in real time | no sample dropped, small build | `make top-full_load BUILD=small SEED=11` |
+| Top-level tests, 18 tests from one channel to all channels, and the RS cross-check | pass, small and large builds | `make top BUILD=small SEED=11`, `make top BUILD=large SEED=11` |
+| Full load, every channel at 512 ksym/s in real time | no sample dropped, worst report latency 1,003 cycles, small build | `make top-full_load BUILD=small SEED=11` |
 | Report latency | worst 499 cycles in `clean`, every burst checked against 23,000 | `make top-clean BUILD=small SEED=11` |
 | TOA RMS error at 10 dB, 64 bursts | 1.394/64 symbol against 1.430/64 (1.5 x MCRB) | `make top-toa_rms BUILD=small SEED=11` (fails, see below) |
 | Proofs | 6 proofs pass, one bounded at 28 cycles | `make formal` |
@@ -86,11 +86,14 @@ on the final RTL. Layout (`make pnr`) has not been run.
 
 ## Known issues
 
-- `toa_rms` fails. A clean 10 dB burst (burst 121 with seed 11) finds its UW but decodes a wrong
-  header and ends as `hdr_fail`, and the 10 dB TOA spread sits just inside its limit over 64 bursts
-  and above it over 24. The test runs in `make test` as a known issue.
-- About 2 bursts in 450 at 6 dB are decoded at a wrong rotation. The frequency error left when the
-  carrier loop holds at D + 928 turns the phase by 45 to 60 degrees before the UW is found.
+- The carrier loop removes only part of the coarse frequency error (up to 0.28 bin) before it
+  holds at D + 928, so in a few bursts the phase enters the UW 30 to 60 degrees off, and after the
+  UW the decision-directed loop does not pull it back at 6 to 10 dB. Such a burst decodes a wrong
+  header or payload (`hdr_fail` or `rs_fail`). It was seen in about 2 bursts in 450 at 6 dB in a
+  demodulator and frame sync harness, and in one of 64 clean 10 dB bursts in `toa_rms`.
+- `toa_rms` fails because of that burst, and its 10 dB TOA spread sits just inside the limit over
+  64 bursts (above it over 24). The test runs in `make test` as a known issue
+  (`dv/tests/known_issues.txt`) and does not decide the target.
 - At large frequency offsets (0.1 of the symbol rate) the Es/N0 estimate saturates near 15 dB,
   below the specification's 18 dB for bursts above 20 dB.
 - Not yet tested at the top level: the worst-case report latency (every channel ending together at
