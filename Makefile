@@ -153,8 +153,7 @@ coverage:
 	rm -f $(COV_OUT)/unit/*/coverage.dat $(COV_OUT)/unit/*/sim.log $(COV_OUT)/tests/*/coverage.dat $(COV_OUT)/tests/*/sim.log
 	$(COV_MAKE) unit > $(COV_OUT)/unit.log 2>&1 & \
 	  $(COV_MAKE) $(COV_OUT)/tb/obj/tb_top > $(COV_OUT)/top.log 2>&1; \
-	  printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} sh -c 'mkdir -p $(COV_OUT)/tests/{} && \
-	    cd $(COV_OUT)/tests/{} && $(CURDIR)/$(COV_OUT)/tb/obj/tb_top $(COV_SIM_ARGS) +test={} > sim.log 2>&1'; \
+	  printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} $(COV_MAKE) run-top-{} >> $(COV_OUT)/top.log 2>&1; \
 	  wait
 	$(PYTHON) dv/coverage/report.py --out $(COV_OUT) --exclusions dv/coverage/exclusions --depth $(DEPTH) \
 	  --units $(UNITS) --tests $(TOP_TESTS)

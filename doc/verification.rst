@@ -280,45 +280,71 @@ around it.
 Results
 ~~~~~~~
 
-Measured with ``make coverage BUILD=small SEED=11``. Every unit and top-level test passed, every
-cover property and test plan cover point was hit, and the target passed.
+Measured with ``make coverage BUILD=small SEED=11`` and ``make coverage BUILD=large SEED=11``.
+Every unit and top-level test passed on both builds and every cover property was hit. Both builds
+meet 90 % in every unit. The small build passed the target. The large build failed it on one test
+plan cover point, because no report at interleave depth 5 came out of the tests at this seed
+(depths 3 to 7 appear only in the random draws of ``codes`` and ``multichannel``).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Lines
-     - Branches
+     - Lines, small
+     - Branches, small
+     - Lines, large
+     - Branches, large
    * - ``ingest``
+     - 294 / 294 (100.0 %)
+     - 91 / 91 (100.0 %)
      - 294 / 294 (100.0 %)
      - 91 / 91 (100.0 %)
    * - ``acq``
      - 497 / 503 (98.8 %)
      - 167 / 169 (98.8 %)
+     - 497 / 503 (98.8 %)
+     - 167 / 169 (98.8 %)
    * - ``demod``
+     - 540 / 544 (99.3 %)
+     - 152 / 155 (98.1 %)
      - 540 / 544 (99.3 %)
      - 152 / 155 (98.1 %)
    * - ``fsync``
      - 613 / 615 (99.7 %)
      - 201 / 202 (99.5 %)
+     - 613 / 615 (99.7 %)
+     - 201 / 202 (99.5 %)
    * - ``vit``
      - 534 / 534 (100.0 %)
      - 225 / 226 (99.6 %)
+     - 600 / 600 (100.0 %)
+     - 290 / 292 (99.3 %)
    * - ``rs``
+     - 407 / 407 (100.0 %)
+     - 162 / 162 (100.0 %)
      - 407 / 407 (100.0 %)
      - 162 / 162 (100.0 %)
    * - ``ctrl``
      - 503 / 516 (97.5 %)
      - 209 / 221 (94.6 %)
+     - 503 / 516 (97.5 %)
+     - 210 / 221 (95.0 %)
    * - ``common``
+     - 52 / 52 (100.0 %)
+     - 29 / 29 (100.0 %)
      - 52 / 52 (100.0 %)
      - 29 / 29 (100.0 %)
    * - Total
      - 3440 / 3465 (99.3 %)
      - 1236 / 1255 (98.5 %)
+     - 3506 / 3531 (99.3 %)
+     - 1302 / 1321 (98.6 %)
 
-These are the regions no test reaches yet, largest first. Each wants a test rather than an
-exclusion.
+The large build has more ``vit`` lines because some of its generate branches depend on the channel
+count. The small run took 21 minutes and the large run 38 minutes on a shared eight-core machine.
+
+These are the regions no test reaches yet on either build, largest first. Each wants a test rather
+than an exclusion.
 
 - A disable request or a ring overflow that arrives while the channel waits for its FFT result
   (``sw_acq``). The planned disable test at random points covers it.

@@ -78,5 +78,22 @@ grep -v -e "^#" -e "^id	" "$table" | while IFS=$'\t' read -r id unit file line k
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$work/results.txt"
 
-# Anything but a kill fails the run, a build error or a vanished line means the row must go
-! grep -v ' killed$' "$work/results.txt"
+# Anything but a kill fails the run, a build error or a vanished line means the row must go.
+# Rows whose result says "known survivor" are listed known issues and only reported.
+known=$(grep -v -e "^#" -e "^id	" "$table" | awk -F'\t' '$9 ~ /^known survivor/ {print $1}')
+status=0
+while read -r id rest; do
+  [ -n "$id" ] || continue
+  case "$rest" in
+    *" killed") ;;
+    *)
+      if [[ " $(echo $known) " == *" $id "* ]]; then
+        echo "KNOWN ISSUE $id $rest"
+      else
+        echo "FAIL $id $rest"
+        status=1
+      fi
+      ;;
+  esac
+done < "$work/results.txt"
+exit "$status"

@@ -76,6 +76,7 @@ register header for firmware is `sw/include/sw_bdm_regs.h`.
 | Report latency | worst 499 cycles in `clean`, every burst checked against 23,000 | `make top-clean BUILD=small SEED=11` |
 | TOA RMS error at 10 dB, 64 bursts | 1.394/64 symbol against 1.430/64 (1.5 x MCRB) | `make top-toa_rms BUILD=small SEED=11` (fails, see below) |
 | Proofs | 6 proofs pass, one bounded at 28 cycles | `make formal` |
+| Mutants, 30 deliberate one-line faults | 23 killed, 1 waived, 6 survive | `make mutants` |
 | Large build size before placement | 656,805 cells, 148,905 um2, 184 macros | `make synth BUILD=large` (see below) |
 | Worst setup slack, slow corner, before placement | +147 ps at 575 MHz | `make synth BUILD=large` (see below) |
 
@@ -102,7 +103,12 @@ on the final RTL. Layout (`make pnr`) has not been run.
   cases for dropped samples, stopped samples and descriptor exhaustion.
 - The floating-point receiver in `dv/model` takes the header fields as known and models neither
   energy detection nor the timing loop.
-- Mutant survivors are listed in `dv/mutants/mutants.tsv`.
+- Six mutants survive their tests (`dv/mutants/mutants.tsv`, marked known survivor). Two are
+  reset values that no test observes (acquisition peak search, Viterbi ACS capture), one shows that
+  no test checks detection after the last window has closed, and three change values only outside
+  the tested range or below the tests' tolerances (timing correction width, frequency width, CORDIC
+  rounding). Each still needs a test or an equivalence proof. `make mutants` reports them without
+  failing.
 - `make pnr` has not been run. Hold slack is -52 ps with ideal clocks before clock-tree synthesis.
   `sw_viterbi` and `sw_control` do not elaborate as their own top in the small build, because
   their interface ports take the large build's default channel count.
