@@ -315,7 +315,7 @@ plan cover point, because no report at interleave depth 5 came out of the tests 
      - 613 / 615 (99.7 %)
      - 201 / 202 (99.5 %)
    * - ``vit``
-     - 534 / 534 (100.0 %)
+     - 539 / 539 (100.0 %)
      - 225 / 226 (99.6 %)
      - 600 / 600 (100.0 %)
      - 290 / 292 (99.3 %)
@@ -335,13 +335,13 @@ plan cover point, because no report at interleave depth 5 came out of the tests 
      - 52 / 52 (100.0 %)
      - 29 / 29 (100.0 %)
    * - Total
-     - 3440 / 3465 (99.3 %)
+     - 3445 / 3470 (99.3 %)
      - 1236 / 1255 (98.5 %)
      - 3506 / 3531 (99.3 %)
      - 1302 / 1321 (98.6 %)
 
 The large build has more ``vit`` lines because some of its generate branches depend on the channel
-count. The small run took 21 minutes and the large run 38 minutes on a shared eight-core machine.
+count. The small run took 16 minutes and the large run 38 minutes on a shared eight-core machine.
 
 These are the regions no test reaches yet on either build, largest first. Each wants a test rather
 than an exclusion.

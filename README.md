@@ -75,6 +75,7 @@ register header for firmware is `sw/include/sw_bdm_regs.h`.
 | Full load, every channel at 512 ksym/s in real time | no sample dropped, worst report latency 1,003 cycles, small build | `make top-full_load BUILD=small SEED=11` |
 | Report latency | worst 499 cycles in `clean`, every burst checked against 23,000 | `make top-clean BUILD=small SEED=11` |
 | TOA RMS error at 10 dB, 64 bursts | 1.394/64 symbol against 1.430/64 (1.5 x MCRB) | `make top-toa_rms BUILD=small SEED=11` (fails, see below) |
+| Line and branch coverage of the RTL, unit and top-level tests merged | 99.3 % lines, 98.5 % branches, every unit above 90 %, small build | `make coverage BUILD=small SEED=11` |
 | Proofs | 6 proofs pass, one bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 23 killed, 1 waived, 6 survive | `make mutants` |
 | Large build size before placement | 656,805 cells, 148,905 um2, 184 macros | `make synth BUILD=large` (see below) |
@@ -103,6 +104,9 @@ on the final RTL. Layout (`make pnr`) has not been run.
   cases for dropped samples, stopped samples and descriptor exhaustion.
 - The floating-point receiver in `dv/model` takes the header fields as known and models neither
   energy detection nor the timing loop.
+- `make coverage BUILD=large` fails on one test-plan cover point: no report with interleave
+  depth 5 came out of the tests with seed 11 (lines and branches were 99.3 % and 98.6 %). CI does
+  not run coverage yet, because it takes about 16 minutes in the small build.
 - Six mutants survive their tests (`dv/mutants/mutants.tsv`, marked known survivor). Two are
   reset values that no test observes (acquisition peak search, Viterbi ACS capture), one shows that
   no test checks detection after the last window has closed, and three change values only outside
