@@ -1,4 +1,5 @@
 // Behavioural models of the ASAP7 fake memory macros for simulation of macro-mapped netlists
+// Written by gen_fake_macros.py
 
 module fakeram7_2048x39 (
     input  wire          clk,
