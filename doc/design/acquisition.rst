@@ -30,7 +30,7 @@ channel's first step after an enable is a fresh step that writes it.
      - 128-point radix-2 single-path delay-feedback FFT
    * - ``sw_acq_peak``
      - Bin powers, peak and total, parabolic interpolation, peak test
-   * - ``sw_acq_multiplier``
+   * - ``sw_multiplier`` (common)
      - Signed multiply over two registered stages
    * - ``sw_acq_pkg``
      - Widths, the state record and the twiddle table

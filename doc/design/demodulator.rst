@@ -39,7 +39,7 @@ whether it runs alone or interleaved with others. The unit test checks exactly t
      - Moment averages, and their conversion to 0.25 dB steps
    * - ``sw_soft_quantizer``
      - Amplitude estimate and 4-bit decisions
-   * - ``sw_demod_multiplier``
+   * - ``sw_multiplier`` (common)
      - Signed by unsigned multiply over two registered stages
    * - ``sw_demod_interp_if``, ``sw_demod_rotated_if``, ``sw_demod_measure_if``
      - Interpolant stream into the CORDIC, derotated stream out of it, and the collected symbol

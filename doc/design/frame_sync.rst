@@ -55,7 +55,7 @@ that every step of a record fits in the 8 cycles before the next record needs th
      - TOA, timing preset, carrier phase turn
    * - ``sw_fsync_header``
      - CRC-8, field ranges, payload length
-   * - ``sw_fsync_multiplier``
+   * - ``sw_multiplier`` (common)
      - Signed multiply over two registered stages
 
 UW search

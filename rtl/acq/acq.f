@@ -1,5 +1,4 @@
 rtl/acq/sw_acq_pkg.sv
-rtl/acq/sw_acq_multiplier.sv
 rtl/acq/sw_acq_fft_stage.sv
 rtl/acq/sw_acq_fft.sv
 rtl/acq/sw_acq_peak.sv

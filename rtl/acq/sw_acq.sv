@@ -277,7 +277,7 @@ module sw_acq #(
     end
   end
 
-  sw_acq_multiplier #(
+  sw_multiplier #(
       .AWidth(SampleWidth),
       .BWidth(SampleWidth)
   ) u_square_i (
@@ -287,7 +287,7 @@ module sw_acq #(
       .product_o(square_i)
   );
 
-  sw_acq_multiplier #(
+  sw_multiplier #(
       .AWidth(SampleWidth),
       .BWidth(SampleWidth)
   ) u_square_q (

@@ -122,7 +122,7 @@ module sw_acq_fft_stage #(
     assign twiddle_sin = TwiddleSin[twiddle_address];
 
     // Multiply by cos - j sin
-    sw_acq_multiplier #(
+    sw_multiplier #(
         .AWidth(OutWidth),
         .BWidth(TwiddleWidth)
     ) u_re_cos (
@@ -132,7 +132,7 @@ module sw_acq_fft_stage #(
         .product_o(re_cos)
     );
 
-    sw_acq_multiplier #(
+    sw_multiplier #(
         .AWidth(OutWidth),
         .BWidth(TwiddleWidth)
     ) u_im_sin (
@@ -142,7 +142,7 @@ module sw_acq_fft_stage #(
         .product_o(im_sin)
     );
 
-    sw_acq_multiplier #(
+    sw_multiplier #(
         .AWidth(OutWidth),
         .BWidth(TwiddleWidth)
     ) u_im_cos (
@@ -152,7 +152,7 @@ module sw_acq_fft_stage #(
         .product_o(im_cos)
     );
 
-    sw_acq_multiplier #(
+    sw_multiplier #(
         .AWidth(OutWidth),
         .BWidth(TwiddleWidth)
     ) u_re_sin (

@@ -99,7 +99,7 @@ module sw_acq_peak #(
   logic [ChannelIndexWidth-1:0] power_channel[3];
   logic [BinPowerWidth-1:0] power;
 
-  sw_acq_multiplier #(
+  sw_multiplier #(
       .AWidth(ComponentWidth),
       .BWidth(ComponentWidth)
   ) u_square_re (
@@ -109,7 +109,7 @@ module sw_acq_peak #(
       .product_o(square_re)
   );
 
-  sw_acq_multiplier #(
+  sw_multiplier #(
       .AWidth(ComponentWidth),
       .BWidth(ComponentWidth)
   ) u_square_im (

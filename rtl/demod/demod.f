@@ -1,7 +1,6 @@
 rtl/demod/sw_demod_interp_if.sv
 rtl/demod/sw_demod_rotated_if.sv
 rtl/demod/sw_demod_measure_if.sv
-rtl/demod/sw_demod_multiplier.sv
 rtl/demod/sw_carrier_nco.sv
 rtl/demod/sw_farrow.sv
 rtl/demod/sw_cordic.sv

@@ -73,9 +73,10 @@ module sw_esn0
   // a1 with four fraction bits, squared over two stages
   assign mean = MeanWidth'(abs_i >> (MomentAbsWidth - MeanWidth));
 
-  sw_demod_multiplier #(
+  sw_multiplier #(
       .AWidth(MeanWidth + 1),
-      .BWidth(MeanWidth)
+      .BWidth(MeanWidth),
+      .BSigned(1'b0)
   ) u_square (
       .clk_i    (clk_i),
       .a_i      ($signed({1'b0, mean})),

@@ -62,9 +62,10 @@ module sw_esn0_moments
     end
   end
 
-  sw_demod_multiplier #(
+  sw_multiplier #(
       .AWidth(InterpWidth),
-      .BWidth(InterpWidth)
+      .BWidth(InterpWidth),
+      .BSigned(1'b0)
   ) u_square_i (
       .clk_i    (clk_i),
       .a_i      ($signed(magnitude_i)),
@@ -72,9 +73,10 @@ module sw_esn0_moments
       .product_o(square_i_rail)
   );
 
-  sw_demod_multiplier #(
+  sw_multiplier #(
       .AWidth(InterpWidth),
-      .BWidth(InterpWidth)
+      .BWidth(InterpWidth),
+      .BSigned(1'b0)
   ) u_square_q (
       .clk_i    (clk_i),
       .a_i      ($signed(magnitude_q)),

@@ -66,9 +66,10 @@ module sw_farrow
   // Powers of mu, each product spans two stages
   assign mu_signed = $signed({1'b0, mu_i});
 
-  sw_demod_multiplier #(
+  sw_multiplier #(
       .AWidth(MuWidth + 1),
-      .BWidth(MuWidth)
+      .BWidth(MuWidth),
+      .BSigned(1'b0)
   ) u_sixth (
       .clk_i    (clk_i),
       .a_i      (mu_signed),
@@ -76,9 +77,10 @@ module sw_farrow
       .product_o(sixth_product)
   );
 
-  sw_demod_multiplier #(
+  sw_multiplier #(
       .AWidth(MuWidth + 1),
-      .BWidth(MuWidth)
+      .BWidth(MuWidth),
+      .BSigned(1'b0)
   ) u_square (
       .clk_i    (clk_i),
       .a_i      (mu_signed),
@@ -86,9 +88,10 @@ module sw_farrow
       .product_o(square_product)
   );
 
-  sw_demod_multiplier #(
+  sw_multiplier #(
       .AWidth(MuWidth + 1),
-      .BWidth(MuWidth)
+      .BWidth(MuWidth),
+      .BSigned(1'b0)
   ) u_power2 (
       .clk_i    (clk_i),
       .a_i      (mu_signed),
@@ -96,9 +99,10 @@ module sw_farrow
       .product_o(power2_product)
   );
 
-  sw_demod_multiplier #(
+  sw_multiplier #(
       .AWidth(MuWidth + 1),
-      .BWidth(MuWidth)
+      .BWidth(MuWidth),
+      .BSigned(1'b0)
   ) u_power3 (
       .clk_i    (clk_i),
       .a_i      ($signed({1'b0, MuWidth'(square_product >>> PowerLsb)})),
@@ -183,9 +187,10 @@ module sw_farrow
 
   // Coefficient products
   for (genvar term = 1; term <= 3; term++) begin : g_term
-    sw_demod_multiplier #(
+    sw_multiplier #(
         .AWidth(CoefWidth),
-        .BWidth(MuWidth)
+        .BWidth(MuWidth),
+        .BSigned(1'b0)
     ) u_product_i (
         .clk_i    (clk_i),
         .a_i      (coef_i[term]),
@@ -193,9 +198,10 @@ module sw_farrow
         .product_o(product_i[term])
     );
 
-    sw_demod_multiplier #(
+    sw_multiplier #(
         .AWidth(CoefWidth),
-        .BWidth(MuWidth)
+        .BWidth(MuWidth),
+        .BSigned(1'b0)
     ) u_product_q (
         .clk_i    (clk_i),
         .a_i      (coef_q[term]),

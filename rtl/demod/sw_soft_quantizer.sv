@@ -111,9 +111,10 @@ module sw_soft_quantizer
     end
   end
 
-  sw_demod_multiplier #(
+  sw_multiplier #(
       .AWidth(InterpWidth + 1),
-      .BWidth(ReciprocalWidth)
+      .BWidth(ReciprocalWidth),
+      .BSigned(1'b0)
   ) u_product_i (
       .clk_i    (clk_i),
       .a_i      ($signed({1'b0, magnitude_i})),
@@ -121,9 +122,10 @@ module sw_soft_quantizer
       .product_o(product_i)
   );
 
-  sw_demod_multiplier #(
+  sw_multiplier #(
       .AWidth(InterpWidth + 1),
-      .BWidth(ReciprocalWidth)
+      .BWidth(ReciprocalWidth),
+      .BSigned(1'b0)
   ) u_product_q (
       .clk_i    (clk_i),
       .a_i      ($signed({1'b0, magnitude_q})),

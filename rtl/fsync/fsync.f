@@ -1,4 +1,3 @@
-rtl/fsync/sw_fsync_multiplier.sv
 rtl/fsync/sw_uw_correlator.sv
 rtl/fsync/sw_uw_peak.sv
 rtl/fsync/sw_uw_timing.sv

@@ -202,7 +202,7 @@ module sw_frame_sync
     end
   end
 
-  sw_fsync_multiplier #(
+  sw_multiplier #(
       .AWidth     (FreqWidth + 1),
       .BWidth     (RateWidth + 1),
       .SplitWidth (RateWidth / 2),

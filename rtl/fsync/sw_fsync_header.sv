@@ -147,7 +147,7 @@ module sw_fsync_header
     end
   end
 
-  sw_fsync_multiplier #(
+  sw_multiplier #(
       .AWidth     (InputBitsWidth + 1),
       .BWidth     (ReciprocalWidth),
       .SplitWidth (ReciprocalWidth / 2),

@@ -63,7 +63,7 @@ module sw_uw_timing
     end
   end
 
-  sw_fsync_multiplier #(
+  sw_multiplier #(
       .AWidth     (FreqWidth + 1),
       .BWidth     (MoveWidth),
       .SplitWidth (MoveWidth / 2),
