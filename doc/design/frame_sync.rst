@@ -64,14 +64,15 @@ UW search
 A channel searches while its context is in ``FsPreamble``. Each record carries five derotated
 interpolants at tau-1 to tau+3 samples. We use them as four timing phases one sample apart. Phase
 *p* (0 to 3) has its I rail at tau+p-2 and its Q rail half a symbol later, and phase 0 takes its I
-rail from the previous record (kept as ``carry_soft``). The eight values are scaled to 4 bits
+rail from the previous record (kept as ``carry_soft``). The eight values are scaled to 5 bits
 with a step taken from the channel's level, the average of \|I\| + \|Q\| at tau with weight 1/16.
 The level follows the first 96 symbols of tracking (up to the carrier freeze point) and is held
-after that. Scaling by 2 or 3 and a shift puts the symbol amplitude between 3 and 4.5 steps,
-with saturation at +/-7.
+after that. Scaling by 2 or 3 and a shift puts the symbol amplitude between 6 and 9 steps, with
+saturation at +/-15. The window used 4 bits until we found that its rounding, which noise does
+not dither away at 10 dB and above, gave most of the TOA error without noise (see Verification).
 
 The window keeps the last 64 symbols of every phase in four single-port RAMs, one per phase,
-each ``4 NumChannels`` words of 128 bits (16 symbols of 8 bits). Position *s* mod 64 holds symbol
+each ``4 NumChannels`` words of 160 bits (16 symbols of 10 bits). Position *s* mod 64 holds symbol
 *s*. A record reads the four words of its channel, oldest word last, and writes that word back with
 the new symbol in place of the oldest one, so one record uses the RAM for five cycles. Instead of
 shifting the data we rotate the UW pattern to the window position. In the first 64 symbols of a
@@ -84,10 +85,36 @@ half-symbol alignment pairs the Q rail of *n*-64 to *n*-1 with the UW's I bits a
 *n*-63 to *n* with its Q bits and forms C_Q - C_I. The oldest symbol still in the RAM is read
 before it is overwritten, which gives the extra Q value.
 
+Beside each of these in-phase metrics M the correlator forms a quadrature metric Y from the
+other rail at the same instants. Write I_p[s] and Q_p[s] for the window values of symbol *s* at
+phase *p*, and a_k, b_k (+1 or -1) for the I and Q bits of UW symbol k. The Q value at the I
+instant of phase *p* is Q_{p-2}[s], and the I value at the Q instant is I_{p+2}[s]. A phase
+index below 0 or above 3 wraps into the neighbouring symbol, so Q_{-1}[s] is Q_3[s-1] and
+I_5[s] is I_1[s+1]. With k running from 0 to 63:
+
+* symbol alignment: M = sum a_k I_p[n-63+k] + b_k Q_p[n-63+k] and
+  Y = sum a_k Q_{p-2}[n-63+k] - b_k I_{p+2}[n-63+k]
+* half-symbol alignment: M = sum a_k Q_p[n-64+k] - b_k I_p[n-63+k] and
+  Y = -sum (a_k I_{p+2}[n-64+k] + b_k Q_{p-2}[n-63+k])
+
+In both cases M + jY is the sum over the 128 UW chips of conj(d) z, where z is the received
+complex value at the chip's instant and d is the chip as it would arrive under the alignment's
+rotation (the I chip a_k on the real axis and the Q chip b_k on the imaginary axis at
+rotation 0, both turned by a quarter cycle at rotation 1). A burst with a residual carrier
+angle theta after the rotation arrives as exp(j theta) d, so M + jY is close to 128 A exp(j
+theta). At the correct timing the cross-rail terms of OQPSK cancel in pairs, because chip *h*
+sees chip *h'* of the other rail through the same pulse value as *h'* sees *h*, with the opposite
+sign. Only the chips next to the preamble and the header are left unpaired, and they move
+the angle by up to about 3 degrees. The current symbol supplies the terms of UW symbol 63,
+including I_{p+2} for phases 2 and 3, which are the interpolants at tau+2 and tau+3 of the same
+record.
+
 Of the eight metrics of a visit the strongest magnitude becomes the channel's candidate, ties
 going to the symbol alignment and the lower phase. The candidate of visit *n*-1 is confirmed at
 visit *n* when its magnitude is at least the threshold and larger than every metric of visit *n*.
-The threshold is half the noise-free peak, 64 times the scaled amplitude. Candidates are taken
+The threshold is half the noise-free in-phase peak, 64 times the scaled amplitude. We keep the
+candidate choice and the confirmation on \|M\| alone. A residual angle of up to 45 degrees
+lowers \|M\| by at most 3 dB, and the next rotation takes over beyond 45 degrees. Candidates are taken
 from visits 64 to 263 after the start of tracking, which puts the last possible UW end near
 D + 400 symbols. A visit 264 that confirms nothing ends the search with ``EventUwMiss``, mode
 search and ``rearm_wait``.
@@ -118,20 +145,34 @@ The sign and alignment give the rotation.
      - 3 (270 degrees)
      - tau + p - 4
 
-Here tau is the candidate visit's own tau. We keep the cursor 5 samples behind the fetch while
+Here tau is the candidate visit's own tau. The candidate keeps its own M and Y and those of its
+two neighbouring phases in the same alignment, all negated for a negative sign, so that M is
+positive at the candidate. We keep the cursor 5 samples behind the fetch while
 searching (``fetch_offset`` 5), because the first header symbol can start up to 5 samples before
 the confirming record's first sample and the fetch can only move forward from the cursor.
 
 TOA and timing preset
 ---------------------
 
-On confirmation the fine offset d = (m+ - m-) / 2(2 m0 - m- - m+) comes from the candidate's
-magnitude m0 and its neighbours one phase either side in the same alignment and sign. The lower
-neighbour of phase 0 is phase 3 of the visit before, the upper neighbour of phase 3 is phase 0 of
-the confirming visit. The ratio takes 6 quotient bits from ``sw_divider``, and a 16-entry table
-adds the bias of a parabola through a raised cosine sampled at T/4 (at most 2/256 sample). For
-example a candidate on phase 2 of the symbol alignment with m- = 300, m0 = 480 and m+ = 420 gives
-d = 0.25 samples, so the UW ends about a quarter sample after the candidate's tau.
+A residual carrier angle theta leaves the in-phase metric as cos(theta) S(tau) - sin(theta)
+X(tau), where S is the pulse-shaped autocorrelation and X the cross-rail term. X is zero at the
+correct timing but has a slope there, so a parabola through M alone moves by about 5.6/64 symbol
+at 45 degrees with the worst of the four patterns. We therefore fit the parabola to the
+real part of each neighbour's complex metric against the candidate,
+
+  S_p = M_0 M_p + Y_0 Y_p,
+
+which equals \|P_0\| \|P_p\| cos of their angle difference and no longer depends on theta. On
+confirmation the fine offset d = (S+ - S-) / 2(2 S0 - S- - S+) comes from the candidate (S0) and
+its neighbours one phase either side in the same alignment and sign. The lower neighbour of
+phase 0 is phase 3 of the visit before, the upper neighbour of phase 3 is phase 0 of the
+confirming visit. The four products M_0 (M+ - M-), Y_0 (Y+ - Y-), M_0 (2 M_0 - M- - M+) and
+Y_0 (2 Y_0 - Y- - Y+) go through two-stage multipliers and keep their bits from 2^8 up. The
+ratio takes 6 quotient bits from ``sw_divider``, and a 16-entry table adds the bias of a
+parabola through a raised cosine sampled at T/4 (at most 2/256 sample). For example a
+candidate on phase 2 of the symbol alignment with S- = 300, S0 = 480 and S+ = 420 (after
+scaling) gives d = 0.25 samples, so the UW ends about a quarter sample after the candidate's
+tau.
 
 The TOA is that instant times 16, rounded, in the channel's sample count. The first header symbol
 is fetched one symbol later. The confirming write-back sets ``timing.mu`` and the step (advance,
@@ -140,10 +181,34 @@ is fetched one symbol later. The confirming write-back sets ``timing.mu`` and th
 new fetch and the nominal one, (``init.coarse_freq`` + ``carrier.freq``) x move / 4 symbols. It
 then allocates the channel's next descriptor slot and sets ``uw_found``.
 
+UW phase estimate
+-----------------
+
+The residual angle theta = atan2(Y_0, M_0) of the candidate comes from a vectoring CORDIC of 12
+pipelined iterations. M_0 is positive, so theta lies between -90 and +90 degrees and no
+pre-rotation is needed. The CORDIC works on every visit's stored candidate and its result is
+used only on confirmation. The angle is in 2^16 per cycle, like ``carrier.phase``, and a
+positive theta means that the burst arrives turned counter-clockwise against the pattern. The
+confirming write-back adds theta to ``carrier.phase`` together with the rotation, so the first
+header symbol is derotated by both. For example a burst at 180 degrees plus 30 degrees gives a
+negative symbol-alignment peak with Y/M = tan(30 degrees) after the sign is taken out, rotation
+2 and theta = 5461.
+
+The estimate is the mean phase over the 64 UW symbols, taken at the candidate phase, which is
+within 1/8 symbol of the true timing. With the 5-bit window and a raised-cosine channel a NumPy
+model of the correlator gives an RMS angle error of 2.6 degrees at Es/N0 = 6 dB and 1.9
+degrees at 10 dB, with the residual angle drawn over +/-45 degrees. Without noise the error
+stays below 3.4 degrees and comes from the unpaired chips at the two ends of the UW.
+
+We do not correct the frequency at the UW. A frequency error left after the carrier loop holds
+still turns the phase by the error times the 32 symbols from the middle of the UW to the first
+header symbol.
+
 We rely on three properties of the demodulator. Before the UW the timing runs at exactly 4
 samples per symbol, so the candidate's tau is the confirming tau minus 4 samples. The stored
 ``carrier.phase`` is advanced by one symbol of frequency at the next record. The derotation
-multiplies by exp(-j 2 pi phase), so adding a quarter cycle undoes a 90 degree rotation.
+multiplies by exp(-j 2 pi phase), so adding a quarter cycle undoes a 90 degree rotation and
+adding theta undoes a residual angle theta.
 
 Header and payload
 ------------------
