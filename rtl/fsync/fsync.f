@@ -1,4 +1,5 @@
 rtl/fsync/sw_uw_correlator.sv
+rtl/fsync/sw_uw_angle.sv
 rtl/fsync/sw_uw_peak.sv
 rtl/fsync/sw_uw_timing.sv
 rtl/fsync/sw_fsync_header.sv

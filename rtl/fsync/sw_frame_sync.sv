@@ -101,17 +101,16 @@ module sw_frame_sync
   // Correlator and peak results
   logic [SignalLevelWidth-1:0] level;
   logic [MagnitudeWidth-1:0] threshold;
-  logic signed [SoftWidth-1:0] carry_soft;
-  logic signed [MetricWidth-1:0] metric_symbol[NumPhases];
-  logic signed [MetricWidth-1:0] metric_half[NumPhases];
+  logic signed [WindowSoftWidth-1:0] carry_soft;
+  metric_t metric_symbol[NumPhases];
+  metric_t metric_half[NumPhases];
   logic [MagnitudeWidth-1:0] best_magnitude;
   logic [1:0] best_phase;
   logic best_half;
   logic best_negative;
-  logic signed [MetricWidth-1:0] best_lower;
-  logic signed [MetricWidth-1:0] best_upper;
   logic confirm;
   logic signed [DeltaWidth-1:0] delta;
+  logic signed [PhaseWidth-1:0] angle;
 
   // Header, frequency and timing results
   logic header_ok;
@@ -244,24 +243,21 @@ module sw_frame_sync
       .metrics_valid_i (stage[7]),
       .metric_symbol_i (metric_symbol),
       .metric_half_i   (metric_half),
-      .edge_symbol_i   (middle.ctx.fsync.edge_symbol),
-      .edge_half_i     (middle.ctx.fsync.edge_half),
+      .symbol_history_i(early.ctx.fsync.symbol_history),
+      .half_history_i  (early.ctx.fsync.half_history),
+      .peak_phase_i    (early.ctx.fsync.peak_phase),
+      .peak_half_i     (early.ctx.fsync.peak_half),
+      .peak_negative_i (early.ctx.fsync.peak_negative),
       .decide_i        (stage[9]),
       .threshold_i     (threshold),
       .peak_magnitude_i(middle.ctx.fsync.peak_magnitude),
-      .peak_phase_i    (middle.ctx.fsync.peak_phase),
-      .peak_half_i     (middle.ctx.fsync.peak_half),
-      .peak_negative_i (middle.ctx.fsync.peak_negative),
-      .peak_lower_i    (middle.ctx.fsync.peak_lower),
-      .peak_upper_i    (middle.ctx.fsync.peak_upper),
       .best_magnitude_o(best_magnitude),
       .best_phase_o    (best_phase),
       .best_half_o     (best_half),
       .best_negative_o (best_negative),
-      .best_lower_o    (best_lower),
-      .best_upper_o    (best_upper),
       .confirm_o       (confirm),
-      .delta_o         (delta)
+      .delta_o         (delta),
+      .angle_o         (angle)
   );
 
   // Middle segment, t = 8 to 15. The previous candidate is read at t = 9, so this visit's
@@ -273,8 +269,16 @@ module sw_frame_sync
       logic [15:0] count;
       count = middle.ctx.fsync.symbol_count;
       middle.confirm <= confirm;
-      middle.ctx.fsync.edge_symbol <= metric_symbol[NumPhases-1];
-      middle.ctx.fsync.edge_half <= metric_half[NumPhases-1];
+      for (int offset = 0; offset < SymbolHistory; offset++) begin
+        middle.ctx.fsync.symbol_history[offset] <= (offset < SymbolHistory - NumPhases) ?
+            middle.ctx.fsync.symbol_history[offset+NumPhases] :
+            metric_symbol[offset-(SymbolHistory-NumPhases)];
+      end
+      for (int offset = 0; offset < HalfHistory; offset++) begin
+        middle.ctx.fsync.half_history[offset] <= (offset < HalfHistory - NumPhases) ?
+            middle.ctx.fsync.half_history[offset+NumPhases] :
+            metric_half[offset-(HalfHistory-NumPhases)];
+      end
       if (count >= 16'(FirstCandidate) && count <= 16'(LastCandidate)) begin
         middle.ctx.fsync.peak_magnitude <= best_magnitude;
       end else begin
@@ -283,8 +287,6 @@ module sw_frame_sync
       middle.ctx.fsync.peak_phase <= best_phase;
       middle.ctx.fsync.peak_half <= best_half;
       middle.ctx.fsync.peak_negative <= best_negative;
-      middle.ctx.fsync.peak_lower <= best_lower;
-      middle.ctx.fsync.peak_upper <= best_upper;
       if (confirm) begin
         middle.ctx.fsync.rotation   <= {middle.ctx.fsync.peak_negative, middle.ctx.fsync.peak_half};
         middle.ctx.fsync.peak_phase <= middle.ctx.fsync.peak_phase;
@@ -293,7 +295,7 @@ module sw_frame_sync
     end
   end
 
-  // Late segment, t = 16 to 23, timing results from t = 20
+  // Late segment, t = 16 to 23, timing results from t = 21
   always_ff @(posedge clk_i) begin
     if (stage[15]) begin
       late <= middle;
@@ -303,7 +305,7 @@ module sw_frame_sync
   sw_uw_timing u_timing (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .start_i        (stage[18]),
+      .start_i        (stage[19]),
       .delta_i        (delta),
       .phase_i        (late.ctx.fsync.peak_phase),
       .half_i         (late.ctx.fsync.peak_half),
@@ -313,6 +315,7 @@ module sw_frame_sync
       .freq_i         (late.freq_total),
       .carrier_phase_i(late.ctx.carrier.phase),
       .rotation_i     (late.ctx.fsync.rotation),
+      .angle_i        (angle),
       .advance_o      (preset_advance),
       .mu_o           (preset_mu),
       .toa_o          (toa),

@@ -1,5 +1,5 @@
 // Soft unique-word correlator. Each searching visit quantizes the symbol's eight
-// interpolant rails to 4 bits against the channel's preamble level, reads the channel's
+// interpolant rails to 5 bits against the channel's preamble level, reads the channel's
 // 64-symbol window at four timing phases (16 positions per cycle), and correlates it with
 // the UW under both the symbol and the half-symbol alignment. The new symbol then replaces
 // the oldest one in the window. Metrics appear eight cycles after the visit.
@@ -22,12 +22,12 @@ module sw_uw_correlator
     input logic        [                 15:0] symbol_count_i,
     input logic        [                  1:0] uw_select_i,
     input logic        [ SignalLevelWidth-1:0] level_i,
-    input logic signed [        SoftWidth-1:0] carry_soft_i,
+    input logic signed [  WindowSoftWidth-1:0] carry_soft_i,
     input cplx_t       [        NumInterp-1:0] interp_i,
 
     output logic        [SignalLevelWidth-1:0] level_o,
     output logic        [  MagnitudeWidth-1:0] threshold_o,
-    output logic signed [       SoftWidth-1:0] carry_soft_o,
+    output logic signed [ WindowSoftWidth-1:0] carry_soft_o,
     output logic signed [     MetricWidth-1:0] metric_symbol_o[NumPhases],
     output logic signed [     MetricWidth-1:0] metric_half_o  [NumPhases]
 );
@@ -35,13 +35,13 @@ module sw_uw_correlator
   localparam int unsigned WordIndexWidth = $clog2(WindowWords);
   localparam int unsigned AddressWidth = ChannelIndexWidth + WordIndexWidth;
   localparam int unsigned ShiftWidth = $clog2(SignalLevelWidth);
-  localparam int unsigned TermWidth = SoftWidth + 1;
+  localparam int unsigned TermWidth = WindowSoftWidth + 1;
+  localparam int SoftLimit = 2 ** (WindowSoftWidth - 1) - 1;
   localparam int unsigned Steps = 7;
 
-  typedef logic signed [SoftWidth-1:0] soft_value_t;
+  typedef logic signed [WindowSoftWidth-1:0] soft_value_t;
   typedef logic signed [TermWidth-1:0] term_t;
   typedef logic signed [InterpWidth+2:0] scaled_t;
-  typedef logic signed [MetricWidth-1:0] metric_t;
 
   logic [Steps-1:0] step;
 
@@ -100,10 +100,10 @@ module sw_uw_correlator
     if (amount != '0) begin
       rounded = (value + (scaled_t'(1) <<< (amount - 1'b1))) >>> amount;
     end
-    if (rounded > 7) begin
-      return 4'sd7;
-    end else if (rounded < -7) begin
-      return -4'sd7;
+    if (rounded > scaled_t'(SoftLimit)) begin
+      return soft_value_t'(SoftLimit);
+    end else if (rounded < -scaled_t'(SoftLimit)) begin
+      return -soft_value_t'(SoftLimit);
     end
     return soft_value_t'(rounded);
   endfunction
@@ -167,9 +167,9 @@ module sw_uw_correlator
           interp[3].q
       ));
 
-      // A lands between 3 and 4.5 steps after scaling by 2 or 3 and shifting by msb - 1
+      // A lands between 6 and 9 steps after scaling by 2 or 3 and shifting by msb - 2
       factor_three <= (level_msb == '0) || !level[level_msb-1'b1];
-      shift <= (level_msb == '0) ? '0 : level_msb - 1'b1;
+      shift <= (level_msb < ShiftWidth'(2)) ? '0 : level_msb - ShiftWidth'(2);
       msb <= level_msb;
 
       // Position p of the window holds UW symbol (p - write_position - 1) mod 64
@@ -186,7 +186,7 @@ module sw_uw_correlator
     if (step[1]) begin
       logic signed [SignalLevelWidth+1:0] difference;
       logic [SignalLevelWidth+1:0] scaled_level;
-      logic [SignalLevelWidth+7:0] threshold;
+      logic [SignalLevelWidth+8:0] threshold;
       difference = $signed({1'b0, sample_level}) - $signed({2'b0, level});
       if (first) begin
         level_o <= sample_level[SignalLevelWidth-1:0];
@@ -197,8 +197,8 @@ module sw_uw_correlator
       end
       scaled_level = ((SignalLevelWidth + 2)'(level) << 1) +
           (factor_three ? (SignalLevelWidth + 2)'(level) : '0);
-      threshold = ((SignalLevelWidth + 8)'(scaled_level) << 6) >> msb;
-      if (level == '0 || threshold >= (SignalLevelWidth + 8)'(2 ** MagnitudeWidth)) begin
+      threshold = ((SignalLevelWidth + 9)'(scaled_level) << 7) >> msb;
+      if (level == '0 || threshold >= (SignalLevelWidth + 9)'(2 ** MagnitudeWidth)) begin
         threshold_o <= '1;
       end else begin
         threshold_o <= MagnitudeWidth'(threshold);
@@ -289,8 +289,8 @@ module sw_uw_correlator
         soft_value_t value_q;
         position = PositionWidth'(tree_word * WordSlots + slot);
         next_position = position + 1'b1;
-        value_i = window_word[phase][SlotWidth*slot+SoftWidth+:SoftWidth];
-        value_q = window_word[phase][SlotWidth*slot+:SoftWidth];
+        value_i = window_word[phase][SlotWidth*slot+WindowSoftWidth+:WindowSoftWidth];
+        value_q = window_word[phase][SlotWidth*slot+:WindowSoftWidth];
         terms_ii[slot] = '0;
         terms_qq[slot] = '0;
         terms_hi[slot] = '0;

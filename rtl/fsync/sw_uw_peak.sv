@@ -1,72 +1,75 @@
 // UW peak decision. The strongest of the eight metrics of a visit becomes the channel's
 // candidate, and the candidate of the previous visit is confirmed when it clears the
 // threshold and the current visit is weaker. A confirmed peak is refined by a parabola over
-// its phase and the two neighbouring phases, whose ratio comes from the shared sequential
-// divider, and by a small table for the bias of the parabola on the raised-cosine peak.
+// its phase and the two neighbouring phases, taken on the real part of each neighbour's complex
+// metric against the candidate's own so that a residual carrier angle does not move it. The
+// candidate's angle comes from a small CORDIC and goes to the carrier phase preset.
 
 module sw_uw_peak
   import sw_pkg::*;
+  import sw_demod_pkg::PhaseWidth;
   import sw_fsync_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    // Metrics of this visit at t = 7, the previous visit's phase 3 metrics at t = 8
-    input logic                          metrics_valid_i,
-    input logic signed [MetricWidth-1:0] metric_symbol_i[NumPhases],
-    input logic signed [MetricWidth-1:0] metric_half_i  [NumPhases],
-    input logic signed [MetricWidth-1:0] edge_symbol_i,
-    input logic signed [MetricWidth-1:0] edge_half_i,
+    // Metrics of this visit, the metric history and the previous candidate, all at t = 7
+    input logic                                    metrics_valid_i,
+    input metric_t                                 metric_symbol_i [NumPhases],
+    input metric_t                                 metric_half_i   [NumPhases],
+    input metric_t       [SymbolHistory-1:0]       symbol_history_i,
+    input metric_t       [  HalfHistory-1:0]       half_history_i,
+    input logic          [              1:0]       peak_phase_i,
+    input logic                                    peak_half_i,
+    input logic                                    peak_negative_i,
 
     // Previous candidate, at t = 9
-    input logic                             decide_i,
-    input logic        [MagnitudeWidth-1:0] threshold_i,
-    input logic        [MagnitudeWidth-1:0] peak_magnitude_i,
-    input logic        [               1:0] peak_phase_i,
-    input logic                             peak_half_i,
-    input logic                             peak_negative_i,
-    input logic signed [   MetricWidth-1:0] peak_lower_i,
-    input logic signed [   MetricWidth-1:0] peak_upper_i,
+    input logic                      decide_i,
+    input logic [MagnitudeWidth-1:0] threshold_i,
+    input logic [MagnitudeWidth-1:0] peak_magnitude_i,
 
     // This visit as the next candidate, from t = 9
-    output logic        [MagnitudeWidth-1:0] best_magnitude_o,
-    output logic        [               1:0] best_phase_o,
-    output logic                             best_half_o,
-    output logic                             best_negative_o,
-    output logic signed [   MetricWidth-1:0] best_lower_o,
-    output logic signed [   MetricWidth-1:0] best_upper_o,
+    output logic [MagnitudeWidth-1:0] best_magnitude_o,
+    output logic [               1:0] best_phase_o,
+    output logic                      best_half_o,
+    output logic                      best_negative_o,
 
-    // Confirmation from t = 10, fine offset in 1/256 sample from t = 18
-    output logic                         confirm_o,
-    output logic signed [DeltaWidth-1:0] delta_o
+    // Confirmation from t = 10, fine offset in 1/256 sample from t = 19, angle from t = 20
+    output logic                          confirm_o,
+    output logic signed [ DeltaWidth-1:0] delta_o,
+    output logic signed [PhaseWidth-1:0] angle_o
 );
 
   localparam int unsigned NumMetrics = 2 * NumPhases;
   localparam int unsigned IndexWidth = $clog2(NumMetrics);
-  localparam int unsigned RatioWidth = MetricWidth + 1;
+  localparam int unsigned LineLength = 2 * NumPhases;
+  localparam int unsigned ProductLsb = 8;
+  localparam int unsigned ProductWidth = 2 * MetricWidth - ProductLsb;
+  localparam int unsigned RatioWidth = ProductWidth + 2;
   localparam int unsigned BiasEntries = 16;
 
-  typedef logic signed [MetricWidth-1:0] metric_t;
+  typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic signed [RatioWidth:0] ratio_t;
 
-  // Added to 2q+1, indexed by q/4, from the parabola through a raised cosine (roll-off 0.35)
-  // sampled at quarter-symbol spacing.
-  localparam logic [1:0] BiasTable[BiasEntries] = '{
-      2'd0,
-      2'd0,
-      2'd1,
-      2'd1,
-      2'd1,
-      2'd1,
-      2'd2,
-      2'd2,
-      2'd2,
-      2'd2,
-      2'd2,
-      2'd2,
-      2'd1,
-      2'd1,
-      2'd1,
-      2'd0
+  // Added to 4q+2 in 1/256 sample, indexed by q/4. The parabola through a raised cosine
+  // (roll-off 0.35) sampled at quarter-symbol spacing, fitted at offsets up to one sample.
+  localparam logic signed [5:0] BiasTable[BiasEntries] = '{
+      6'sd0,
+      6'sd1,
+      6'sd1,
+      6'sd2,
+      6'sd2,
+      6'sd2,
+      6'sd1,
+      6'sd0,
+      -6'sd1,
+      -6'sd2,
+      -6'sd4,
+      -6'sd6,
+      -6'sd9,
+      -6'sd12,
+      -6'sd16,
+      -6'sd20
   };
 
   metric_t metric[NumMetrics];
@@ -75,16 +78,26 @@ module sw_uw_peak
   logic [IndexWidth-1:0] half_best_index[2];
   logic select;
 
+  // Candidate and neighbours as complex metrics
+  metric_t symbol_line[LineLength];
+  metric_t half_line[LineLength];
+  metric_t neighbour_m[3];
+  metric_t neighbour_y[3];
+  product_t product_m[3];
+  product_t product_y[3];
+  metric_t centre_m;
+  metric_t centre_y;
+
+  // Parabola and division
+  ratio_t difference;
+  ratio_t curvature;
+  logic refine;
   logic [RatioWidth-1:0] numerator;
   logic [RatioWidth-1:0] denominator;
   logic ratio_negative;
   logic divide_start;
   logic divide_done;
   logic [QuotientWidth-1:0] quotient;
-
-  function automatic metric_t oriented(input metric_t value, input logic negative);
-    return negative ? -value : value;
-  endfunction
 
   always_comb begin
     for (int phase = 0; phase < NumPhases; phase++) begin
@@ -140,61 +153,136 @@ module sw_uw_peak
   always_ff @(posedge clk_i) begin
     if (select) begin
       logic [IndexWidth-1:0] index;
-      logic [1:0] phase;
-      logic half;
-      logic negative;
-      metric_t lower;
-      metric_t upper;
       index = (half_best_magnitude[1] > half_best_magnitude[0]) ? half_best_index[1] :
           half_best_index[0];
-      phase = index[1:0];
-      half = index[2];
-      negative = metric[index][MetricWidth-1];
-      if (phase == '0) begin
-        lower = half ? edge_half_i : edge_symbol_i;
-      end else begin
-        lower = metric[{half, phase-1'b1}];
-      end
-      upper = (phase == 2'd3) ? '0 : metric[{half, phase+1'b1}];
       best_magnitude_o <= magnitude[index];
-      best_phase_o <= phase;
-      best_half_o <= half;
-      best_negative_o <= negative;
-      best_lower_o <= oriented(lower, negative);
-      best_upper_o <= oriented(upper, negative);
+      best_phase_o <= index[1:0];
+      best_half_o <= index[2];
+      best_negative_o <= metric[index][MetricWidth-1];
     end
   end
 
-  // Confirm the previous candidate. Its upper neighbour may be phase 0 of this visit.
+  // Metrics by sample offset from the previous visit's tau - 7 (symbol alignment) and tau - 5
+  // (half-symbol alignment). The quadrature metric of a symbol-alignment phase is the
+  // half-symbol metric two samples later, and that of a half-symbol phase is the negated
+  // symbol metric two samples earlier.
+  always_comb begin
+    int base;
+    for (int offset = 0; offset < SymbolHistory; offset++) begin
+      symbol_line[offset] = symbol_history_i[offset];
+    end
+    symbol_line[SymbolHistory] = metric_symbol_i[0];
+    for (int offset = 0; offset < HalfHistory; offset++) begin
+      half_line[offset] = half_history_i[offset];
+    end
+    for (int offset = HalfHistory; offset < LineLength; offset++) begin
+      half_line[offset] = metric_half_i[offset-HalfHistory];
+    end
+    base = peak_half_i ? int'(peak_phase_i) : int'(peak_phase_i) + 2;
+    for (int neighbour = 0; neighbour < 3; neighbour++) begin
+      if (peak_half_i) begin
+        neighbour_m[neighbour] = half_line[base+neighbour];
+        neighbour_y[neighbour] = -symbol_line[base+neighbour];
+      end else begin
+        neighbour_m[neighbour] = symbol_line[base+neighbour];
+        neighbour_y[neighbour] = half_line[base+neighbour];
+      end
+    end
+  end
+
+  // Products against the candidate. The sign of the peak cancels in each of them.
+  for (genvar neighbour = 0; neighbour < 3; neighbour++) begin : g_product
+    sw_multiplier #(
+        .AWidth     (MetricWidth),
+        .BWidth     (MetricWidth),
+        .ResultLsb  (ProductLsb),
+        .ResultWidth(ProductWidth)
+    ) u_in_phase (
+        .clk_i    (clk_i),
+        .a_i      (neighbour_m[neighbour]),
+        .b_i      (neighbour_m[1]),
+        .product_o(product_m[neighbour])
+    );
+
+    sw_multiplier #(
+        .AWidth     (MetricWidth),
+        .BWidth     (MetricWidth),
+        .ResultLsb  (ProductLsb),
+        .ResultWidth(ProductWidth)
+    ) u_quadrature (
+        .clk_i    (clk_i),
+        .a_i      (neighbour_y[neighbour]),
+        .b_i      (neighbour_y[1]),
+        .product_o(product_y[neighbour])
+    );
+  end
+
+  // Oriented candidate for the angle
+  assign centre_m = peak_negative_i ? -neighbour_m[1] : neighbour_m[1];
+  assign centre_y = peak_negative_i ? -neighbour_y[1] : neighbour_y[1];
+
+  sw_uw_angle #(
+      .AngleWidth(PhaseWidth)
+  ) u_angle (
+      .clk_i  (clk_i),
+      .load_i (metrics_valid_i),
+      .x_i    (centre_m),
+      .y_i    (centre_y),
+      .angle_o(angle_o)
+  );
+
+  // Confirm the previous candidate, and sum the products into the parabola's two terms
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       confirm_o <= 1'b0;
-      divide_start <= 1'b0;
+      refine <= 1'b0;
     end else begin
-      divide_start <= 1'b0;
+      refine <= 1'b0;
       if (decide_i) begin
-        metric_t upper;
-        logic signed [RatioWidth:0] difference;
-        logic signed [RatioWidth:0] curvature;
         logic confirm;
-        upper = peak_upper_i;
-        if (peak_phase_i == 2'd3) begin
-          upper = oriented(peak_half_i ? metric_half_i[0] : metric_symbol_i[0], peak_negative_i);
-        end
-        difference = (RatioWidth + 1)'(upper) - (RatioWidth + 1)'(peak_lower_i);
-        curvature = ($signed((RatioWidth + 1)'(peak_magnitude_i)) <<< 1) -
-            (RatioWidth + 1)'(peak_lower_i) - (RatioWidth + 1)'(upper);
         confirm = (peak_magnitude_i >= threshold_i) && (peak_magnitude_i > best_magnitude_o);
         confirm_o <= confirm;
-        ratio_negative <= difference[RatioWidth];
-        if (curvature > 0) begin
-          numerator   <= RatioWidth'(difference[RatioWidth] ? -difference : difference);
-          denominator <= RatioWidth'(curvature);
-        end else begin
-          numerator   <= '0;
-          denominator <= RatioWidth'(1);
-        end
-        divide_start <= confirm;
+        refine <= confirm;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decide_i) begin
+      difference <= ratio_t'(product_m[2]) + ratio_t'(product_y[2]) - ratio_t'(product_m[0]) -
+          ratio_t'(product_y[0]);
+      curvature <= ((ratio_t'(product_m[1]) + ratio_t'(product_y[1])) <<< 1) -
+          ratio_t'(product_m[0]) - ratio_t'(product_y[0]) - ratio_t'(product_m[2]) -
+          ratio_t'(product_y[2]);
+    end
+  end
+
+  // The ratio |d| = |difference| / 2 curvature is limited to just under one sample, because
+  // a residual angle near 45 degrees can put the candidate a phase away from the peak
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      divide_start <= 1'b0;
+    end else begin
+      divide_start <= refine;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (refine) begin
+      ratio_t twice;
+      ratio_t absolute;
+      twice = curvature <<< 1;
+      absolute = difference[RatioWidth] ? -difference : difference;
+      ratio_negative <= difference[RatioWidth];
+      if (curvature <= 0) begin
+        numerator   <= '0;
+        denominator <= RatioWidth'(1);
+      end else if (absolute >= twice) begin
+        numerator   <= RatioWidth'(twice - 1'b1);
+        denominator <= RatioWidth'(twice);
+      end else begin
+        numerator   <= RatioWidth'(absolute);
+        denominator <= RatioWidth'(twice);
       end
     end
   end
@@ -216,15 +304,15 @@ module sw_uw_peak
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Fine offset (m+ - m-) / 2(2m0 - m- - m+) with the bias taken out
+  // Fine offset (S+ - S-) / 2(2 S0 - S- - S+) in 1/256 sample with the bias taken out
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       delta_o <= '0;
     end else if (divide_done) begin
-      logic [DeltaWidth-1:0] offset;
-      offset = (DeltaWidth'(quotient) << 1) + 1'b1 +
+      logic signed [DeltaWidth-1:0] offset;
+      offset = (DeltaWidth'(quotient) <<< 2) + DeltaWidth'(2) +
           DeltaWidth'(BiasTable[quotient[QuotientWidth-1-:4]]);
-      delta_o <= ratio_negative ? -$signed(offset) : $signed(offset);
+      delta_o <= ratio_negative ? -offset : offset;
     end
   end
 

@@ -1,7 +1,8 @@
 // TOA assembly and timing preset after a confirmed UW. The UW's last I-rail instant is the
 // peak visit's tau plus the peak phase offset plus the fine offset, half a symbol earlier
 // for a 90 or 270 degree rotation. The first header symbol is fetched at that instant plus
-// one symbol, and the carrier phase is moved by the same step at the loop frequency.
+// one symbol. The carrier phase takes the rotation and the residual angle, and is moved by
+// the same step at the loop frequency.
 
 module sw_uw_timing
   import sw_pkg::*;
@@ -11,7 +12,7 @@ module sw_uw_timing
     input logic clk_i,
     input logic rst_ni,
 
-    // At t = 18
+    // At t = 19, angle from t = 20
     input logic                         start_i,
     input logic signed [DeltaWidth-1:0] delta_i,
     input logic        [           1:0] phase_i,
@@ -22,8 +23,9 @@ module sw_uw_timing
     input logic signed [   FreqWidth:0] freq_i,
     input logic        [PhaseWidth-1:0] carrier_phase_i,
     input logic        [           1:0] rotation_i,
+    input logic signed [PhaseWidth-1:0] angle_i,
 
-    // From t = 20, toa from t = 21, carrier phase from t = 22
+    // From t = 21, toa and carrier phase from t = 22
     output logic [ StepWidth-1:0] advance_o,
     output logic [   MuWidth-1:0] mu_o,
     output logic [  ToaWidth-1:0] toa_o,
@@ -35,7 +37,7 @@ module sw_uw_timing
   localparam int unsigned LowWidth = 12;
   localparam int SampleFraction = 256;
 
-  logic [2:0] step;
+  logic [1:0] step;
   logic signed [OffsetWidth-1:0] offset;
   logic signed [MoveWidth-1:0] move;
   logic [LowWidth:0] toa_low;
@@ -46,7 +48,7 @@ module sw_uw_timing
     if (!rst_ni) begin
       step <= '0;
     end else begin
-      step <= {step[1:0], start_i};
+      step <= {step[0], start_i};
     end
   end
 
@@ -97,11 +99,8 @@ module sw_uw_timing
   end
 
   // Phase in 2^16 per cycle from frequency in 2^24 per cycle and symbol times the move in
-  // 1/1024 symbol
-  always_ff @(posedge clk_i) begin
-    if (step[2]) begin
-      carrier_phase_o <= turned_phase + correction;
-    end
-  end
+  // 1/1024 symbol. The sum is left unregistered because the write-back takes it in the same
+  // cycle as the multiplier result.
+  assign carrier_phase_o = turned_phase + correction + angle_i;
 
 endmodule

@@ -17,14 +17,22 @@ package sw_fsync_pkg;
   localparam int unsigned NumPhases = 4;
   localparam int unsigned WindowWords = 4;
   localparam int unsigned WordSlots = UwSymbols / WindowWords;
-  localparam int unsigned SlotWidth = 2 * SoftWidth;
+  localparam int unsigned WindowSoftWidth = 5;
+  localparam int unsigned SlotWidth = 2 * WindowSoftWidth;
   localparam int unsigned WordWidth = WordSlots * SlotWidth;
   localparam int unsigned PositionWidth = $clog2(UwSymbols);
 
-  // Correlation metrics, 128 terms of at most 7
-  localparam int unsigned MetricWidth = 11;
+  // Correlation metrics, 128 terms of at most 15
+  localparam int unsigned MetricWidth = 12;
   localparam int unsigned MagnitudeWidth = MetricWidth - 1;
   localparam int unsigned SignalLevelWidth = 16;
+
+  // Metrics of the last visits, by sample offset. Symbol alignment from 7 samples before the
+  // visit, half-symbol alignment from 5 before.
+  localparam int unsigned SymbolHistory = 2 * NumPhases - 1;
+  localparam int unsigned HalfHistory = NumPhases + 1;
+
+  typedef logic signed [MetricWidth-1:0] metric_t;
 
   // Search geometry in symbols from the start of tracking
   localparam int unsigned FirstCandidate = UwSymbols;
@@ -36,6 +44,9 @@ package sw_fsync_pkg;
   localparam int unsigned SubWidth = 8;
   localparam int unsigned DeltaWidth = 10;
   localparam int unsigned QuotientWidth = 6;
+
+  // Residual carrier angle, vectoring CORDIC
+  localparam int unsigned AngleIterations = 12;
 
   // Report frequency uses this many bits of the symbol rate
   localparam int unsigned RateWidth = 20;
@@ -50,15 +61,13 @@ package sw_fsync_pkg;
     logic [1:0] uw_select;
     logic [2:0] fetch_offset;
     logic [SignalLevelWidth-1:0] level;
-    logic signed [SoftWidth-1:0] carry_soft;
+    logic signed [WindowSoftWidth-1:0] carry_soft;
     logic [MagnitudeWidth-1:0] peak_magnitude;
     logic [1:0] peak_phase;
     logic peak_half;
     logic peak_negative;
-    logic signed [MetricWidth-1:0] peak_lower;
-    logic signed [MetricWidth-1:0] peak_upper;
-    logic signed [MetricWidth-1:0] edge_symbol;
-    logic signed [MetricWidth-1:0] edge_half;
+    metric_t [SymbolHistory-1:0] symbol_history;
+    metric_t [HalfHistory-1:0] half_history;
     logic [ToaWidth-1:0] toa;
     logic [1:0] rotation;
     logic signed [FreqWidth-1:0] coarse_freq;

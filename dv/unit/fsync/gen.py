@@ -15,6 +15,14 @@ SPAN = 12
 
 # Outcomes the testbench expects
 OK, HDR_FAIL, TRUNCATED, UW_MISS, QUIET = range(5)
+# Bursts with their own checks: a noise-free timing sweep, a residual carrier angle at the UW
+PLAIN, SWEEP, ANGLE = range(3)
+SWEEP_STEPS = 64
+ANGLE_DEGREES = (30.0, -30.0, 40.0, -40.0)
+ANGLE_REPEATS = 4
+ANGLE_ESN0 = 6.0
+GEN_X = 0o171
+GEN_Y = 0o133
 # Events it injects, and where
 NONE, LOCK, FLUSH = range(3)
 AT_NONE, AT_PREAMBLE, AT_HEADER, AT_WAIT, AT_PAYLOAD, AT_WAIT_HELD = range(6)
@@ -51,6 +59,18 @@ def crc8(value, bits=32):
         feedback = ((crc >> 7) & 1) ^ ((value >> index) & 1)
         crc = ((crc << 1) & 0xFF) ^ (0x07 if feedback else 0)
     return crc
+
+
+def convolve_header(header40):
+    """Rate 1/2 code of the header and its 6 tail bits, as +1/-1 halves, X to I and Y to Q."""
+    bits = [(header40 >> (39 - index)) & 1 for index in range(40)] + [0] * 6
+    state = 0
+    halves = []
+    for bit in bits:
+        state = (bit << 6) | (state >> 1)
+        for generator in (GEN_X, GEN_Y):
+            halves.append(-1.0 if bin(state & generator).count('1') & 1 else 1.0)
+    return np.array(halves)
 
 
 def payload_symbols(rate, rs_code, kprime, depth):
@@ -106,6 +126,8 @@ def make_burst(rng, scenario, max_depth):
     s.header40 = (header << 8) | crc
     s.symbols = payload_symbols(rate, rs_code, kprime, depth) if rate <= 4 else 0
     header_halves = rng.choice([-1.0, 1.0], 2 * HEADER_SYMBOLS)
+    if s.kind == ANGLE:
+        header_halves = convolve_header(s.header40)
     payload_count = s.symbols if s.symbols else 8
     payload_halves = rng.choice([-1.0, 1.0], 2 * payload_count)
     s.header_signs = int(''.join('1' if v < 0 else '0' for v in header_halves), 2)
@@ -141,10 +163,12 @@ def synthesize(rng, scenario, halves, taps):
 def plan(rng, channels, max_depth):
     scenarios = []
 
-    def add(channel, outcome, esn0=None, event=NONE, where=AT_NONE, bad_field=0, twin=-1):
+    def add(channel, outcome, esn0=None, event=NONE, where=AT_NONE, bad_field=0, twin=-1,
+            kind=PLAIN, eps=None, angle=None):
         s = Scenario()
         s.channel, s.outcome, s.esn0, s.event, s.where, s.bad_field, s.twin = (
             channel, outcome, esn0, event, where, bad_field, twin)
+        s.kind, s.sweep_eps, s.angle = kind, eps, angle
         scenarios.append(s)
 
     # Identical twins first on channels 0 and 1
@@ -169,6 +193,13 @@ def plan(rng, channels, max_depth):
     for esn0 in (10.0, 6.0):
         for index in range(64):
             add(index % channels, OK, esn0=esn0)
+    # Later additions go last, so that the bursts above keep their random draws
+    for step in range(SWEEP_STEPS):
+        add(step % channels, OK, kind=SWEEP, eps=step / SWEEP_STEPS)
+    for repeat in range(ANGLE_REPEATS):
+        for index, degrees in enumerate(ANGLE_DEGREES):
+            add((repeat * len(ANGLE_DEGREES) + index) % channels, OK, esn0=ANGLE_ESN0, kind=ANGLE,
+                angle=degrees)
     return scenarios
 
 
@@ -204,6 +235,12 @@ def main():
             s.residual = float(rng.uniform(-0.01, 0.01))
             s.detect_offset = int(rng.integers(4, 20))
             s.sym_rate = int(rng.integers(64000, 512001))
+            if s.kind == SWEEP:
+                s.eps = s.sweep_eps
+                s.uw = int(round(s.eps * SWEEP_STEPS)) % 4
+                s.rotation = int(round(s.eps * SWEEP_STEPS)) // 4 % 4
+            elif s.kind == ANGLE:
+                s.residual = s.angle / 360.0
         if s.twin in twin_cache:
             template = twin_cache[s.twin]
             for name in ('header40', 'symbols', 'header_signs', 'payload_signs'):
@@ -235,8 +272,8 @@ def main():
             base + detect, s.uw, s.rotation, freq24, int(round(phase0 * 65536)) % 65536, s.sym_rate,
             '%010x' % s.header40, s.symbols, int(round(16 * (base + uw_end) * 1000)),
             int(s.esn0 is not None), int(esn0), int(round(s.amplitude)), base + end_cursor, end_exact,
-            freq_hz, int(round(mcrb * 1000)), s.twin, '%024x' % s.header_signs,
-            '%x' % s.payload_signs]))
+            freq_hz, int(round(mcrb * 1000)), s.twin, s.kind, int(round(s.residual * 1e6)),
+            '%024x' % s.header_signs, '%x' % s.payload_signs]))
         channel_count[s.channel] += len(samples_i)
         sample_offset += len(samples_i)
         all_i.append(samples_i)

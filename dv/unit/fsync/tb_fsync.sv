@@ -27,6 +27,16 @@ module tb_fsync
   localparam int AtPayload = 4;
   localparam int AtWaitHeld = 5;
   localparam int TestEsN0 = 37;
+  localparam int KindPlain = 0;
+  localparam int KindSweep = 1;
+  localparam int KindAngle = 2;
+  // Worst TOA error of the noise-free sweep, 1/64 symbol with the output rounding
+  localparam real SweepLimit = 1.0;
+  // Carrier phase error at the first header symbol of a residual-angle burst
+  localparam real AngleLimitDegrees = 10.0;
+  localparam int HeaderBits = 40;
+  localparam int TailBits = 6;
+  localparam int CodeStates = 64;
   localparam longint WatchdogCycles = 20_000_000;
   localparam int HeldHeaderCycles = 4000 * NumChannels;
 
@@ -56,6 +66,8 @@ module tb_fsync
     int freq_hz;
     int mcrb_milli;
     int twin;
+    int kind;
+    int residual_micro;
     logic [91:0] header_signs;
     logic [SignBits-1:0] payload_signs;
   } scenario_t;
@@ -134,6 +146,14 @@ module tb_fsync
   real mcrb_sum[2];
   int noisy_count[2];
   longint clean_worst;
+  longint sweep_worst;
+  int sweep_count;
+  real phase_error[NumChannels];
+  bit phase_measured[NumChannels];
+  real phase_square_sum[4];
+  real phase_worst[4];
+  int phase_count[4];
+  int header_soft[NumChannels][2*HeaderSymbols];
   longint twin_toa[int];
   int twin_rotation[int];
 
@@ -158,7 +178,7 @@ module tb_fsync
       scenario_t s;
       status = $fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %h %h",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %d %d %h %h",
           s.channel,
           s.outcome,
           s.event_kind,
@@ -184,10 +204,12 @@ module tb_fsync
           s.freq_hz,
           s.mcrb_milli,
           s.twin,
+          s.kind,
+          s.residual_micro,
           s.header_signs,
           s.payload_signs
       );
-      if (status != 27) begin
+      if (status != 29) begin
         $fatal(1, "scenario %0d: read %0d fields", index, status);
       end
       scenario.push_back(s);
@@ -241,6 +263,10 @@ module tb_fsync
     return result;
   endfunction
 
+  function automatic real magnitude(input real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
   function automatic logic signed [SoftWidth-1:0] quantize_soft(input real value,
                                                                 input int amplitude);
     int level;
@@ -288,11 +314,73 @@ module tb_fsync
     record.ctx.timing.mu = mu;
     record.ctx.carrier.freq = '0;
     record.ctx.carrier.phase = phase + PhaseWidth'(s.freq24 >>> 8);
+
+    // Phase error at the first header symbol, after the UW preset
+    if (stored_ctx[channel].fsync.uw_found && stored_ctx[channel].fsync.state == FsHeader &&
+        stored_ctx[channel].fsync.symbol_count == '0 && !first_pending[channel]) begin
+      real correct;
+      real error;
+      correct = real'(s.phase0) / 65536.0 + real'(s.residual_micro) / 1.0e6 +
+          real'(s.rotation) / 4.0 + frequency * (tau - real'(s.start) - 2.0) / 4.0;
+      error = real'(phase) / 65536.0 - correct;
+      error = error - $floor(error + 0.5);
+      phase_error[channel] = 360.0 * error;
+      phase_measured[channel] = 1'b1;
+    end
     return record;
+  endfunction
+
+  // Soft-decision Viterbi decoder of the header, independent of the unit's own decoder
+  function automatic logic [HeaderBits-1:0] decode_header(input int channel);
+    localparam int Steps = HeaderBits + TailBits;
+    int metric[CodeStates];
+    int next_metric[CodeStates];
+    int from_state[Steps][CodeStates];
+    bit input_bit[Steps][CodeStates];
+    int state;
+    logic [HeaderBits-1:0] bits;
+    for (int code_state = 0; code_state < CodeStates; code_state++) begin
+      metric[code_state] = (code_state == 0) ? 0 : -1_000_000;
+    end
+    for (int step_index = 0; step_index < Steps; step_index++) begin
+      for (int code_state = 0; code_state < CodeStates; code_state++) begin
+        next_metric[code_state] = -2_000_000;
+      end
+      for (int code_state = 0; code_state < CodeStates; code_state++) begin
+        for (int bit_value = 0; bit_value < 2; bit_value++) begin
+          logic [6:0] register;
+          int candidate;
+          int target;
+          register = {1'(bit_value), 6'(code_state)};
+          candidate = metric[code_state];
+          candidate += (^(register & 7'o171)) ? -header_soft[channel][2*step_index] :
+              header_soft[channel][2*step_index];
+          candidate += (^(register & 7'o133)) ? -header_soft[channel][2*step_index+1] :
+              header_soft[channel][2*step_index+1];
+          target = int'(register[6:1]);
+          if (candidate > next_metric[target]) begin
+            next_metric[target] = candidate;
+            from_state[step_index][target] = code_state;
+            input_bit[step_index][target] = 1'(bit_value);
+          end
+        end
+      end
+      metric = next_metric;
+    end
+    state = 0;
+    bits  = '0;
+    for (int step_index = Steps - 1; step_index >= 0; step_index--) begin
+      if (step_index < HeaderBits) begin
+        bits[HeaderBits-1-step_index] = input_bit[step_index][state];
+      end
+      state = from_state[step_index][state];
+    end
+    return bits;
   endfunction
 
   function automatic void start_next(input int channel);
     seen[channel] = '{default: 0};
+    phase_measured[channel] = 1'b0;
     if (pending[channel].size() == 0) begin
       current[channel] = -1;
       return;
@@ -454,6 +542,10 @@ module tb_fsync
       end else begin
         int index;
         index = seen[channel].header_written;
+        if (index < HeaderSymbols) begin
+          header_soft[channel][2*index] = int'(soft_ring.data.i);
+          header_soft[channel][2*index+1] = int'(soft_ring.data.q);
+        end
         expect_i = index < HeaderSymbols ? s.header_signs[91-2*index] : 1'b0;
         expect_q = index < HeaderSymbols ? s.header_signs[90-2*index] : 1'b0;
         seen[channel].header_written++;
@@ -575,16 +667,43 @@ module tb_fsync
             ((s.noisy == 0) && (error > 8000 || error < -8000))) begin
           fail($sformatf("%s: TOA error %0.3f", name, real'(error) / 1000.0));
         end
-        if (s.noisy != 0) begin
+        if (!phase_measured[channel]) begin
+          fail({name, ": no header symbol after the UW"});
+        end else begin
+          int group;
+          group = (s.kind == KindAngle) ? 3 : (s.noisy == 0) ? 0 : (s.esn0 >= 8) ? 1 : 2;
+          phase_square_sum[group] += phase_error[channel] ** 2;
+          phase_count[group]++;
+          if (magnitude(phase_error[channel]) > phase_worst[group]) begin
+            phase_worst[group] = magnitude(phase_error[channel]);
+          end
+        end
+        if (s.kind == KindAngle) begin
+          logic [HeaderBits-1:0] decoded;
+          decoded = decode_header(channel);
+          if (decoded != s.header40) begin
+            fail($sformatf("%s: header decoded as %h, sent %h", name, decoded, s.header40));
+          end
+          if (magnitude(phase_error[channel]) > AngleLimitDegrees) begin
+            fail($sformatf("%s: residual angle %0.1f degrees left of %0.1f", name,
+                           phase_error[channel], real'(s.residual_micro) * 360.0e-6));
+          end
+        end
+        if (s.kind == KindSweep) begin
+          sweep_count++;
+          if (error > sweep_worst) sweep_worst = error;
+          if (-error > sweep_worst) sweep_worst = -error;
+        end
+        if (s.noisy != 0 && s.kind == KindPlain) begin
           int group;
           group = (s.esn0 >= 8) ? 0 : 1;
           square_sum[group] += (real'(error) / 1000.0) ** 2;
           mcrb_sum[group] += real'(s.mcrb_milli) / 1000.0;
           noisy_count[group]++;
-        end else begin
+        end else if (s.noisy == 0) begin
           longint distance;
-          if (error > clean_worst) clean_worst = error;
-          if (-error > clean_worst) clean_worst = -error;
+          if (s.kind == KindPlain && error > clean_worst) clean_worst = error;
+          if (s.kind == KindPlain && -error > clean_worst) clean_worst = -error;
           distance = cursor[channel] - s.end_cursor;
           if ((s.end_exact != 0 && distance != 0) || distance > 1 || distance < -1) begin
             fail($sformatf("%s: end cursor off by %0d", name, distance));
@@ -679,6 +798,20 @@ module tb_fsync
       if (rms > bound) fail("TOA RMS above 1.5 x MCRB");
     end
     $display("TOA without noise: worst error %0.3f (1/64 symbol)", real'(clean_worst) / 1000.0);
+    $display("TOA sweep over one symbol without noise: %0d bursts, worst error %0.3f, limit %0.3f",
+             sweep_count, real'(sweep_worst) / 1000.0, SweepLimit);
+    if (sweep_count == 0) fail("no sweep bursts");
+    if (real'(sweep_worst) / 1000.0 > SweepLimit) fail("TOA sweep error above the limit");
+    for (int group = 0; group < 4; group++) begin
+      if (phase_count[group] == 0) begin
+        fail("no carrier phase measured");
+        continue;
+      end
+      $display("Carrier phase error at the header, %s: %0d bursts, RMS %0.2f, worst %0.2f degrees",
+               group == 0 ? "no noise" : group == 1 ? "10 dB" : group == 2 ? "6 dB" :
+               "6 dB, 30 and 40 degrees at the UW", phase_count[group],
+               $sqrt(phase_square_sum[group] / phase_count[group]), phase_worst[group]);
+    end
     $display("%0d bursts in %0d cycles", finished, cycles);
     if (errors == 0) begin
       $display("PASS fsync");
