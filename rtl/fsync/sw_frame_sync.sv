@@ -287,7 +287,8 @@ module sw_frame_sync
       middle.ctx.fsync.peak_phase <= best_phase;
       middle.ctx.fsync.peak_half <= best_half;
       middle.ctx.fsync.peak_negative <= best_negative;
-      if (confirm) begin
+      // The peak unit decides on every visit, so a stale candidate can confirm after the UW
+      if (confirm && (middle.ctx.fsync.state == FsPreamble)) begin
         middle.ctx.fsync.rotation   <= {middle.ctx.fsync.peak_negative, middle.ctx.fsync.peak_half};
         middle.ctx.fsync.peak_phase <= middle.ctx.fsync.peak_phase;
         middle.ctx.fsync.peak_half  <= middle.ctx.fsync.peak_half;

@@ -1,5 +1,5 @@
 // Soft unique-word correlator. Each searching visit quantizes the symbol's eight
-// interpolant rails to 5 bits against the channel's preamble level, reads the channel's
+// interpolant rails to 6 bits against the channel's preamble level, reads the channel's
 // 64-symbol window at four timing phases (16 positions per cycle), and correlates it with
 // the UW under both the symbol and the half-symbol alignment. The new symbol then replaces
 // the oldest one in the window. Metrics appear eight cycles after the visit.
@@ -167,9 +167,9 @@ module sw_uw_correlator
           interp[3].q
       ));
 
-      // A lands between 6 and 9 steps after scaling by 2 or 3 and shifting by msb - 2
+      // A lands between 12 and 18 steps after scaling by 2 or 3 and shifting by msb - 3
       factor_three <= (level_msb == '0) || !level[level_msb-1'b1];
-      shift <= (level_msb < ShiftWidth'(2)) ? '0 : level_msb - ShiftWidth'(2);
+      shift <= (level_msb < ShiftWidth'(3)) ? '0 : level_msb - ShiftWidth'(3);
       msb <= level_msb;
 
       // Position p of the window holds UW symbol (p - write_position - 1) mod 64
@@ -186,7 +186,7 @@ module sw_uw_correlator
     if (step[1]) begin
       logic signed [SignalLevelWidth+1:0] difference;
       logic [SignalLevelWidth+1:0] scaled_level;
-      logic [SignalLevelWidth+8:0] threshold;
+      logic [SignalLevelWidth+9:0] threshold;
       difference = $signed({1'b0, sample_level}) - $signed({2'b0, level});
       if (first) begin
         level_o <= sample_level[SignalLevelWidth-1:0];
@@ -197,8 +197,8 @@ module sw_uw_correlator
       end
       scaled_level = ((SignalLevelWidth + 2)'(level) << 1) +
           (factor_three ? (SignalLevelWidth + 2)'(level) : '0);
-      threshold = ((SignalLevelWidth + 9)'(scaled_level) << 7) >> msb;
-      if (level == '0 || threshold >= (SignalLevelWidth + 9)'(2 ** MagnitudeWidth)) begin
+      threshold = ((SignalLevelWidth + 10)'(scaled_level) << 8) >> msb;
+      if (level == '0 || threshold >= (SignalLevelWidth + 10)'(2 ** MagnitudeWidth)) begin
         threshold_o <= '1;
       end else begin
         threshold_o <= MagnitudeWidth'(threshold);

@@ -43,7 +43,7 @@ module sw_uw_peak
   localparam int unsigned NumMetrics = 2 * NumPhases;
   localparam int unsigned IndexWidth = $clog2(NumMetrics);
   localparam int unsigned LineLength = 2 * NumPhases;
-  localparam int unsigned ProductLsb = 8;
+  localparam int unsigned ProductLsb = 10;
   localparam int unsigned ProductWidth = 2 * MetricWidth - ProductLsb;
   localparam int unsigned RatioWidth = ProductWidth + 2;
   localparam int unsigned BiasEntries = 16;

@@ -17,13 +17,13 @@ package sw_fsync_pkg;
   localparam int unsigned NumPhases = 4;
   localparam int unsigned WindowWords = 4;
   localparam int unsigned WordSlots = UwSymbols / WindowWords;
-  localparam int unsigned WindowSoftWidth = 5;
+  localparam int unsigned WindowSoftWidth = 6;
   localparam int unsigned SlotWidth = 2 * WindowSoftWidth;
   localparam int unsigned WordWidth = WordSlots * SlotWidth;
   localparam int unsigned PositionWidth = $clog2(UwSymbols);
 
-  // Correlation metrics, 128 terms of at most 15
-  localparam int unsigned MetricWidth = 12;
+  // Correlation metrics, 128 terms of at most 31
+  localparam int unsigned MetricWidth = 13;
   localparam int unsigned MagnitudeWidth = MetricWidth - 1;
   localparam int unsigned SignalLevelWidth = 16;
 

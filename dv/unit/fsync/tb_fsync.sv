@@ -30,7 +30,8 @@ module tb_fsync
   localparam int KindPlain = 0;
   localparam int KindSweep = 1;
   localparam int KindAngle = 2;
-  // Worst TOA error of the noise-free sweep, 1/64 symbol with the output rounding
+  // Worst TOA error of the noise-free sweep in 1/64 symbol, both for the reported TOA and for
+  // the timing preset of the first header symbol, which is not rounded to the TOA step
   localparam real SweepLimit = 1.0;
   // Carrier phase error at the first header symbol of a residual-angle burst
   localparam real AngleLimitDegrees = 10.0;
@@ -147,7 +148,9 @@ module tb_fsync
   int noisy_count[2];
   longint clean_worst;
   longint sweep_worst;
+  real sweep_preset_worst;
   int sweep_count;
+  real header_instant[NumChannels];
   real phase_error[NumChannels];
   bit phase_measured[NumChannels];
   real phase_square_sum[4];
@@ -326,6 +329,7 @@ module tb_fsync
       error = error - $floor(error + 0.5);
       phase_error[channel] = 360.0 * error;
       phase_measured[channel] = 1'b1;
+      header_instant[channel] = tau;
     end
     return record;
   endfunction
@@ -652,7 +656,11 @@ module tb_fsync
         if (flushed || rearm) fail({name, ": flush or rearm after a good burst"});
         if (v.payload_written != s.symbols) fail({name, ": payload symbol count"});
         if (v.sign_errors != 0) fail($sformatf("%s: %0d soft symbols wrong", name, v.sign_errors));
-        if (int'(report.rotation) != s.rotation) begin
+        // Near 45 degrees the neighbouring rotation toward the residual angle is also right,
+        // because the residual estimate then carries the other 90 degrees
+        if (int'(report.rotation) != s.rotation &&
+            !(s.kind == KindAngle &&
+              int'(report.rotation) == (s.rotation + (s.residual_micro > 0 ? 1 : 3)) % 4)) begin
           fail($sformatf("%s: rotation %0d, expected %0d", name, report.rotation, s.rotation));
         end
         if (!report.header_ok || report.header != header_t'(s.header40[39:8])) begin
@@ -689,10 +697,16 @@ module tb_fsync
                            phase_error[channel], real'(s.residual_micro) * 360.0e-6));
           end
         end
-        if (s.kind == KindSweep) begin
+        if (s.kind == KindSweep && phase_measured[channel]) begin
+          real preset_error;
+          preset_error = 16.0 * (header_instant[channel] - 4.0 -
+                                 (real'(s.toa_milli) / 16000.0 - real'(s.base)));
           sweep_count++;
           if (error > sweep_worst) sweep_worst = error;
           if (-error > sweep_worst) sweep_worst = -error;
+          if (magnitude(preset_error) > sweep_preset_worst) begin
+            sweep_preset_worst = magnitude(preset_error);
+          end
         end
         if (s.noisy != 0 && s.kind == KindPlain) begin
           int group;
@@ -800,8 +814,11 @@ module tb_fsync
     $display("TOA without noise: worst error %0.3f (1/64 symbol)", real'(clean_worst) / 1000.0);
     $display("TOA sweep over one symbol without noise: %0d bursts, worst error %0.3f, limit %0.3f",
              sweep_count, real'(sweep_worst) / 1000.0, SweepLimit);
+    $display("Timing preset in the same sweep: worst error %0.3f, limit %0.3f", sweep_preset_worst,
+             SweepLimit);
     if (sweep_count == 0) fail("no sweep bursts");
     if (real'(sweep_worst) / 1000.0 > SweepLimit) fail("TOA sweep error above the limit");
+    if (sweep_preset_worst > SweepLimit) fail("timing preset sweep error above the limit");
     for (int group = 0; group < 4; group++) begin
       if (phase_count[group] == 0) begin
         fail("no carrier phase measured");
