@@ -50,9 +50,11 @@ that every step of a record fits in the 8 cycles before the next record needs th
    * - ``sw_uw_correlator``
      - Level, 4-bit quantizer, UW window RAMs and the correlation sums
    * - ``sw_uw_peak``
-     - Strongest metric, peak confirmation, parabola ratio and bias table
+     - Strongest metric, peak confirmation, derotated parabola, ratio and bias table
+   * - ``sw_uw_angle``
+     - Vectoring CORDIC for the residual carrier angle
    * - ``sw_uw_timing``
-     - TOA, timing preset, carrier phase turn
+     - TOA, timing preset, carrier phase turn and residual angle
    * - ``sw_fsync_header``
      - CRC-8, field ranges, payload length
    * - ``sw_multiplier`` (common)
@@ -64,15 +66,17 @@ UW search
 A channel searches while its context is in ``FsPreamble``. Each record carries five derotated
 interpolants at tau-1 to tau+3 samples. We use them as four timing phases one sample apart. Phase
 *p* (0 to 3) has its I rail at tau+p-2 and its Q rail half a symbol later, and phase 0 takes its I
-rail from the previous record (kept as ``carry_soft``). The eight values are scaled to 5 bits
+rail from the previous record (kept as ``carry_soft``). The eight values are scaled to 6 bits
 with a step taken from the channel's level, the average of \|I\| + \|Q\| at tau with weight 1/16.
 The level follows the first 96 symbols of tracking (up to the carrier freeze point) and is held
-after that. Scaling by 2 or 3 and a shift puts the symbol amplitude between 6 and 9 steps, with
-saturation at +/-15. The window used 4 bits until we found that its rounding, which noise does
-not dither away at 10 dB and above, gave most of the TOA error without noise (see Verification).
+after that. Scaling by 2 or 3 and a shift puts the symbol amplitude between 12 and 18 steps,
+with saturation at +/-31. The window used 4 bits until we found that its rounding, which noise
+does not dither away without noise or at high Es/N0, gave most of the TOA error without noise
+(see Verification). The 6-bit words fill the same three 128x64 macros per phase in the large
+build as 5-bit ones would.
 
 The window keeps the last 64 symbols of every phase in four single-port RAMs, one per phase,
-each ``4 NumChannels`` words of 160 bits (16 symbols of 10 bits). Position *s* mod 64 holds symbol
+each ``4 NumChannels`` words of 192 bits (16 symbols of 12 bits). Position *s* mod 64 holds symbol
 *s*. A record reads the four words of its channel, oldest word last, and writes that word back with
 the new symbol in place of the oldest one, so one record uses the RAM for five cycles. Instead of
 shifting the data we rotate the UW pattern to the window position. In the first 64 symbols of a
@@ -85,12 +89,13 @@ half-symbol alignment pairs the Q rail of *n*-64 to *n*-1 with the UW's I bits a
 *n*-63 to *n* with its Q bits and forms C_Q - C_I. The oldest symbol still in the RAM is read
 before it is overwritten, which gives the extra Q value.
 
-Beside each of these in-phase metrics M the correlator forms a quadrature metric Y from the
-other rail at the same instants. Write I_p[s] and Q_p[s] for the window values of symbol *s* at
-phase *p*, and a_k, b_k (+1 or -1) for the I and Q bits of UW symbol k. The Q value at the I
-instant of phase *p* is Q_{p-2}[s], and the I value at the Q instant is I_{p+2}[s]. A phase
-index below 0 or above 3 wraps into the neighbouring symbol, so Q_{-1}[s] is Q_3[s-1] and
-I_5[s] is I_1[s+1]. With k running from 0 to 63:
+For the carrier angle and for a TOA that does not depend on it we also need a quadrature
+metric Y for each in-phase metric M, the sum of the other rail at the same instants. Write
+I_p[s] and Q_p[s] for the window values of symbol *s* at phase *p*, and a_k, b_k (+1 or -1)
+for the I and Q bits of UW symbol k. The Q value at the I instant of phase *p* is Q_{p-2}[s],
+and the I value at the Q instant is I_{p+2}[s]. A phase index below 0 or above 3 wraps into
+the neighbouring symbol, so Q_{-1}[s] is Q_3[s-1] and I_5[s] is I_1[s+1]. With k running from
+0 to 63:
 
 * symbol alignment: M = sum a_k I_p[n-63+k] + b_k Q_p[n-63+k] and
   Y = sum a_k Q_{p-2}[n-63+k] - b_k I_{p+2}[n-63+k]
@@ -99,15 +104,22 @@ I_5[s] is I_1[s+1]. With k running from 0 to 63:
 
 In both cases M + jY is the sum over the 128 UW chips of conj(d) z, where z is the received
 complex value at the chip's instant and d is the chip as it would arrive under the alignment's
-rotation (the I chip a_k on the real axis and the Q chip b_k on the imaginary axis at
-rotation 0, both turned by a quarter cycle at rotation 1). A burst with a residual carrier
-angle theta after the rotation arrives as exp(j theta) d, so M + jY is close to 128 A exp(j
-theta). At the correct timing the cross-rail terms of OQPSK cancel in pairs, because chip *h*
-sees chip *h'* of the other rail through the same pulse value as *h'* sees *h*, with the opposite
-sign. Only the chips next to the preamble and the header are left unpaired, and they move
-the angle by up to about 3 degrees. The current symbol supplies the terms of UW symbol 63,
-including I_{p+2} for phases 2 and 3, which are the interpolants at tau+2 and tau+3 of the same
-record.
+rotation (the I chip a_k on the real axis and the Q chip b_k on the imaginary axis at rotation
+0, both turned by a quarter cycle at rotation 1). A burst with a residual carrier angle theta
+after the rotation arrives as exp(j theta) d, so M + jY is close to 128 A exp(j theta). At the
+correct timing the cross-rail terms of OQPSK cancel in pairs, because chip *h* sees chip *h'*
+of the other rail through the same pulse value as *h'* sees *h*, with the opposite sign. Only
+the chips next to the preamble and the header are left unpaired, and they move the angle by up
+to about 3 degrees.
+
+No extra sums are needed, because the Y sums are in-phase metrics of the other alignment half a
+symbol away. Number each metric by the sample of its I instant, u = 4n + p for the visit with
+tau at 4n. Then Y of the symbol alignment at u is the half-symbol M at u + 2, and Y of the
+half-symbol alignment at u is minus the symbol M at u - 2. The context keeps the symbol
+metrics of the 7 offsets before the visit's u = 4n and the half-symbol metrics of the 5 offsets
+before it (``symbol_history``, ``half_history``). Together with the metrics of the confirming
+visit this covers M and Y of the previous visit's candidate and both its neighbours, whatever
+its phase and alignment.
 
 Of the eight metrics of a visit the strongest magnitude becomes the channel's candidate, ties
 going to the symbol alignment and the lower phase. The candidate of visit *n*-1 is confirmed at
@@ -119,7 +131,10 @@ from visits 64 to 263 after the start of tracking, which puts the last possible 
 D + 400 symbols. A visit 264 that confirms nothing ends the search with ``EventUwMiss``, mode
 search and ``rearm_wait``.
 
-The sign and alignment give the rotation.
+The sign and alignment give the rotation. A burst whose residual angle is near 45 degrees can
+come out at either neighbouring rotation. Both are correct, because the residual angle then
+carries the rest, and the timing is the same since the half-symbol metric at u + 2 is the
+symbol metric at u turned by a quarter cycle.
 
 .. list-table::
    :header-rows: 1
@@ -145,9 +160,7 @@ The sign and alignment give the rotation.
      - 3 (270 degrees)
      - tau + p - 4
 
-Here tau is the candidate visit's own tau. The candidate keeps its own M and Y and those of its
-two neighbouring phases in the same alignment, all negated for a negative sign, so that M is
-positive at the candidate. We keep the cursor 5 samples behind the fetch while
+Here tau is the candidate visit's own tau. We keep the cursor 5 samples behind the fetch while
 searching (``fetch_offset`` 5), because the first header symbol can start up to 5 samples before
 the confirming record's first sample and the fetch can only move forward from the cursor.
 
@@ -157,27 +170,63 @@ TOA and timing preset
 A residual carrier angle theta leaves the in-phase metric as cos(theta) S(tau) - sin(theta)
 X(tau), where S is the pulse-shaped autocorrelation and X the cross-rail term. X is zero at the
 correct timing but has a slope there, so a parabola through M alone moves by about 5.6/64 symbol
-at 45 degrees with the worst of the four patterns. We therefore fit the parabola to the
-real part of each neighbour's complex metric against the candidate,
+at 45 degrees with the worst of the four patterns. We therefore fit the parabola to the real
+part of each neighbour's complex metric against the candidate's,
 
-  S_p = M_0 M_p + Y_0 Y_p,
+  S_j = M_0 M_j + Y_0 Y_j,
 
-which equals \|P_0\| \|P_p\| cos of their angle difference and no longer depends on theta. On
-confirmation the fine offset d = (S+ - S-) / 2(2 S0 - S- - S+) comes from the candidate (S0) and
-its neighbours one phase either side in the same alignment and sign. The lower neighbour of
-phase 0 is phase 3 of the visit before, the upper neighbour of phase 3 is phase 0 of the
-confirming visit. The four products M_0 (M+ - M-), Y_0 (Y+ - Y-), M_0 (2 M_0 - M- - M+) and
-Y_0 (2 Y_0 - Y- - Y+) go through two-stage multipliers and keep their bits from 2^8 up. The
-ratio takes 6 quotient bits from ``sw_divider``, and a 16-entry table adds the bias of a
-parabola through a raised cosine sampled at T/4 (at most 2/256 sample). For example a
-candidate on phase 2 of the symbol alignment with S- = 300, S0 = 480 and S+ = 420 (after
-scaling) gives d = 0.25 samples, so the UW ends about a quarter sample after the candidate's
-tau.
+which is \|P_0\| \|P_j\| times the cosine of their angle difference and no longer depends on
+theta. The sign of the peak cancels in each product, so the metrics go in as computed. The six
+products run through two-stage multipliers at t = 7 to 9 and keep their bits from 2^10 up.
+
+On confirmation the fine offset d = (S+ - S-) / 2(2 S0 - S- - S+) comes from the candidate (S0)
+and its neighbours one phase either side in the same alignment. The lower neighbour of phase 0
+is phase 3 of the visit before, the upper neighbour of phase 3 is phase 0 of the confirming
+visit. The divider gives \|d\| as 6 quotient bits in 1/64 sample, limited to just under one
+sample, because near 45 degrees the strongest \|M\| can sit a phase away from the peak of S.
+The offset in 1/256 sample is then 4q + 2 plus a table entry taken at q/4, which removes the
+bias of a parabola through a raised cosine (roll-off 0.35) sampled at T/4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - q/4
+     - 0
+     - 1 to 2
+     - 3 to 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - Bias (1/256 sample)
+     - 0
+     - 1
+     - 2
+     - 1
+     - 0
+     - -1
+     - -2
+     - -4
+     - -6
+     - -9
+     - -12
+     - -16
+     - -20
+
+For example a candidate on phase 2 of the symbol alignment with S- = 300, S0 = 480 and S+ = 420
+(after scaling) gives d = 0.25 samples (q = 16, offset 68/256 with the bias), so the UW ends about a quarter
+sample after the candidate's tau.
 
 The TOA is that instant times 16, rounded, in the channel's sample count. The first header symbol
 is fetched one symbol later. The confirming write-back sets ``timing.mu`` and the step (advance,
-``fetch_offset`` 0, need 8) for that instant, adds the rotation in quarter cycles to
-``carrier.phase`` and also turns the phase by the loop frequency times the distance between the
+``fetch_offset`` 0, need 8) for that instant, adds the rotation in quarter cycles and the
+residual angle to ``carrier.phase`` and also turns the phase by the loop frequency times the distance between the
 new fetch and the nominal one, (``init.coarse_freq`` + ``carrier.freq``) x move / 4 symbols. It
 then allocates the channel's next descriptor slot and sets ``uw_found``.
 
@@ -185,20 +234,21 @@ UW phase estimate
 -----------------
 
 The residual angle theta = atan2(Y_0, M_0) of the candidate comes from a vectoring CORDIC of 12
-pipelined iterations. M_0 is positive, so theta lies between -90 and +90 degrees and no
-pre-rotation is needed. The CORDIC works on every visit's stored candidate and its result is
-used only on confirmation. The angle is in 2^16 per cycle, like ``carrier.phase``, and a
-positive theta means that the burst arrives turned counter-clockwise against the pattern. The
-confirming write-back adds theta to ``carrier.phase`` together with the rotation, so the first
-header symbol is derotated by both. For example a burst at 180 degrees plus 30 degrees gives a
-negative symbol-alignment peak with Y/M = tan(30 degrees) after the sign is taken out, rotation
-2 and theta = 5461.
+pipelined iterations (``sw_uw_angle``), after M_0 and Y_0 are negated for a negative peak.
+M_0 is then positive, so theta lies between -90 and +90 degrees and no pre-rotation is needed.
+The CORDIC takes every visit's stored candidate at t = 7 and holds its result from t = 20 until
+the next visit, and the result is used only on confirmation. The angle is in 2^16 per cycle,
+like ``carrier.phase``, and a positive theta means that the burst arrives turned
+counter-clockwise against the pattern. The confirming write-back adds theta to ``carrier.phase``
+together with the rotation, so the first header symbol is derotated by both. For example a
+burst at 180 degrees plus 30 degrees gives a negative symbol-alignment peak with Y/M =
+tan(30 degrees) after the sign is taken out, rotation 2 and theta = 5461.
 
 The estimate is the mean phase over the 64 UW symbols, taken at the candidate phase, which is
-within 1/8 symbol of the true timing. With the 5-bit window and a raised-cosine channel a NumPy
-model of the correlator gives an RMS angle error of 2.6 degrees at Es/N0 = 6 dB and 1.9
-degrees at 10 dB, with the residual angle drawn over +/-45 degrees. Without noise the error
-stays below 3.4 degrees and comes from the unpaired chips at the two ends of the UW.
+within 1/8 symbol of the true timing. A NumPy model of the correlator with the 6-bit window
+gives an RMS angle error of 2.7 degrees at Es/N0 = 6 dB and 1.9 degrees at 10 dB, with the
+residual angle drawn over +/-45 degrees. The unit test measures the same at the first header
+symbol (see Verification).
 
 We do not correct the frequency at the UW. A frequency error left after the carrier loop holds
 still turns the phase by the error times the 32 symbols from the middle of the UW to the first
@@ -283,18 +333,24 @@ results into the segment that holds the record at that time. Cycle t counts from
      - Step
    * - 0 to 6
      - Quantizer, window reads and sums, header check, frequency in Hz
-   * - 7 to 10
-     - Strongest metric, confirmation, divider start
-   * - 11 to 17
-     - Divider
-   * - 18 to 20
-     - TOA, timing preset, phase turn, outcome
+   * - 7 to 9
+     - Strongest metric, candidate and neighbours from the history, products, confirmation
+   * - 10
+     - Parabola terms, divider start
+   * - 11 to 18
+     - Divider, CORDIC up to t = 19
+   * - 19 to 22
+     - TOA, timing preset, phase turn and angle, outcome
    * - 21
      - ``PostBurst``
    * - 22
      - Soft symbol, other posts, descriptor, slot allocation, header take, event
    * - 23
      - Write-back
+
+Only the rotation of a visit in ``FsPreamble`` is kept. The peak logic decides on every visit,
+and the first header visit could otherwise confirm the stale candidate left by the UW visit and
+overwrite the rotation.
 
 Verification
 ------------
