@@ -39,7 +39,8 @@ module sw_fsync_chk
     input status_e                         write_status_i,
 
     input logic divide_start_i,
-    input logic divide_busy_i
+    input logic divide_busy_i,
+    input logic divide_in_range_i
 );
 
   localparam int unsigned Latency = 24;
@@ -204,6 +205,9 @@ module sw_fsync_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start_i |-> !divide_busy_i);
 
+  // The divider's fraction holds only for a numerator below the denominator
+  assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start_i |-> divide_in_range_i);
+
 endmodule
 
 bind sw_frame_sync sw_fsync_chk #(
@@ -236,5 +240,6 @@ bind sw_frame_sync sw_fsync_chk #(
     .write_slot_i       (descriptor.write_slot),
     .write_status_i     (descriptor.write_data.status),
     .divide_start_i     (u_peak.divide_start),
-    .divide_busy_i      (u_peak.u_divider.busy_o)
+    .divide_busy_i      (u_peak.u_divider.busy_o),
+    .divide_in_range_i  (u_peak.numerator < u_peak.denominator)
 );
