@@ -364,31 +364,58 @@ field, the posts and soft symbols, the end cursor, the hdr_fail, truncation, flu
 UW miss cases, that two channels with the same samples give the same TOA, and the TOA RMS error at
 6 and 10 dB against 1.5 times the MCRB. The bound checker ``sw_fsync_chk`` asserts the 24-cycle
 retirement, the record spacing, one symbol in flight per channel, one descriptor write per
-allocated slot, the order of posts and soft writes, and that a channel never posts a header
-while its last header job is out and never leaves a burst with one out. The held-header case
-flushes a burst in ``FsWaitHead`` and returns its header result only after 4000 cycles per
-channel, well after the same channel's next burst would have posted its own header.
+allocated slot, the order of posts and soft writes, that the parabola ratio handed to the
+divider is below one, and that a channel never posts a header while its last header job is out
+and never leaves a burst with one out. The held-header case flushes a burst in ``FsWaitHead``
+and returns its header result only after 4000 cycles per channel, well after the same channel's
+next burst would have posted its own header.
+
+Two groups of bursts check the UW estimates directly.
+
+* The timing sweep has 64 noise-free bursts with the UW end at every 1/64 symbol of one symbol,
+  cycling through the four patterns and the four rotations. Both the reported TOA and the
+  unrounded timing preset of the first header symbol must be within 1/64 symbol of the
+  instant given by ``gen.py``.
+* The residual-angle bursts are sent at 6 dB with the carrier 30, -30, 40 and -40 degrees off
+  at the UW, four of each, and with a header that is really encoded. The carrier phase at the
+  first header symbol must be within 10 degrees, and a soft-decision Viterbi decoder in the
+  testbench must return the sent header from the unit's soft symbols. At 40 degrees the
+  neighbouring rotation toward the residual is also accepted in the report.
+
+The testbench also prints the carrier phase error at the first header symbol of every good
+burst. The results below are from ``make unit-fsync SEED=11`` (errors in 1/64 symbol, limits in
+parentheses).
 
 .. list-table::
    :header-rows: 1
 
-   * - Build, seed
-     - Bursts
-     - TOA RMS at 10 dB
-     - TOA RMS at 6 dB
-     - Worst TOA error, no noise
-   * - small, 11
-     - 182
-     - 1.06 (limit 1.43)
-     - 1.69 (limit 2.27)
-     - 1.6
-   * - large, 11
-     - 302
-     - 1.25 (limit 1.43)
-     - 1.81 (limit 2.27)
-     - 4.0
+   * - Result
+     - small
+     - large
+   * - TOA RMS at 10 dB, 64 bursts
+     - 0.90 (1.43)
+     - 1.04 (1.43)
+   * - TOA RMS at 6 dB, 64 bursts
+     - 1.51 (2.27)
+     - 1.75 (2.27)
+   * - Worst TOA error of the other noise-free bursts
+     - 0.83
+     - 0.92
+   * - Timing sweep, worst reported TOA error
+     - 1.00 (1.00)
+     - 1.00 (1.00)
+   * - Timing sweep, worst timing preset error
+     - 0.56 (1.00)
+     - 0.63 (1.00)
+   * - Carrier phase RMS at 6 dB
+     - 2.57 degrees
+     - 2.47 degrees
+   * - Carrier phase RMS and worst, 30 and 40 degrees at the UW
+     - 3.49, 8.25 degrees (10)
+     - 2.76, 6.91 degrees (10)
 
-Errors are in 1/64 symbol. Without noise the 4-bit window has no dither, so the error depends on
-the amplitude and can reach about a tenth of a symbol (6.7 with seed 5). That is inside the
-quarter-symbol limit of the specification, and the RMS limits apply only with noise. The unit
-has not yet been through static timing analysis.
+The sweep's true instants fall on the TOA grid, so its reported errors are whole steps and 1.00
+means one step off. With the earlier 4-bit window and the parabola on M alone the same sweep
+gave a worst reported error of 7.00 and a worst preset error of 6.94 on the small build. All
+sixteen residual-angle bursts then kept their full angle at the header, and two of them decoded
+a wrong header. The unit has not yet been through static timing analysis.
