@@ -21,6 +21,7 @@ SWEEP_STEPS = 64
 ANGLE_DEGREES = (30.0, -30.0, 40.0, -40.0)
 ANGLE_REPEATS = 4
 ANGLE_ESN0 = 6.0
+# Header code generators, octal
 GEN_X = 0o171
 GEN_Y = 0o133
 # Events it injects, and where
