@@ -70,10 +70,9 @@ rail from the previous record (kept as ``carry_soft``). The eight values are sca
 with a step taken from the channel's level, the average of \|I\| + \|Q\| at tau with weight 1/16.
 The level follows the first 96 symbols of tracking (up to the carrier freeze point) and is held
 after that. Scaling by 2 or 3 and a shift puts the symbol amplitude between 12 and 18 steps,
-with saturation at +/-31. The window used 4 bits until we found that its rounding, which noise
-does not dither away without noise or at high Es/N0, gave most of the TOA error without noise
-(see Verification). The 6-bit words fill the same three 128x64 macros per phase in the large
-build as 5-bit ones would.
+with saturation at +/-31. The window used 4 bits until we found that its rounding gave most of
+the TOA error of bursts without noise, where nothing dithers it (see Verification). In the large
+build the 6-bit words need no more macros than 5-bit ones would, three 128x64 macros per phase.
 
 The window keeps the last 64 symbols of every phase in four single-port RAMs, one per phase,
 each ``4 NumChannels`` words of 192 bits (16 symbols of 12 bits). Position *s* mod 64 holds symbol
@@ -109,12 +108,12 @@ rotation (the I chip a_k on the real axis and the Q chip b_k on the imaginary ax
 after the rotation arrives as exp(j theta) d, so M + jY is close to 128 A exp(j theta). At the
 correct timing the cross-rail terms of OQPSK cancel in pairs, because chip *h* sees chip *h'*
 of the other rail through the same pulse value as *h'* sees *h*, with the opposite sign. Only
-the chips next to the preamble and the header are left unpaired, and they move the angle by up
-to about 3 degrees.
+the chips next to the preamble and the header are left unpaired. Without noise the unit test
+sees them move the angle by at most 2.8 degrees.
 
 No extra sums are needed, because the Y sums are in-phase metrics of the other alignment half a
-symbol away. Number each metric by the sample of its I instant, u = 4n + p for the visit with
-tau at 4n. Then Y of the symbol alignment at u is the half-symbol M at u + 2, and Y of the
+symbol away. Number the metrics of visit *n* by u = 4n + p, which counts their I instants in
+samples. Then Y of the symbol alignment at u is the half-symbol M at u + 2, and Y of the
 half-symbol alignment at u is minus the symbol M at u - 2. The context keeps the symbol
 metrics of the 7 offsets before the visit's u = 4n and the half-symbol metrics of the 5 offsets
 before it (``symbol_history``, ``half_history``). Together with the metrics of the confirming
@@ -126,8 +125,8 @@ going to the symbol alignment and the lower phase. The candidate of visit *n*-1 
 visit *n* when its magnitude is at least the threshold and larger than every metric of visit *n*.
 The threshold is half the noise-free in-phase peak, 64 times the scaled amplitude. We keep the
 candidate choice and the confirmation on \|M\| alone. A residual angle of up to 45 degrees
-lowers \|M\| by at most 3 dB, and the next rotation takes over beyond 45 degrees. Candidates are taken
-from visits 64 to 263 after the start of tracking, which puts the last possible UW end near
+lowers \|M\| by at most 3 dB, and the next rotation takes over beyond 45 degrees. Candidates are
+taken from visits 64 to 263 after the start of tracking, which puts the last possible UW end near
 D + 400 symbols. A visit 264 that confirms nothing ends the search with ``EventUwMiss``, mode
 search and ``rearm_wait``.
 
@@ -169,9 +168,9 @@ TOA and timing preset
 
 A residual carrier angle theta leaves the in-phase metric as cos(theta) S(tau) - sin(theta)
 X(tau), where S is the pulse-shaped autocorrelation and X the cross-rail term. X is zero at the
-correct timing but has a slope there, so a parabola through M alone moves by about 5.6/64 symbol
-at 45 degrees with the worst of the four patterns. We therefore fit the parabola to the real
-part of each neighbour's complex metric against the candidate's,
+correct timing but has a slope there, so a parabola through M alone is pulled to one side in
+proportion to tan(theta), by an amount that depends on the pattern. We therefore fit the
+parabola to the real part of each neighbour's complex metric against the candidate's,
 
   S_j = M_0 M_j + Y_0 Y_j,
 
@@ -219,16 +218,16 @@ bias of a parabola through a raised cosine (roll-off 0.35) sampled at T/4.
      - -16
      - -20
 
-For example a candidate on phase 2 of the symbol alignment with S- = 300, S0 = 480 and S+ = 420
-(after scaling) gives d = 0.25 samples (q = 16, offset 68/256 with the bias), so the UW ends about a quarter
-sample after the candidate's tau.
+For example a candidate on phase 2 of the symbol alignment with S- = 300, S0 = 480 and
+S+ = 420 (after scaling) gives d = 0.25 samples (q = 16, offset 68/256 with the bias), so the
+UW ends about a quarter sample after the candidate's tau.
 
 The TOA is that instant times 16, rounded, in the channel's sample count. The first header symbol
 is fetched one symbol later. The confirming write-back sets ``timing.mu`` and the step (advance,
 ``fetch_offset`` 0, need 8) for that instant, adds the rotation in quarter cycles and the
-residual angle to ``carrier.phase`` and also turns the phase by the loop frequency times the distance between the
-new fetch and the nominal one, (``init.coarse_freq`` + ``carrier.freq``) x move / 4 symbols. It
-then allocates the channel's next descriptor slot and sets ``uw_found``.
+residual angle to ``carrier.phase`` and also turns the phase by the loop frequency times the
+distance between the new fetch and the nominal one, (``init.coarse_freq`` + ``carrier.freq``) x
+move / 4 symbols. It then allocates the channel's next descriptor slot and sets ``uw_found``.
 
 UW phase estimate
 -----------------
@@ -245,10 +244,9 @@ burst at 180 degrees plus 30 degrees gives a negative symbol-alignment peak with
 tan(30 degrees) after the sign is taken out, rotation 2 and theta = 5461.
 
 The estimate is the mean phase over the 64 UW symbols, taken at the candidate phase, which is
-within 1/8 symbol of the true timing. A NumPy model of the correlator with the 6-bit window
-gives an RMS angle error of 2.7 degrees at Es/N0 = 6 dB and 1.9 degrees at 10 dB, with the
-residual angle drawn over +/-45 degrees. The unit test measures the same at the first header
-symbol (see Verification).
+within 1/8 symbol of the true timing. At Es/N0 = 6 dB the unit test measures an RMS error of
+about 2.5 degrees at the first header symbol, and no more than 8.3 degrees in bursts that
+reach the UW 30 or 40 degrees off (see Verification).
 
 We do not correct the frequency at the UW. A frequency error left after the carrier loop holds
 still turns the phase by the error times the 32 symbols from the middle of the UW to the first
