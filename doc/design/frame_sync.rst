@@ -416,4 +416,9 @@ The sweep's true instants fall on the TOA grid, so its reported errors are whole
 means one step off. With the earlier 4-bit window and the parabola on M alone the same sweep
 gave a worst reported error of 7.00 and a worst preset error of 6.94 on the small build. All
 sixteen residual-angle bursts then kept their full angle at the header, and two of them decoded
-a wrong header. The unit has not yet been through static timing analysis.
+a wrong header.
+
+At the top level ``make top-toa_rms BUILD=small SEED=11`` gives a TOA RMS error of 1.05/64
+symbol at 10 dB and 1.34/64 at 6 dB over 64 bursts each, against limits of 1.43 and 2.27, and
+every burst of that test reports ``ok``. The unit has not yet been through static timing
+analysis.
