@@ -15,7 +15,7 @@ report stream. It is built from the blocks below, all on ``clk_i`` with the sync
    * - ``sw_channel_regs``
      - ``CH_CFG``, ``CH_SYM_RATE``, ``CH_THRESHOLD``, ``CH_STATUS``
    * - ``sw_window_regs``
-     - Window staging registers, active and next window sets
+     - Window staging registers, active and next window sets in a ``sw_ram_1r1w``
    * - ``sw_pps``
      - PPS synchronizer and latches, ``PPS_COUNT``, sample count reads, the shadow register
    * - ``sw_counters``
@@ -72,7 +72,22 @@ order: a retirement from the datapath (``cfg.window_pop``) in the same cycle mov
 into the active one, then ``CANCEL`` empties both sets, then ``ARM`` fills the active set if it is
 empty, else the next set. If both are still full, the ARM is refused with SLVERR and nothing
 changes. Writing ``ARM`` and ``CANCEL`` together therefore replaces everything queued by the staged
-window. ``cfg.window`` always shows the active set.
+window.
+
+The counts of both sets sit in a window RAM (``sw_ram_1r1w``) with two words per channel, each word
+holding ``free_run``, ``open_at`` and ``close_at``. A flop per channel says which of the two words is
+the active set, and the valid bits of both words are flops as well. ``ARM`` writes the staged window
+into the word it fills, and a retirement only flips the channel's flop, so no count is ever copied
+from one set to the other. With 32 channels the RAM is 64 words of 97 bits and maps to two
+``fakeregfile_64x64`` macros, while the small build keeps it in flops.
+
+Acquisition sees the windows through two signals. ``cfg.window_valid`` holds the active valid bit of
+every channel in every cycle. For the counts, acquisition drives ``cfg.window_read_channel`` with
+the channel of the step entering its pipeline, and ``cfg.window_view`` returns that channel's active
+set in the next cycle, exactly when the old flop copy would have been sampled. A command or a
+retirement in the cycle of the request is therefore not seen by it, as before. We read the RAM only
+when the active set is valid, and the view shows zero counts otherwise, so no word is read before an
+``ARM`` has written it and the RAM needs no clear after reset.
 
 For example, ``open_at`` = 0x0001_FFFF_FFF0 and ``len_sym`` = 0x10 give ``close_at`` =
 0x0002_0000_0030, with the carry taken from the low half.

@@ -126,7 +126,7 @@ module sw_acq #(
 
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
-      window_valid[channel] = cfg.window[channel].valid;
+      window_valid[channel] = cfg.window_valid[channel];
       searching[channel] = (acq.mode[channel] == ModeSearch) || (acq.mode[channel] == ModeAcquire);
       control_needed[channel] = acq.disable_request[channel] || acq.overflow[channel]
           || acq.fresh[channel];
@@ -321,15 +321,16 @@ module sw_acq #(
     stage[1].view.disable_request <= acq.disable_request[stage[0].channel];
     stage[1].view.overflow <= acq.overflow[stage[0].channel];
     stage[1].view.threshold <= cfg.threshold[stage[0].channel];
-    stage[1].view.window_valid <= cfg.window[stage[0].channel].valid;
-    stage[1].view.window_free_run <= cfg.window[stage[0].channel].free_run;
-    stage[1].view.open_at <= cfg.window[stage[0].channel].open_at;
-    stage[1].view.close_at <= cfg.window[stage[0].channel].close_at;
     stage[1].view.sym_rate <= cfg.sym_rate[stage[0].channel];
     stage[1].view.uw_select <= cfg.uw_select[stage[0].channel];
     stage[1].view.acq_range <= cfg.acq_range[stage[0].channel];
 
+    // The window view arrives from the window RAM one cycle after the request at stage 0
     stage[2] <= stage[1];
+    stage[2].view.window_valid <= cfg.window_view.valid;
+    stage[2].view.window_free_run <= cfg.window_view.free_run;
+    stage[2].view.open_at <= cfg.window_view.open_at;
+    stage[2].view.close_at <= cfg.window_view.close_at;
 
     // Sample power
     stage[3] <= stage[2];
@@ -610,6 +611,7 @@ module sw_acq #(
   assign acq.update_mode = update_mode;
   assign acq.update_flush = update_flush;
   assign acq.update_result = update_result;
+  assign cfg.window_read_channel = stage[0].channel;
   assign cfg.window_pop = pop_valid;
   assign cfg.window_pop_channel = pop_channel;
   assign cfg.window_pop_discarded = pop_discarded;

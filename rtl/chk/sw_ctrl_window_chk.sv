@@ -1,4 +1,5 @@
-// Window sets: retirement of a live window only, commands answered in a fixed time
+// Window sets: retirement of a live window only, commands answered in a fixed time, no read of
+// a window RAM word before its first write
 
 module sw_ctrl_window_chk #(
     parameter int unsigned NumChannels = 32,
@@ -11,8 +12,23 @@ module sw_ctrl_window_chk #(
     input logic                         pop,
     input logic [ChannelIndexWidth-1:0] pop_channel,
     input logic [      NumChannels-1:0] active,
-    input logic [      NumChannels-1:0] next
+    input logic [      NumChannels-1:0] next,
+    input logic                         ram_read,
+    input logic [  ChannelIndexWidth:0] ram_read_address,
+    input logic                         ram_write,
+    input logic [  ChannelIndexWidth:0] ram_write_address
 );
+
+  // Words written since reset
+  logic [2*NumChannels-1:0] written;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      written <= '0;
+    end else if (ram_write) begin
+      written[ram_write_address] <= 1'b1;
+    end
+  end
 
   a_pop_live_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> active[pop_channel]);
@@ -20,6 +36,8 @@ module sw_ctrl_window_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) command |-> ##3 command_done);
   a_next_behind_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (next & ~active) == '0);
+  a_read_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_read |-> written[ram_read_address]);
 
 endmodule
 
@@ -27,12 +45,16 @@ bind sw_window_regs sw_ctrl_window_chk #(
     .NumChannels      (NumChannels),
     .ChannelIndexWidth(ChannelIndexWidth)
 ) u_window_chk (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .command     (write_i && !write_global_i && (write_index_i == sw_ctrl_pkg::ChWinCmd)),
-    .command_done(command_done_o),
-    .pop         (window_pop_i),
-    .pop_channel (window_pop_channel_i),
-    .active      (active_window_o),
-    .next        (next_window_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .command          (write_i && !write_global_i && (write_index_i == sw_ctrl_pkg::ChWinCmd)),
+    .command_done     (command_done_o),
+    .pop              (window_pop_i),
+    .pop_channel      (window_pop_channel_i),
+    .active           (active_window_o),
+    .next             (next_window_o),
+    .ram_read         (view_read),
+    .ram_read_address (view_address),
+    .ram_write        (|fill),
+    .ram_write_address({apply_channel, fill_slot[apply_channel]})
 );

@@ -172,43 +172,43 @@ module sw_control #(
   );
 
   // Windows
-  logic window_valid[NumChannels];
-  logic window_free_run[NumChannels];
-  logic [CountWidth-1:0] window_open_at[NumChannels];
-  logic [CountWidth-1:0] window_close_at[NumChannels];
+  logic window_view_valid;
+  logic window_view_free_run;
+  logic [CountWidth-1:0] window_view_open_at;
+  logic [CountWidth-1:0] window_view_close_at;
 
   sw_window_regs #(
       .NumChannels(NumChannels)
   ) u_window_regs (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .write_i             (write),
-      .write_global_i      (write_global),
-      .write_channel_i     (write_channel),
-      .write_index_i       (write_index),
-      .write_data_i        (write_data),
-      .command_done_o      (command_done),
-      .command_error_o     (command_error),
-      .read_i              (read),
-      .read_global_i       (read_global),
-      .read_channel_i      (read_channel),
-      .read_index_i        (read_index),
-      .read_data_o         (window_read_data),
-      .window_valid_o      (window_valid),
-      .window_free_run_o   (window_free_run),
-      .window_open_at_o    (window_open_at),
-      .window_close_at_o   (window_close_at),
-      .window_pop_i        (cfg.window_pop),
-      .window_pop_channel_i(cfg.window_pop_channel),
-      .active_window_o     (active_window),
-      .next_window_o       (next_window)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .write_i               (write),
+      .write_global_i        (write_global),
+      .write_channel_i       (write_channel),
+      .write_index_i         (write_index),
+      .write_data_i          (write_data),
+      .command_done_o        (command_done),
+      .command_error_o       (command_error),
+      .read_i                (read),
+      .read_global_i         (read_global),
+      .read_channel_i        (read_channel),
+      .read_index_i          (read_index),
+      .read_data_o           (window_read_data),
+      .window_valid_o        (cfg.window_valid),
+      .window_read_channel_i (cfg.window_read_channel),
+      .window_view_valid_o   (window_view_valid),
+      .window_view_free_run_o(window_view_free_run),
+      .window_view_open_at_o (window_view_open_at),
+      .window_view_close_at_o(window_view_close_at),
+      .window_pop_i          (cfg.window_pop),
+      .window_pop_channel_i  (cfg.window_pop_channel),
+      .active_window_o       (active_window),
+      .next_window_o         (next_window)
   );
 
-  for (genvar ch = 0; ch < NumChannels; ch++) begin : g_window
-    assign cfg.window[ch] = {
-      window_valid[ch], window_free_run[ch], window_open_at[ch], window_close_at[ch]
-    };
-  end
+  assign cfg.window_view = {
+    window_view_valid, window_view_free_run, window_view_open_at, window_view_close_at
+  };
 
   // PPS latch
   sw_pps #(

@@ -2,6 +2,7 @@
 // CH_WIN_CMD runs through a short pipeline that forms close_at = open_at + 4 len_sym in two
 // halves and then updates the sets in one step, taking a window retirement of the same cycle
 // into account. The command is answered only after that step, so no other write overlaps it.
+// The counts of both sets live in a RAM that acquisition reads for one channel per cycle.
 
 module sw_window_regs #(
     parameter int unsigned NumChannels = 32,
@@ -24,11 +25,13 @@ module sw_window_regs #(
     input  logic [sw_ctrl_pkg::RegIndexWidth-1:0] read_index_i,
     output logic [    sw_ctrl_pkg::DataWidth-1:0] read_data_o,
 
-    // Active window to the datapath and its retirement
-    output logic                          window_valid_o      [NumChannels],
-    output logic                          window_free_run_o   [NumChannels],
-    output logic [sw_pkg::CountWidth-1:0] window_open_at_o    [NumChannels],
-    output logic [sw_pkg::CountWidth-1:0] window_close_at_o   [NumChannels],
+    // Active window to the datapath, its view for one channel, and its retirement
+    output logic [       NumChannels-1:0] window_valid_o,
+    input  logic [ ChannelIndexWidth-1:0] window_read_channel_i,
+    output logic                          window_view_valid_o,
+    output logic                          window_view_free_run_o,
+    output logic [sw_pkg::CountWidth-1:0] window_view_open_at_o,
+    output logic [sw_pkg::CountWidth-1:0] window_view_close_at_o,
     input  logic                          window_pop_i,
     input  logic [ ChannelIndexWidth-1:0] window_pop_channel_i,
 
@@ -43,7 +46,6 @@ module sw_window_regs #(
   localparam int unsigned HighWidth = CountWidth - DataWidth;
 
   typedef struct packed {
-    logic valid;
     logic free_run;
     logic [CountWidth-1:0] open_at;
     logic [CountWidth-1:0] close_at;
@@ -136,7 +138,6 @@ module sw_window_regs #(
     apply_channel <= low_channel;
     apply_arm <= low_arm;
     apply_cancel <= low_cancel;
-    apply_window.valid <= 1'b1;
     apply_window.free_run <= low_free_run;
     apply_window.open_at <= low_open_at;
     apply_window.close_at <= {
@@ -145,46 +146,56 @@ module sw_window_regs #(
     };
   end
 
-  // Window sets, control bits reset apart from the counts
-  logic [1:0] active_flags[NumChannels];
-  logic [1:0] next_flags[NumChannels];
-  logic [2*CountWidth-1:0] active_counts[NumChannels];
-  logic [2*CountWidth-1:0] next_counts[NumChannels];
+  // Window sets. Each channel owns two words of the window RAM and a flop that says which word is
+  // active, so retiring a window flips the flop and the counts never move. Valid bits stay in
+  // flops because acquisition looks at every channel's active flag in every cycle.
+  localparam int unsigned SetAddrWidth = ChannelIndexWidth + 1;
+  localparam int unsigned SetWidth = 1 + 2 * CountWidth;
+
+  logic [NumChannels-1:0] active_slot;
+  logic [1:0] slot_valid[NumChannels];
+  logic [NumChannels-1:0] fill;
+  logic [NumChannels-1:0] fill_slot;
   logic [NumChannels-1:0] reject;
 
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_sets
     logic pop;
     logic command;
-    window_t active;
-    window_t next;
-    window_t active_new;
-    window_t next_new;
+    logic slot_new;
+    logic active_new;
+    logic next_new;
 
     assign pop = window_pop_i && (window_pop_channel_i == ChannelIndexWidth'(ch));
     assign command = apply_valid && (apply_channel == ChannelIndexWidth'(ch));
-    assign active = {active_flags[ch], active_counts[ch]};
-    assign next = {next_flags[ch], next_counts[ch]};
 
     // Retire first, then cancel, then arm, all in one step. CANCEL and ARM written together
     // replace whatever was queued by the staged window.
     always_comb begin
-      active_new = active;
-      next_new   = next;
+      slot_new   = active_slot[ch];
+      active_new = slot_valid[ch][active_slot[ch]];
+      next_new   = slot_valid[ch][!active_slot[ch]];
       if (pop) begin
-        active_new = next;
-        next_new.valid = 1'b0;
+        slot_new   = !active_slot[ch];
+        active_new = next_new;
+        next_new   = 1'b0;
       end
 
-      reject[ch] = 1'b0;
       if (command && apply_cancel) begin
-        active_new.valid = 1'b0;
-        next_new.valid   = 1'b0;
+        active_new = 1'b0;
+        next_new   = 1'b0;
       end
+
+      fill[ch] = 1'b0;
+      fill_slot[ch] = slot_new;
+      reject[ch] = 1'b0;
       if (command && apply_arm) begin
-        if (!active_new.valid) begin
-          active_new = apply_window;
-        end else if (!next_new.valid) begin
-          next_new = apply_window;
+        if (!active_new) begin
+          active_new = 1'b1;
+          fill[ch]   = 1'b1;
+        end else if (!next_new) begin
+          next_new = 1'b1;
+          fill[ch] = 1'b1;
+          fill_slot[ch] = !slot_new;
         end else begin
           reject[ch] = 1'b1;
         end
@@ -193,28 +204,56 @@ module sw_window_regs #(
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
-        active_flags[ch] <= '0;
-        next_flags[ch]   <= '0;
+        active_slot[ch] <= 1'b0;
+        slot_valid[ch]  <= '0;
       end else begin
-        active_flags[ch] <= {active_new.valid, active_new.free_run};
-        next_flags[ch]   <= {next_new.valid, next_new.free_run};
+        active_slot[ch] <= slot_new;
+        slot_valid[ch][slot_new] <= active_new;
+        slot_valid[ch][!slot_new] <= next_new;
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      active_counts[ch] <= {active_new.open_at, active_new.close_at};
-      next_counts[ch]   <= {next_new.open_at, next_new.close_at};
-    end
-
-    assign window_valid_o[ch]    = active.valid;
-    assign window_free_run_o[ch] = active.free_run;
-    assign window_open_at_o[ch]  = active.open_at;
-    assign window_close_at_o[ch] = active.close_at;
-    assign active_window_o[ch]   = active.valid;
-    assign next_window_o[ch]     = next.valid;
+    assign window_valid_o[ch]  = slot_valid[ch][active_slot[ch]];
+    assign active_window_o[ch] = slot_valid[ch][active_slot[ch]];
+    assign next_window_o[ch]   = slot_valid[ch][!active_slot[ch]];
   end
 
-  assign command_done_o  = apply_valid;
+  // Window RAM, written by ARM and read for one channel per cycle by acquisition
+  logic view_read;
+  logic [SetAddrWidth-1:0] view_address;
+  logic view_valid;
+  logic [SetWidth-1:0] view_word;
+
+  assign view_read = window_valid_o[window_read_channel_i];
+  assign view_address = {window_read_channel_i, active_slot[window_read_channel_i]};
+
+  sw_ram_1r1w #(
+      .Depth(2 * NumChannels),
+      .Width(SetWidth)
+  ) u_sets (
+      .clk_i          (clk_i),
+      .read_i         (view_read),
+      .read_address_i (view_address),
+      .rdata_o        (view_word),
+      .write_i        (|fill),
+      .write_address_i({apply_channel, fill_slot[apply_channel]}),
+      .wdata_i        ({apply_window.free_run, apply_window.open_at, apply_window.close_at})
+  );
+
+  // Only words of a live window are read, so the view is masked until the read has been made
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      view_valid <= 1'b0;
+    end else begin
+      view_valid <= view_read;
+    end
+  end
+
+  assign window_view_valid_o = view_valid;
+  assign {window_view_free_run_o, window_view_open_at_o, window_view_close_at_o} =
+      view_valid ? view_word : '0;
+
+  assign command_done_o = apply_valid;
   assign command_error_o = |reject;
 
   // Register reads

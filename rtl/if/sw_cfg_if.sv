@@ -19,8 +19,10 @@ interface sw_cfg_if #(
   logic [AcqRangeWidth-1:0] acq_range[NumChannels];
   logic [ThresholdWidth-1:0] threshold[NumChannels];
 
-  // Active window and its retirement
-  window_t window[NumChannels];
+  // Active window, its view for one channel a cycle after the request, and its retirement
+  logic [NumChannels-1:0] window_valid;
+  logic [$clog2(NumChannels)-1:0] window_read_channel;
+  window_t window_view;
   logic window_pop;
   logic [$clog2(NumChannels)-1:0] window_pop_channel;
   logic window_pop_discarded;
@@ -36,7 +38,9 @@ interface sw_cfg_if #(
       output uw_select,
       output acq_range,
       output threshold,
-      output window,
+      output window_valid,
+      input window_read_channel,
+      output window_view,
       input window_pop,
       input window_pop_channel,
       input window_pop_discarded,
@@ -53,7 +57,9 @@ interface sw_cfg_if #(
       input uw_select,
       input acq_range,
       input threshold,
-      input window,
+      input window_valid,
+      output window_read_channel,
+      input window_view,
       output window_pop,
       output window_pop_channel,
       output window_pop_discarded

@@ -35,6 +35,24 @@ module tb_acq_scenario #(
   sw_acq_if #(.NumChannels(NumChannels)) acq ();
   sw_event_if #(.NumChannels(NumChannels)) events ();
 
+  // Window sets behind the registers' view port
+  typedef struct packed {
+    logic valid;
+    logic free_run;
+    logic [CountWidth-1:0] open_at;
+    logic [CountWidth-1:0] close_at;
+  } window_t;
+
+  window_t window_table[NumChannels];
+
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_window_valid
+    assign cfg.window_valid[channel] = window_table[channel].valid;
+  end
+
+  always @(posedge clk) begin
+    cfg.window_view <= window_table[cfg.window_read_channel];
+  end
+
   sw_acq #(
       .NumChannels(NumChannels)
   ) dut (
@@ -157,12 +175,12 @@ module tb_acq_scenario #(
 
   function automatic void set_window(int channel);
     if (channel < channel_count && window_next[channel] < window_count[channel]) begin
-      cfg.window[channel].valid = 1'b1;
-      cfg.window[channel].free_run = window_free[channel][window_next[channel]] != 0;
-      cfg.window[channel].open_at = CountWidth'(window_open[channel][window_next[channel]]);
-      cfg.window[channel].close_at = CountWidth'(window_close[channel][window_next[channel]]);
+      window_table[channel].valid = 1'b1;
+      window_table[channel].free_run = window_free[channel][window_next[channel]] != 0;
+      window_table[channel].open_at = CountWidth'(window_open[channel][window_next[channel]]);
+      window_table[channel].close_at = CountWidth'(window_close[channel][window_next[channel]]);
     end else begin
-      cfg.window[channel] = '0;
+      window_table[channel] = '0;
     end
   endfunction
 
@@ -331,7 +349,7 @@ module tb_acq_scenario #(
       cfg.sym_rate[channel] = SymRateWidth'(64000 * (channel + 1));
       cfg.uw_select[channel] = 2'(channel);
       cfg.acq_range[channel] = '0;
-      cfg.window[channel] = '0;
+      window_table[channel] = '0;
       cfg.enable[channel] = 1'b0;
     end
   end
