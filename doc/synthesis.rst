@@ -96,6 +96,9 @@ depth and tiles it in rows and columns, so unused bits of a macro word are waste
    * - RS payload slots
      - 8,192 x 64
      - 64 ``fakeregfile_128x64``
+   * - Window sets
+     - 64 x 97
+     - 2 ``fakeregfile_64x64``
    * - Report descriptors
      - 64 x 137
      - 3 ``fakeregfile_64x64``
@@ -183,6 +186,29 @@ written, and none failed there either.
 Most of the logic is in three places: the per-channel counters and window registers in
 ``sw_control`` (about 63,000 and 48,000 cells), the FFT in ``sw_acq`` (about 114,000 cells) and
 the job scheduler in ``sw_viterbi`` (about 50,000 cells).
+
+The window sets have since moved into a RAM, and the table above has not been rerun for that.
+``make synth BUILD=large SYN_TOP=sw_control`` gives the control unit alone before and after the
+move:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``sw_control`` alone
+     - Cells
+     - Of which ``sw_window_regs``
+     - Macros
+     - Worst slack (ps)
+   * - Window sets in flops
+     - 109,487
+     - 48,042
+     - 10
+     - 540
+   * - Window sets in a RAM
+     - 83,197
+     - 21,819
+     - 12
+     - 612
 
 Layout
 ------
