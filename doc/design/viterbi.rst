@@ -174,6 +174,16 @@ Memories
 
 The metric banks (2 x 64 x 10 bits), the gathered soft words and the per-channel queues are flops.
 
+The queues stay in flops on purpose. The fields that are read for one channel at a time are the
+header fields other than the rate, the status and slot of both entries, and the step counts and
+puncture phase of the head burst. They come to 96 bits per channel, or 3,072 bits with 32 channels,
+which is below the 4,096 bits at which the RAM wrappers switch to a macro. A context RAM would
+therefore still be built from flops, and it would add a cycle to the output's lookup. The rest of a
+channel's state feeds the room and request logic of every channel in every cycle. What we do share
+is the arithmetic that only one channel needs in a given cycle. The write pointer increment, the
+payload countdown, the header start and the step count at the end of a job are each computed once
+from the channel concerned, and that channel only loads the result.
+
 Verification
 ------------
 
