@@ -174,15 +174,30 @@ Memories
 
 The metric banks (2 x 64 x 10 bits), the gathered soft words and the per-channel queues are flops.
 
-The queues stay in flops on purpose. The fields that are read for one channel at a time are the
-header fields other than the rate, the status and slot of both entries, and the step counts and
-puncture phase of the head burst. They come to 96 bits per channel, or 3,072 bits with 32 channels,
-which is below the 4,096 bits at which the RAM wrappers switch to a macro. A context RAM would
-therefore still be built from flops, and it would add a cycle to the output's lookup. The rest of a
-channel's state feeds the room and request logic of every channel in every cycle. What we do share
-is the arithmetic that only one channel needs in a given cycle. The write pointer increment, the
-payload countdown, the header start and the step count at the end of a job are each computed once
-from the channel concerned, and that channel only loads the result.
+The per-channel queues stay in flops because a context RAM would not make them smaller. The fields
+that are read for one channel at a time (the header fields other than the rate, the status and
+slot of both entries, and the step counts and puncture phase of the head burst) come to 96 bits per
+channel, or 3,072 bits with 32 channels. That is below the 4,096 bits at which the RAM wrappers
+switch to a macro, so the RAM would still be built from flops, and it would add a cycle to the
+output's lookup. The rest of a channel's state feeds the room and request logic of every channel
+in every cycle. We tried two cheaper changes with ``make synth BUILD=large
+SYN_TOP=sw_viterbi`` and kept neither:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scheduler variant
+     - ``u_scheduler`` cells
+     - Worst slack (ps)
+   * - Two-entry queue that shifts on dequeue (kept)
+     - 49,382
+     - 287
+   * - Write pointer, countdown and step count updates computed once for the channel concerned
+     - 50,335
+     - 277
+   * - Burst words that never shift, with a head flop per channel
+     - 49,269
+     - 278
 
 Verification
 ------------

@@ -103,8 +103,6 @@ module sw_vit_scheduler
   entry_t head[NumChannels];
   progress_t progress[NumChannels];
   logic [PointerWidth-1:0] header_start[NumChannels];
-  logic [PointerWidth-1:0] write_pointer[NumChannels];
-  logic [15:0] unwritten[NumChannels];
   logic [NumChannels-1:0] payload_request;
   logic [NumChannels-1:0] header_request;
 
@@ -133,32 +131,6 @@ module sw_vit_scheduler
   logic [StepCountWidth-1:0] total_value;
   job_t job_q;
   logic job_valid_q;
-
-  // Updates that touch one channel per cycle are worked out once, from that channel's state, and
-  // each channel only loads the result
-  logic [PointerWidth-1:0] write_next;
-  logic [15:0] write_remaining;
-  logic write_last;
-  logic [PointerWidth-1:0] post_pointer;
-  logic [PointerWidth-1:0] post_header_start;
-  logic [IndexWidth-1:0] end_channel;
-  logic [StepCountWidth-1:0] end_steps_done;
-  logic [StepCountWidth-1:0] end_steps_total;
-  logic end_drained;
-
-  assign write_next = write_pointer[write_channel_i] + 1'b1;
-  assign write_remaining = unwritten[write_channel_i] - 1'b1;
-  assign write_last = (unwritten[write_channel_i] == 16'd1);
-
-  assign post_pointer = (write_valid_i && (write_channel_i == post_channel_i)) ? write_next :
-      write_pointer[post_channel_i];
-  assign post_header_start = post_pointer - PointerWidth'(HeaderSymbols);
-
-  assign end_channel = IndexWidth'(job_end_i.channel);
-  assign end_steps_done = progress[end_channel].steps_done + StepCountWidth'(job_end_i.steps);
-  assign end_steps_total = (total_write && (total_channel == end_channel)) ? total_value :
-      progress[end_channel].steps_total;
-  assign end_drained = (end_steps_done == end_steps_total);
 
   // Channel state
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
@@ -211,7 +183,7 @@ module sw_vit_scheduler
 
       queue_d = queue_q;
       progress_d = progress_q;
-      write_pointer_d = write_hit ? write_next : write_pointer_q;
+      write_pointer_d = write_pointer_q + PointerWidth'(write_hit);
       writing_d = writing_q;
       unwritten_d = unwritten_q;
       busy_d = busy_q;
@@ -224,8 +196,8 @@ module sw_vit_scheduler
 
       // Payload symbols of the burst being written
       if (write_hit && writing_q) begin
-        unwritten_d = write_remaining;
-        if (write_last) begin
+        unwritten_d = unwritten_q - 1'b1;
+        if (unwritten_q == 16'd1) begin
           queue_d[tail].complete = 1'b1;
           writing_d = 1'b0;
         end
@@ -238,7 +210,7 @@ module sw_vit_scheduler
 
       if (post_hit && (post_kind_i == KindHeader)) begin
         header_queued_d = 1'b1;
-        header_start_d  = post_header_start;
+        header_start_d  = write_pointer_d - PointerWidth'(HeaderSymbols);
       end
 
       // Engine progress on the head burst
@@ -253,8 +225,8 @@ module sw_vit_scheduler
         progress_d.symbol_pointer = job_end_i.symbol_pointer;
         progress_d.half = job_end_i.half;
         progress_d.phase = job_end_i.phase;
-        progress_d.steps_done = end_steps_done;
-        progress_d.drained = end_drained;
+        progress_d.steps_done = progress_q.steps_done + StepCountWidth'(job_end_i.steps);
+        progress_d.drained = (progress_d.steps_done == progress_d.steps_total);
         if (!job_end_i.traceback) begin
           busy_d = 1'b0;
         end
@@ -295,12 +267,12 @@ module sw_vit_scheduler
       incoming.slot = post_slot_i;
       incoming.header = post_header_i;
       incoming.status = post_status_i;
-      incoming.start = post_pointer;
+      incoming.start = write_pointer_d;
       if (post_hit && ((post_kind_i == KindBurst) || (post_kind_i == KindMarker))) begin
         if (!queue_d[0].valid) begin
           queue_d[0] = incoming;
           progress_d = '0;
-          progress_d.symbol_pointer = post_pointer;
+          progress_d.symbol_pointer = write_pointer_d;
         end else begin
           queue_d[1] = incoming;
         end
@@ -375,8 +347,6 @@ module sw_vit_scheduler
     assign head[channel] = queue_q[0];
     assign progress[channel] = progress_q;
     assign header_start[channel] = header_start_q;
-    assign write_pointer[channel] = write_pointer_q;
-    assign unwritten[channel] = unwritten_q;
     assign header_ready_o[channel] = header_ready_q;
     assign header_bits_o[channel] = header_bits_q;
     assign busy_o[channel] = busy_q;
