@@ -69,7 +69,9 @@ n + 1, the cursor after the step. The pop is flagged as discarded if the window 
 its close beyond the cursor, that is if close <= n and no earlier step saw it open. A failed peak
 test does the same upkeep as a step for sample D + 543. A window that is cancelled while a step is
 in flight is left alone by that step. Only one window is popped per step, and the regs apply the
-pop before the channel's next step.
+pop before the channel's next step. A step asks for its channel's active window as it enters the
+pipeline (``cfg.window_read_channel``) and takes the counts from the control unit's window RAM one
+cycle later (``cfg.window_view``).
 
 Acquisition
 -----------

@@ -74,6 +74,9 @@ empty, else the next set. If both are still full, the ARM is refused with SLVERR
 changes. Writing ``ARM`` and ``CANCEL`` together therefore replaces everything queued by the staged
 window.
 
+For example, ``open_at`` = 0x0001_FFFF_FFF0 and ``len_sym`` = 0x10 give ``close_at`` =
+0x0002_0000_0030, with the carry taken from the low half.
+
 The counts of both sets sit in a window RAM (``sw_ram_1r1w``) with two words per channel, each word
 holding ``free_run``, ``open_at`` and ``close_at``. A flop per channel says which of the two words is
 the active set, and the valid bits of both words are flops as well. ``ARM`` writes the staged window
@@ -84,13 +87,16 @@ from one set to the other. With 32 channels the RAM is 64 words of 97 bits and m
 Acquisition sees the windows through two signals. ``cfg.window_valid`` holds the active valid bit of
 every channel in every cycle. For the counts, acquisition drives ``cfg.window_read_channel`` with
 the channel of the step entering its pipeline, and ``cfg.window_view`` returns that channel's active
-set in the next cycle, exactly when the old flop copy would have been sampled. A command or a
-retirement in the cycle of the request is therefore not seen by it, as before. We read the RAM only
+set in the next cycle, when the step reaches the second stage of the acquisition pipeline. A command
+or a retirement in the cycle of the request is not seen by that step. We read the RAM only
 when the active set is valid, and the view shows zero counts otherwise, so no word is read before an
 ``ARM`` has written it and the RAM needs no clear after reset.
 
-For example, ``open_at`` = 0x0001_FFFF_FFF0 and ``len_sym`` = 0x10 give ``close_at`` =
-0x0002_0000_0030, with the carry taken from the low half.
+The staging registers (81 bits per channel) and the channel configuration (64 bits per channel)
+stay in flops. With 32 channels they hold 2,592 and 2,048 bits, below the 4,096 bits at which the
+RAM wrappers switch to a macro, so a RAM would still be built from flops. Both are also read from
+two sides (register reads and the command pipeline, or register reads and acquisition), which one
+read port could not serve without stalling one of them.
 
 PPS latch
 ---------
