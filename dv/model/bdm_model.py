@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Floating-point model of the Spreadwing-BDM burst link: transmitter, channelizer, receiver."""
+"""Transmitter, channelizer, channel codes and TOA bound of the Spreadwing-BDM floating-point model."""
 import argparse
 
 import numpy as np
@@ -29,6 +29,7 @@ PUNCTURE = [
     ("1000101", "1111010"),
 ]
 RATE_VALUE = [1 / 2, 2 / 3, 3 / 4, 5 / 6, 7 / 8]
+RATE_LABEL = ["1/2", "2/3", "3/4", "5/6", "7/8"]
 GEN_X = 0o171
 GEN_Y = 0o133
 
@@ -143,13 +144,14 @@ def render(symbols, lead, guard, freq, phase, offset, amplitude, sigma=0.0, rng=
     total = 4 * (lead + len(symbols) + guard)
     t0 = 4.0 * lead + offset
     n = np.arange(total)
-    k = np.arange(count)
-    distance = n[:, None] - 4 * lead - 4 * k[None, :]
-    inside = np.abs(distance) <= 4 * PULSE_SPAN
-    a = 1.0 - 2.0 * symbols[:count, 0]
-    b = 1.0 - 2.0 * symbols[:count, 1]
-    rail_i = np.sum(np.where(inside, raised_cosine((distance - offset) / 4.0), 0.0) * a[None, :], axis=1)
-    rail_q = np.sum(np.where(inside, raised_cosine((distance - offset - 2.0) / 4.0), 0.0) * b[None, :], axis=1)
+    span = 4 * PULSE_SPAN
+    taps = np.arange(-span, span + 1)
+    impulses_i = np.zeros(total + 2 * span)
+    impulses_q = np.zeros(total + 2 * span)
+    impulses_i[4 * lead + 4 * np.arange(count)] = 1.0 - 2.0 * symbols[:count, 0]
+    impulses_q[4 * lead + 4 * np.arange(count)] = 1.0 - 2.0 * symbols[:count, 1]
+    rail_i = np.convolve(impulses_i, raised_cosine((taps - offset) / 4.0))[span:span + total]
+    rail_q = np.convolve(impulses_q, raised_cosine((taps - offset - 2.0) / 4.0))[span:span + total]
     signal = amplitude * (rail_i + 1j * rail_q)
     theta = 2.0 * np.pi * freq * (n - t0) / 4.0 + phase
     signal = signal * np.exp(1j * theta)
@@ -235,133 +237,10 @@ def viterbi(soft, rate, steps):
     return bits
 
 
-def soft_values(symbols_soft, count):
-    flat = np.empty(2 * len(symbols_soft))
-    flat[0::2] = symbols_soft.real
-    flat[1::2] = symbols_soft.imag
-    return flat[:count]
-
-
-def quantize_soft(values, step):
-    return np.clip(np.round(values / step), -7, 7)
-
-
-def receive(samples, start_guess, uw_select, rate, rs_code, kprime, depth, freq_guess=None):
-    """Synchronize on the UW and decode. Timing and phase come from the UW at four phases with
-    parabolic interpolation, frequency from the FFT over the preamble as in the block.
-    Returns (toa in 1/16 sample, frequency in cycles per symbol, decoded codewords or None)."""
-    pattern = UW_PATTERNS[uw_select]
-    uw_i = np.array([1 - 2 * ((pattern >> (127 - 2 * k)) & 1) for k in range(UW_SYMBOLS)], dtype=float)
-    uw_q = np.array([1 - 2 * ((pattern >> (126 - 2 * k)) & 1) for k in range(UW_SYMBOLS)], dtype=float)
-
-    # Coarse frequency from 128 symbol sums over the preamble
-    fft_start = start_guess + 32
-    sums = samples[fft_start:fft_start + 512].reshape(128, 4).sum(axis=1)
-    spectrum = np.abs(np.fft.fft(sums)) ** 2
-    peak = int(np.argmax(spectrum))
-    left = spectrum[(peak - 1) % 128]
-    right = spectrum[(peak + 1) % 128]
-    denominator = left - 2 * spectrum[peak] + right
-    delta = 0.5 * (left - right) / denominator if denominator != 0 else 0.0
-    bin_index = peak if peak < 64 else peak - 128
-    freq = (bin_index + delta) / 128.0 if freq_guess is None else freq_guess
-
-    # The carrier loop settles on the preamble, here a finer peak of the zero-padded spectrum
-    fine = np.abs(np.fft.fft(sums, 128 * 64)) ** 2
-    bins = (np.round(freq * 128 * 64).astype(int) + np.arange(-96, 97)) % (128 * 64)
-    peak_fine = bins[int(np.argmax(fine[bins]))]
-    freq = (peak_fine if peak_fine < 64 * 64 else peak_fine - 128 * 64) / (128.0 * 64)
-    n = np.arange(len(samples))
-    derotated = samples * np.exp(-2j * np.pi * freq * n / 4.0)
-
-    # UW correlation at every sample offset, I-rail taps at 4k and Q-rail taps at 4k + 2
-    template = np.zeros(4 * UW_SYMBOLS - 1, dtype=complex)
-    template[0::4] = uw_i
-    template[2::4] = -1j * uw_q
-    search_from = start_guess + 4 * 150
-    search_to = min(len(samples) - len(template) - 8, start_guess + 4 * 420)
-    window = derotated[search_from:search_to + len(template)]
-    scores = np.correlate(window, np.conj(template), mode="valid")
-    peak_index = int(np.argmax(np.abs(scores)))
-    first = search_from + peak_index
-
-    # Fine timing by cubic interpolation around the peak, 1/64 sample apart
-    offsets = np.arange(-64, 65) / 64.0
-    taps_at = first + offsets[:, None] + np.arange(len(template))[None, :]
-    base = np.floor(taps_at).astype(int)
-    mu = taps_at - base
-    weights = [-mu * (mu - 1) * (mu - 2) / 6, (mu + 1) * (mu - 1) * (mu - 2) / 2,
-               -(mu + 1) * mu * (mu - 2) / 2, (mu + 1) * mu * (mu - 1) / 6]
-    interpolated = sum(weight * derotated[base - 1 + shift] for shift, weight in enumerate(weights))
-    fine = interpolated @ template
-    best = int(np.argmax(np.abs(fine)))
-    uw_start = first + offsets[best]
-    toa = 16.0 * (uw_start + 4 * (UW_SYMBOLS - 1))
-    carrier = np.angle(fine[best])
-    peak_value = np.abs(fine[best])
-
-    # Cubic interpolation between samples, as the Farrow interpolator does
-    def sample_at(position):
-        base = int(np.floor(position))
-        mu = position - base
-        window = derotated[base - 1:base + 3]
-        weights = np.array([-mu * (mu - 1) * (mu - 2) / 6, (mu + 1) * (mu - 1) * (mu - 2) / 2,
-                            -(mu + 1) * mu * (mu - 2) / 2, (mu + 1) * mu * (mu - 1) / 6])
-        return np.dot(weights, window)
-
-    t = 16 if rs_code == 0 else 8
-    length = kprime + 2 * t
-    input_bits = 8 * depth * length + 6
-    period = len(PUNCTURE[rate][0])
-    kept_per_period = sum(c == "1" for c in PUNCTURE[rate][0] + PUNCTURE[rate][1])
-    kept = kept_per_period * (input_bits // period)
-    for column in range(input_bits % period):
-        kept += (PUNCTURE[rate][0][column] == "1") + (PUNCTURE[rate][1][column] == "1")
-    payload_symbols = (kept + 1) // 2
-    total_symbols = UW_SYMBOLS + HEADER_SYMBOLS + payload_symbols
-    if uw_start + 4 * total_symbols + 4 >= len(samples):
-        return toa, freq, None
-
-    # Decision-directed OQPSK carrier loop from the UW on, the UW being known
-    phase = carrier
-    integrator = 0.0
-    amplitude = peak_value / (2 * UW_SYMBOLS)
-    gain_p = 0.04
-    gain_i = 0.0008
-    rails = np.empty((total_symbols, 2))
-    for k in range(total_symbols):
-        rotation = np.exp(-1j * phase)
-        z_i = sample_at(uw_start + 4 * k) * rotation
-        z_q = sample_at(uw_start + 4 * k + 2) * rotation
-        rails[k] = (z_i.real, z_q.imag)
-        if k < UW_SYMBOLS:
-            a, b = uw_i[k], uw_q[k]
-        else:
-            a, b = np.sign(z_i.real), np.sign(z_q.imag)
-        error = (a * z_i.imag - b * z_q.real) / (2 * amplitude)
-        integrator += gain_i * error
-        phase += gain_p * error + integrator
-    payload = rails[UW_SYMBOLS + HEADER_SYMBOLS:]
-    soft = np.empty(2 * payload_symbols)
-    soft[0::2] = payload[:, 0]
-    soft[1::2] = payload[:, 1]
-    soft = quantize_soft(soft[:kept], amplitude / 3.5)
-    bits = viterbi(soft, rate, input_bits)
-    stream = np.packbits(bits[:-6].astype(np.uint8)).tolist()
-    codewords = [stream[c::depth] for c in range(depth)]
-    decoded = []
-    codec = rs_codec(t)
-    for codeword in codewords:
-        try:
-            message, _, _ = codec.decode(bytearray(codeword))
-            decoded.append(list(message))
-        except reedsolo.ReedSolomonError:
-            decoded.append(None)
-    return toa, freq, decoded
-
-
-def simulate(rate, esn0_db, rng, kprime=32, depth=1, rs_code=0, amplitude=400.0):
+def simulate(rate, esn0_db, rng, kprime=32, depth=1, rs_code=0, amplitude=400.0, acq_bins=16):
     """One burst through the channel and the receiver. Returns (ok, toa error in 1/64 symbol)."""
+    import bdm_receiver
+
     t = 16 if rs_code == 0 else 8
     data = [list(rng.integers(0, 256, kprime)) for _ in range(depth)]
     codewords = [rs_encode(block, t) for block in data]
@@ -369,15 +248,18 @@ def simulate(rate, esn0_db, rng, kprime=32, depth=1, rs_code=0, amplitude=400.0)
     symbols = burst_symbols(word, crc8(word), 0, codewords, rate)
     lead = 32
     offset = rng.uniform(0, 4)
-    freq = rng.uniform(-0.05, 0.05)
+    freq = rng.uniform(-acq_bins / 128.0, acq_bins / 128.0)
     phase = rng.uniform(0, 2 * np.pi)
-    signal, t0 = render(symbols, lead, 16, freq, phase, offset, amplitude, noise_sigma(amplitude, esn0_db), rng)
+    sigma = noise_sigma(amplitude, esn0_db)
+    signal, t0 = render(symbols, lead, 16, freq, phase, offset, amplitude, sigma, rng)
     rail_i, rail_q = quantize(signal)
-    samples = rail_i + 1j * rail_q
-    toa, _, decoded = receive(samples, 4 * lead + 40, 0, rate, rs_code, kprime, depth)
+    threshold = (2.0 * sigma ** 2 + 2.0 * amplitude ** 2 + 2.0 * sigma ** 2) / 2.0
+    report = bdm_receiver.receive(rail_i + 1j * rail_q, threshold, acq_bins, 0)
+    if report is None:
+        return False, None
     toa_true = 16.0 * (t0 + 4 * UW_LAST_SYMBOL)
-    ok = decoded is not None and all(d is not None and d == block for d, block in zip(decoded, data))
-    return ok, toa - toa_true
+    ok = report["status"] == "ok" and report["bytes"] == [value for block in data for value in block]
+    return ok, report["toa"] - toa_true
 
 
 def main():
@@ -395,7 +277,8 @@ def main():
             print(f"Es/N0 {esn0:4.1f} dB: MCRB {bound:.5f} symbol ({64 * bound:.3f}/64), "
                   f"numeric {np.sqrt(toa_mcrb_numeric(esn0)):.5f}, 1.5x {96 * bound:.3f}/64")
     if args.toa is not None:
-        errors = np.array([simulate(0, args.toa, rng)[1] for _ in range(args.bursts)])
+        errors = np.array([error for _, error in (simulate(0, args.toa, rng) for _ in range(args.bursts))
+                           if error is not None])
         print(f"Es/N0 {args.toa} dB: TOA mean {errors.mean():.3f} RMS {np.sqrt(np.mean(errors ** 2)):.3f} "
               f"(1/64 symbol), MCRB {64 * np.sqrt(toa_mcrb(args.toa)):.3f}")
     if args.per >= 0:

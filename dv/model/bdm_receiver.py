@@ -1,0 +1,482 @@
+#!/usr/bin/env python3
+"""Floating-point receiver of one channel, from energy detection to the RS decoder."""
+import cmath
+import math
+
+import numpy as np
+import reedsolo
+
+import bdm_model as model
+
+# Acquisition geometry in samples from the detection point D
+FFT_START = 32
+FFT_POINTS = 128
+TRACK_START = 544
+
+# Carrier gears in tracked symbols, gains as powers of two on the normalized error
+PHASE_GEAR_END = 16
+PULL_IN_END = 48
+LOAD_SYMBOL = 96
+BLOCK_SYMBOLS = 32
+ENTRY_SYMBOLS = 32
+GEARS = {
+    "phase": (6, None),
+    "pull_in": (5, 0),
+    "settle": (4, -2),
+    "entry": (5, -1),
+    "track": (3, -3),
+}
+TIMING_GAINS = (5, -6)
+CORDIC_GAIN = 1.646760258
+ERROR_LIMIT = 2.0 ** 16
+
+# Frame sync
+LEVEL_SYMBOLS = 96
+WINDOW_AMPLITUDE = 7.5
+WINDOW_LIMIT = 15
+FIRST_VISIT = 64
+LAST_VISIT = 264
+
+# Lock detector windows and the level that drops lock
+LOCK_LEVEL_SYMBOLS = 32
+LOCK_SURPLUS_SYMBOLS = 128
+LOCK_LEVEL_FRACTION = 5.0 / 8.0
+
+SOFT_LIMIT = 7
+STATUS_NAMES = ["ok", "rs_fail", "hdr_fail", "truncated"]
+
+
+def uw_bits(uw_select):
+    pattern = model.UW_PATTERNS[uw_select]
+    a = np.array([1 - 2 * ((pattern >> (127 - 2 * k)) & 1) for k in range(model.UW_SYMBOLS)], dtype=float)
+    b = np.array([1 - 2 * ((pattern >> (126 - 2 * k)) & 1) for k in range(model.UW_SYMBOLS)], dtype=float)
+    return a, b
+
+
+def parabola(minus, centre, plus):
+    curvature = 2.0 * centre - minus - plus
+    if curvature <= 0.0 or abs(plus - minus) > curvature:
+        return 0.5 if plus > minus else -0.5
+    return (plus - minus) / (2.0 * curvature)
+
+
+def _uw_bias_table():
+    # A parabola through a raised cosine sampled at T/4 is biased. We map its estimate back to
+    # the true offset by inverting the curve on a fine grid.
+    true_offset = np.linspace(-0.5, 0.5, 1001)
+    estimate = np.array([parabola(*model.raised_cosine((np.array([-1.0, 0.0, 1.0]) - x) / 4.0))
+                         for x in true_offset])
+    return estimate, true_offset
+
+
+UW_BIAS = _uw_bias_table()
+
+
+def cubic_weights(mu):
+    return (-mu * (mu - 1.0) * (mu - 2.0) / 6.0,
+            (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0,
+            -(mu + 1.0) * mu * (mu - 2.0) / 2.0,
+            (mu + 1.0) * mu * (mu - 1.0) / 6.0)
+
+
+def normalized(error, amplitude):
+    """Loop error scaled by the leading one of the amplitude, as the block does."""
+    if amplitude <= 0.0:
+        return 0.0
+    shift = math.floor(math.log2(CORDIC_GAIN * amplitude))
+    value = 4096.0 * CORDIC_GAIN * error / 2.0 ** shift
+    return max(-ERROR_LIMIT, min(ERROR_LIMIT, value))
+
+
+def wrap(cycles):
+    return cycles - math.floor(cycles + 0.5)
+
+
+def soft_decision(value, amplitude):
+    return max(-SOFT_LIMIT, min(SOFT_LIMIT, math.floor(8.0 * value / amplitude + 0.5)))
+
+
+# Detection and acquisition
+
+class EnergyDetector:
+
+    def __init__(self, power, threshold, start):
+        self.power = power
+        self.threshold = threshold
+        self.position = start
+        self.long_average = 0.0
+
+    def next_detection(self, not_before):
+        """Detection point D, the first sample after a group whose long average reaches the
+        threshold, at or after not_before."""
+        while self.position + 4 <= len(self.power):
+            group = float(self.power[self.position:self.position + 4].sum()) / 4.0
+            self.long_average += (group - self.long_average) / 16.0
+            self.position += 4
+            if self.long_average >= self.threshold and self.position >= not_before:
+                return self.position
+        return None
+
+
+def acquire(samples, detection, acq_bins):
+    """Coarse frequency in cycles per symbol and the peak test."""
+    start = detection + FFT_START
+    sums = samples[start:start + 4 * FFT_POINTS].reshape(FFT_POINTS, 4).sum(axis=1)
+    power = np.abs(np.fft.fft(sums)) ** 2
+    bins = np.arange(-acq_bins, acq_bins + 1)
+    peak = int(bins[int(np.argmax(power[bins % FFT_POINTS]))])
+    centre = power[peak % FFT_POINTS]
+    delta = parabola(power[(peak - 1) % FFT_POINTS], centre, power[(peak + 1) % FFT_POINTS])
+    return (peak + delta) / FFT_POINTS, 8.0 * centre >= power.sum()
+
+
+# Symbol tracking
+
+class Tracker:
+    """Farrow interpolator, carrier NCO and loops of one burst. Each record holds the five
+    derotated interpolants at tau - 1 to tau + 3."""
+
+    def __init__(self, samples, detection, coarse):
+        self.samples = samples
+        self.detection = detection
+        self.coarse = coarse
+        self.base = detection + TRACK_START
+        self.mu = 0.0
+        self.phase = 0.0
+        self.coarse_phase = 0.0
+        self.freq = 0.0
+        self.timing_integrator = 0.0
+        self.count = 0
+        self.after_uw = -1
+        self.amplitude_sum = 0.0
+        self.amplitude = 0.0
+        self.block_sums = [0j, 0j]
+        self.correction_sums = [0.0, 0.0]
+
+    def tau(self):
+        return self.base + 2 + self.mu
+
+    def fits(self):
+        return self.base + 8 <= len(self.samples)
+
+    def record(self):
+        step = self.coarse + self.freq
+        self.phase += step
+        self.coarse_phase += self.coarse
+        weights = cubic_weights(self.mu)
+        values = []
+        for m in range(5):
+            window = self.samples[self.base + m:self.base + m + 4]
+            value = sum(w * s for w, s in zip(weights, window))
+            angle = self.phase + (m - 1) * step / 4.0
+            values.append(value * cmath.exp(-2j * math.pi * angle))
+        return values
+
+    def update(self, values):
+        i_tau, q_tau = values[1].real, values[1].imag
+        i_half, q_half = values[3].real, values[3].imag
+        k = self.count
+        if k < 64:
+            self.amplitude_sum += abs(i_tau) + abs(q_half)
+            self.amplitude = self.amplitude_sum / (k + 1)
+
+        # Carrier
+        if self.after_uw < 0:
+            error = q_tau - i_half
+            correction = self.phase - self.coarse_phase
+            if k == 0:
+                self.quadrant(values[1])
+            elif k < LOAD_SYMBOL:
+                self.carrier_step(error, "phase" if k < PHASE_GEAR_END else
+                                  "pull_in" if k < PULL_IN_END else "settle")
+            self.preamble_estimate(k, values[1], correction)
+        else:
+            error = math.copysign(1.0, i_tau) * q_tau - math.copysign(1.0, q_half) * i_half
+            self.carrier_step(error, "entry" if self.after_uw < ENTRY_SYMBOLS else "track")
+
+        # Timing runs only after the UW, otherwise the step is exactly one symbol
+        move = 0.0
+        if self.after_uw >= 0:
+            error = (math.copysign(1.0, i_tau) * (values[2].real - values[0].real)
+                     + math.copysign(1.0, q_half) * (values[4].imag - values[2].imag))
+            scaled = normalized(error, self.amplitude)
+            self.timing_integrator += scaled * 2.0 ** (TIMING_GAINS[1] - 24)
+            move = max(-0.5, min(0.5, scaled * 2.0 ** (TIMING_GAINS[0] - 24) + self.timing_integrator))
+            self.after_uw += 1
+        self.advance(4.0 + move)
+        self.count += 1
+
+    def advance(self, distance):
+        tau = self.tau() + distance
+        self.base = math.floor(tau) - 2
+        self.mu = tau - math.floor(tau)
+
+    def quadrant(self, point):
+        angle = cmath.phase(point) / (2.0 * math.pi)
+        self.phase += (math.floor((angle - 0.125) * 4.0 + 0.5) % 4) / 4.0
+
+    def carrier_step(self, error, gear):
+        phase_gain, freq_gain = GEARS[gear]
+        scaled = normalized(error, self.amplitude)
+        if freq_gain is not None:
+            self.freq += scaled * 2.0 ** (freq_gain - 24)
+        self.phase += scaled * 2.0 ** (phase_gain - 24)
+
+    def preamble_estimate(self, k, point, correction):
+        block = 0 if k < BLOCK_SYMBOLS else 1 if 2 * BLOCK_SYMBOLS <= k < LOAD_SYMBOL else None
+        if block is not None:
+            self.block_sums[block] += point
+            self.correction_sums[block] += correction
+        if k != LOAD_SYMBOL:
+            return
+
+        # Frequency over the 64 symbols between the block centres, phase carried 16.5 symbols on
+        angle_a = cmath.phase(self.block_sums[0]) / (2.0 * math.pi)
+        angle_b = cmath.phase(self.block_sums[1]) / (2.0 * math.pi)
+        estimate = (wrap(angle_b - angle_a)
+                    + (self.correction_sums[1] - self.correction_sums[0]) / BLOCK_SYMBOLS) / 64.0
+        mean_b = self.correction_sums[1] / BLOCK_SYMBOLS
+        self.phase += angle_b - 0.125 + mean_b - correction + 16.5 * estimate
+        self.freq = estimate
+
+
+# Frame sync
+
+class UwSearch:
+    """Four timing phases per visit on the 5-bit window, in-phase metrics for the choice and
+    quadrature metrics for the fine timing and the residual angle."""
+
+    def __init__(self, uw_select):
+        self.a, self.b = uw_bits(uw_select)
+        self.level = 0.0
+        self.rail_i = []
+        self.rail_q = []
+        self.ahead = []
+        self.carry = 0.0
+        self.taus = []
+
+    def add(self, values, tau, count):
+        if count < LEVEL_SYMBOLS:
+            self.level += (abs(values[1].real) + abs(values[1].imag) - self.level) / 16.0
+        step = self.level / 2.0 / WINDOW_AMPLITUDE
+
+        def quantize(value):
+            if step <= 0.0:
+                return 0.0
+            return float(max(-WINDOW_LIMIT, min(WINDOW_LIMIT, math.floor(value / step + 0.5))))
+
+        # Position 4s + p holds the I value at tau + p - 2 and the Q value two samples later
+        self.rail_i += [self.carry] + [quantize(values[m].real) for m in range(3)]
+        self.rail_q += [quantize(values[m].imag) for m in range(1, 5)]
+        self.carry = quantize(values[3].real)
+        self.ahead.append(quantize(values[4].real))
+        self.taus.append(tau)
+
+    def metrics(self):
+        """M and Y per alignment (symbol, half), phase and visit."""
+        visits = len(self.taus)
+        rail_i = np.array(self.rail_i + [self.carry])
+        rail_q = np.array(self.rail_q)
+        a, b = self.a, self.b
+        last = model.UW_SYMBOLS - 1
+
+        def strided(rail, shift):
+            index = 4 * np.arange(visits) + shift
+            inside = (index >= 0) & (index < len(rail))
+            return np.where(inside, rail[np.clip(index, 0, len(rail) - 1)], 0.0)
+
+        def window(rail, weights, shift):
+            # Sum over k of weights[k] rail[4 (n - 63 + k) + shift] for every visit n
+            total = np.zeros(visits)
+            total[last:] = np.correlate(strided(rail, shift), weights, mode="valid")
+            return total
+
+        m = np.zeros((2, 4, visits))
+        y = np.zeros((2, 4, visits))
+        for p in range(4):
+            m[0, p] = window(rail_i, a, p) + window(rail_q, b, p)
+            y[0, p] = window(rail_q, a, p - 2) - window(rail_i, b, p + 2)
+            m[1, p] = window(rail_q, a, p - 4) - window(rail_i, b, p)
+            y[1, p] = -(window(rail_i, a, p - 2) + window(rail_q, b, p - 2))
+
+        # The I value at tau + 3 of the current record stands in for the next record's tau - 1
+        y[0, 3] -= b[last] * (np.array(self.ahead) - strided(rail_i, 5))
+        return m, y
+
+    def find(self):
+        """Confirmed candidate as (visit, alignment, phase, sign, d, theta), or None."""
+        m, y = self.metrics()
+        visits = m.shape[2]
+        strength = np.abs(m).reshape(8, visits)
+        threshold = 64.0 * WINDOW_AMPLITUDE
+        for visit in range(FIRST_VISIT, min(LAST_VISIT, visits - 1)):
+            choice = int(np.argmax(strength[:, visit]))
+            value = strength[choice, visit]
+            if value < threshold or value <= strength[:, visit + 1].max():
+                continue
+            alignment, phase = divmod(choice, 4)
+            sign = 1.0 if m[alignment, phase, visit] > 0 else -1.0
+
+            def complex_metric(position):
+                symbol, p = divmod(position, 4)
+                return sign * complex(m[alignment, p, symbol], y[alignment, p, symbol])
+
+            centre = complex_metric(4 * visit + phase)
+            minus = complex_metric(4 * visit + phase - 1)
+            plus = complex_metric(4 * visit + phase + 1)
+            products = [(centre.conjugate() * other).real for other in (minus, centre, plus)]
+            estimate = parabola(*products)
+            offset = float(np.interp(estimate, *UW_BIAS))
+            return visit, alignment, phase, sign, offset, math.atan2(centre.imag, centre.real)
+        return None
+
+
+class LockDetector:
+
+    def __init__(self, amplitude):
+        self.amplitude = amplitude
+        self.count = 0
+        self.level = 0.0
+        self.surplus = 0.0
+
+    def update(self, values):
+        level = abs(values[1].real) + abs(values[3].imag)
+        surplus = level - abs(values[1].imag) - abs(values[3].real)
+        self.count += 1
+        self.level += (level - self.level) / min(self.count, LOCK_LEVEL_SYMBOLS)
+        self.surplus += (surplus - self.surplus) / min(self.count, LOCK_SURPLUS_SYMBOLS)
+        if self.count >= LOCK_LEVEL_SYMBOLS and self.level < LOCK_LEVEL_FRACTION * self.amplitude:
+            return False
+        return self.count < LOCK_SURPLUS_SYMBOLS or self.surplus >= 0.0
+
+
+# Decoding
+
+def header_fields(bits):
+    word = int("".join(str(int(bit)) for bit in bits[:32]), 2)
+    crc = int("".join(str(int(bit)) for bit in bits[32:40]), 2)
+    return word, crc
+
+
+def header_valid(word, crc, max_depth):
+    rate = word >> 29
+    rs_code = (word >> 28) & 1
+    kprime = (word >> 20) & 0xFF
+    depth = ((word >> 17) & 7) + 1
+    limit = 239 if rs_code else 223
+    return crc == model.crc8(word) and rate <= 4 and 1 <= kprime <= limit and depth <= max_depth
+
+
+def payload_symbols(rate, input_bits):
+    x_row, y_row = model.PUNCTURE[rate]
+    period = len(x_row)
+    kept_per_column = [int(x) + int(y) for x, y in zip(x_row, y_row)]
+    coded = sum(kept_per_column) * (input_bits // period) + sum(kept_per_column[:input_bits % period])
+    return coded, (coded + 1) // 2
+
+
+def decode_payload(soft, rate, rs_code, kprime, depth):
+    t = 8 if rs_code else 16
+    length = kprime + 2 * t
+    input_bits = 8 * depth * length + 6
+    bits = model.viterbi(soft, rate, input_bits)
+    stream = np.packbits(bits[:-6].astype(np.uint8)).tolist()
+    codec = model.rs_codec(t)
+    delivered = []
+    corrected = []
+    for c in range(depth):
+        received = stream[c::depth]
+        try:
+            message, _, errata = codec.decode(bytearray(received))
+            delivered += list(message)
+            corrected.append(len(errata))
+        except reedsolo.ReedSolomonError:
+            delivered += received[:kprime]
+            corrected.append(0xFF)
+    return delivered, corrected
+
+
+# Whole receiver
+
+def receive(samples, threshold, acq_bins, uw_select, max_depth=8):
+    """Demodulates the first burst of a stretch of one channel's samples. Returns None when no
+    report would be made, otherwise a dict with the report fields the model predicts."""
+    # Silence after the stretch lets a burst near its end finish the UW search
+    samples = np.concatenate([np.asarray(samples, dtype=complex), np.zeros(4 * (LAST_VISIT + 2) + 8)])
+    power = samples.real ** 2 + samples.imag ** 2
+    detector = EnergyDetector(power, threshold, 0)
+    not_before = 0
+    while True:
+        detection = detector.next_detection(not_before)
+        if detection is None or detection + TRACK_START + 4 * (LAST_VISIT + 2) + 8 > len(samples):
+            return None
+        coarse, passed = acquire(samples, detection, acq_bins)
+        if passed:
+            break
+        not_before = detection + TRACK_START
+    return track(samples, detection, coarse, uw_select, max_depth)
+
+
+def track(samples, detection, coarse, uw_select, max_depth):
+    tracker = Tracker(samples.tolist(), detection, coarse)
+    search = UwSearch(uw_select)
+    states = []
+    for visit in range(LAST_VISIT + 2):
+        values = tracker.record()
+        search.add(values, tracker.tau(), tracker.count)
+        tracker.update(values)
+        states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq))
+    found = search.find()
+    report = dict(detection=detection, coarse=coarse)
+    if found is None:
+        return None
+
+    # Preset from the candidate, then continue from the state after the confirming visit
+    visit, alignment, phase, sign, offset, theta = found
+    rotation = {(0, 1.0): 0, (1, 1.0): 1, (0, -1.0): 2, (1, -1.0): 3}[(alignment, sign)]
+    uw_end = search.taus[visit] + phase - 2 - 2 * alignment + offset
+    tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq = states[visit + 1]
+    tracker.count = visit + 2
+    move = uw_end + 4.0 - tracker.tau()
+    tracker.phase += rotation / 4.0 + theta / (2.0 * math.pi) + (coarse + tracker.freq) * move / 4.0
+    tracker.advance(move)
+    tracker.after_uw = 0
+    report.update(toa=16.0 * uw_end, rotation=rotation, theta=theta,
+                  freq=coarse + tracker.freq, header=0, bytes=[], corrected=[])
+
+    # Header
+    lock = LockDetector(tracker.amplitude)
+    soft = []
+    for _ in range(model.HEADER_SYMBOLS):
+        if not tracker.fits():
+            return dict(report, status="truncated")
+        values = tracker.record()
+        tracker.update(values)
+        if not lock.update(values):
+            return dict(report, status="truncated")
+        soft += [soft_decision(values[1].real, tracker.amplitude), soft_decision(values[3].imag, tracker.amplitude)]
+    bits = model.viterbi(np.array(soft, dtype=float), 0, 46)
+    word, crc = header_fields(bits)
+    report["header"] = word
+    if not header_valid(word, crc, max_depth):
+        return dict(report, status="hdr_fail")
+
+    # Payload
+    rate = word >> 29
+    rs_code = (word >> 28) & 1
+    kprime = (word >> 20) & 0xFF
+    depth = ((word >> 17) & 7) + 1
+    t = 8 if rs_code else 16
+    coded, symbols = payload_symbols(rate, 8 * depth * (kprime + 2 * t) + 6)
+    soft = []
+    for _ in range(symbols):
+        if not tracker.fits():
+            return dict(report, status="truncated")
+        values = tracker.record()
+        tracker.update(values)
+        if not lock.update(values):
+            return dict(report, status="truncated")
+        soft += [soft_decision(values[1].real, tracker.amplitude), soft_decision(values[3].imag, tracker.amplitude)]
+    delivered, corrected = decode_payload(np.array(soft[:coded], dtype=float), rate, rs_code, kprime, depth)
+    status = "rs_fail" if 0xFF in corrected else "ok"
+    return dict(report, status=status, bytes=delivered, corrected=corrected)

@@ -1,0 +1,192 @@
+#!/usr/bin/env python3
+"""Run the floating-point receiver on the bursts a testbench run dumped and compare outcomes."""
+import argparse
+import os
+import sys
+from multiprocessing import Pool
+
+import numpy as np
+
+import bdm_model as model
+import bdm_receiver
+
+OUTCOMES = ["ok", "rs_fail", "hdr_fail", "truncated", "no report", "bad payload"]
+NO_REPORT = 4
+BAD_PAYLOAD = 5
+TOA_WINDOW = 256.0
+TARGET_PER = 0.01
+TARGET_DB = 0.5
+
+
+def read_samples(text):
+    words = np.frombuffer(bytes.fromhex(text), dtype=">u4").astype(np.int64)
+    rail_i = words & 0xFFF
+    rail_q = (words >> 16) & 0xFFF
+    rail_i = np.where(rail_i >= 2048, rail_i - 4096, rail_i)
+    rail_q = np.where(rail_q >= 2048, rail_q - 4096, rail_q)
+    return rail_i + 1j * rail_q
+
+
+def read_run(directory):
+    """Bursts of one run with the block's outcome of each."""
+    names = ("id", "channel", "rate", "rs_code", "kprime", "depth", "noise_free", "esn0_qdb", "amplitude",
+             "threshold", "acq_bins", "uw", "freq_micro", "timing_step", "lead", "first_index")
+    bursts = {}
+    with open(os.path.join(directory, "per_bursts.txt")) as handle:
+        lines = handle.read().split("\n")
+    for index in range(0, len(lines) - 2, 3):
+        fields = lines[index].split()
+        if not fields or fields[0] != "burst":
+            continue
+        burst = dict(zip(names, map(int, fields[1:17])))
+        burst["toa_true"] = float(fields[17])
+        burst["data"] = list(bytes.fromhex(lines[index + 1].strip()))
+        burst["samples"] = lines[index + 2].strip()
+        burst["run"] = directory
+        bursts[burst["id"]] = burst
+    with open(os.path.join(directory, "per_results.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields:
+                bursts[int(fields[0])]["rtl"] = int(fields[1])
+    missing = [b for b in bursts.values() if "rtl" not in b]
+    if missing:
+        raise SystemExit(f"FAIL per: {directory} has {len(missing)} bursts without a block outcome")
+    return list(bursts.values())
+
+
+def model_outcome(burst, max_depth=8):
+    samples = read_samples(burst["samples"])
+    report = bdm_receiver.receive(samples, burst["threshold"], burst["acq_bins"], burst["uw"], max_depth)
+    if report is None:
+        return NO_REPORT
+    if abs(16.0 * burst["first_index"] + report["toa"] - burst["toa_true"]) > TOA_WINDOW:
+        return NO_REPORT
+    if report["status"] != "ok":
+        return bdm_receiver.STATUS_NAMES.index(report["status"])
+    return 0 if report["bytes"] == burst["data"] else BAD_PAYLOAD
+
+
+def run_model(bursts, processes):
+    with Pool(processes) as pool:
+        results = pool.map(model_outcome, bursts, chunksize=4)
+    for burst, result in zip(bursts, results):
+        burst["model"] = result
+
+
+def crossing(points):
+    """Es/N0 in dB where a logistic curve fitted to (Es/N0, failures, bursts) by maximum
+    likelihood passes the target PER, or None if the points do not bracket it."""
+    esn0 = np.array([p[0] for p in points])
+    failures = np.array([p[1] for p in points], dtype=float)
+    count = np.array([p[2] for p in points], dtype=float)
+    rate = failures / count
+    if not (rate > TARGET_PER).any() or not (rate <= TARGET_PER).any():
+        return None
+    centres = np.arange(esn0.min() - 3.0, esn0.max() + 3.0, 0.01)
+    widths = np.exp(np.linspace(np.log(0.02), np.log(3.0), 120))
+    centre, width = np.meshgrid(centres, widths, indexing="ij")
+    argument = (esn0[None, None, :] - centre[..., None]) / width[..., None]
+    log_fail = -np.logaddexp(0.0, argument)
+    log_pass = -np.logaddexp(0.0, -argument)
+    likelihood = (failures * log_fail + (count - failures) * log_pass).sum(axis=-1)
+    best = np.unravel_index(np.argmax(likelihood), likelihood.shape)
+    return centres[best[0]] + widths[best[1]] * np.log(1.0 / TARGET_PER - 1.0)
+
+
+def table(rows, header):
+    widths = [max(len(str(row[c])) for row in rows + [header]) for c in range(len(header))]
+    rule = "  ".join("=" * w for w in widths)
+    lines = [rule, "  ".join(str(h).ljust(w) for h, w in zip(header, widths)), rule]
+    lines += ["  ".join(str(v).ljust(w) for v, w in zip(row, widths)) for row in rows]
+    return "\n".join(lines + [rule])
+
+
+def agreement(bursts):
+    both = sum(b["rtl"] != 0 and b["model"] != 0 for b in bursts)
+    rtl_only = sum(b["rtl"] != 0 and b["model"] == 0 for b in bursts)
+    model_only = sum(b["rtl"] == 0 and b["model"] != 0 for b in bursts)
+    return both, rtl_only, model_only
+
+
+def compare_per(bursts, output):
+    points = {}
+    for burst in bursts:
+        points.setdefault((burst["rate"], burst["esn0_qdb"]), []).append(burst)
+    rows = []
+    for (rate, qdb), group in sorted(points.items()):
+        both, rtl_only, model_only = agreement(group)
+        rows.append((model.RATE_LABEL[rate], f"{qdb / 4:.2f}", len(group), both + rtl_only, both + model_only,
+                     rtl_only, model_only))
+    lines = ["Packet error rate per point", "",
+             table(rows, ("Rate", "Es/N0 dB", "Bursts", "Block fails", "Model fails", "Block only",
+                          "Model only")), ""]
+    summary = []
+    verdict = True
+    for rate in range(5):
+        groups = [(qdb / 4.0, group) for (r, qdb), group in sorted(points.items()) if r == rate]
+        if not groups:
+            continue
+        rtl = crossing([(e, sum(b["rtl"] != 0 for b in g), len(g)) for e, g in groups])
+        ours = crossing([(e, sum(b["model"] != 0 for b in g), len(g)) for e, g in groups])
+        if rtl is None or ours is None:
+            verdict = False
+            summary.append((model.RATE_LABEL[rate], "n/a" if rtl is None else f"{rtl:.2f}",
+                            "n/a" if ours is None else f"{ours:.2f}", "not bracketed"))
+            continue
+        difference = rtl - ours
+        verdict &= abs(difference) <= TARGET_DB
+        summary.append((model.RATE_LABEL[rate], f"{rtl:.2f}", f"{ours:.2f}", f"{difference:+.2f}"))
+    lines += ["1 % PER crossing", "", table(summary, ("Rate", "Block dB", "Model dB", "Difference dB"))]
+    text = "\n".join(lines)
+    print(text)
+    if output:
+        with open(output, "w") as handle:
+            handle.write(text + "\n")
+    if not summary:
+        verdict = False
+    return verdict
+
+
+def compare_counts(bursts, label):
+    """Failure counts of the block against the model on the same bursts. The block may fail a
+    burst the model decodes now and then, but not much more often than the model fails."""
+    both, rtl_only, model_only = agreement(bursts)
+    rtl = both + rtl_only
+    ours = both + model_only
+    limit = 2 * ours + 2
+    print(f"{label}: {len(bursts)} bursts, block {rtl} failed, model {ours} failed, {rtl_only} only by the block, "
+          f"{model_only} only by the model (limit {limit})")
+    for burst in bursts:
+        if burst["rtl"] != burst["model"]:
+            print(f"  burst {burst['id']} rate {burst['rate']} Es/N0 {burst['esn0_qdb'] / 4:.2f} dB "
+                  f"f {burst['freq_micro']} ppm timing {burst['timing_step']}: block {OUTCOMES[burst['rtl']]}, "
+                  f"model {OUTCOMES[burst['model']]}")
+    return len(bursts) > 0 and rtl <= limit
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("mode", choices=["per", "counts"])
+    parser.add_argument("runs", nargs="+", help="test directories holding per_bursts.txt and per_results.txt")
+    parser.add_argument("--out", help="file for the PER tables")
+    parser.add_argument("--noisy-only", action="store_true", help="counts: only bursts with noise below 10 dB")
+    parser.add_argument("--processes", type=int, default=3)
+    args = parser.parse_args()
+    bursts = [burst for run in args.runs for burst in read_run(run)]
+    if args.noisy_only:
+        bursts = [b for b in bursts if not b["noise_free"] and b["esn0_qdb"] < 40]
+    if not bursts:
+        print("FAIL per: no bursts to compare")
+        return 1
+    run_model(bursts, args.processes)
+    if args.mode == "per":
+        passed = compare_per(bursts, args.out)
+    else:
+        passed = compare_counts(bursts, " ".join(args.runs))
+    print(f"{'PASS' if passed else 'FAIL'} model comparison {args.mode}")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
