@@ -74,7 +74,7 @@ formal:
 
 # Tests
 
-test: unit top
+test: unit top model-compare
 
 unit: $(addprefix unit-,$(UNITS))
 
@@ -135,6 +135,50 @@ top-rs:
 	cat $(OUT)/tbcheck/codewords.txt $(addsuffix /codewords.txt,$(addprefix $(OUT)/tests/,$(TOP_TESTS))) > $(OUT)/codewords.txt
 	$(PYTHON) dv/model/check_rs.py $(OUT)/codewords.txt --decodes $(OUT)/tbcheck/decodes.txt | tee $(OUT)/rs.log
 	grep -q "^PASS" $(OUT)/rs.log
+
+# Packet error rate
+
+# Every point runs the top-level testbench on all channels at one inner rate and Es/N0, then the
+# floating-point receiver demodulates the same samples. Points are rate_qdb, Es/N0 in 0.25 dB.
+PER_BURSTS ?= 96
+PER_JOBS ?= 3
+PER_POINTS ?= $(foreach q,8 12 16 20 24,0_$(q)) $(foreach q,10 12 14 16 20,1_$(q)) \
+  $(foreach q,14 16 18 20 24,2_$(q)) $(foreach q,18 20 22 24 28,3_$(q)) $(foreach q,22 24 26 28 32,4_$(q))
+PER_OUT := $(OUT)/per
+
+.PHONY: per model-compare
+
+per: $(OUT)/tb/obj/tb_top
+	rm -rf $(PER_OUT) && mkdir -p $(PER_OUT)
+	printf '%s\n' $(PER_POINTS) | xargs -P $(PER_JOBS) -I{} $(MAKE) --no-print-directory run-per-{}; \
+	  status=$$?; \
+	  $(PYTHON) dv/model/per.py per $(addprefix $(PER_OUT)/,$(PER_POINTS)) --out $(PER_OUT)/results.txt && \
+	  test $$status -eq 0
+
+run-per-%:
+	mkdir -p $(PER_OUT)/$*
+	cd $(PER_OUT)/$* && $(CURDIR)/$(OUT)/tb/obj/tb_top +verilator+rand+reset+2 +verilator+seed+$(SEED)$(subst _,,$*) \
+	  +test=per +rate=$(word 1,$(subst _, ,$*)) +esn0=$(word 2,$(subst _, ,$*)) +bursts=$(PER_BURSTS) > sim.log 2>&1; \
+	  grep -h "^PER\|^PASS\|^FAIL" sim.log
+	grep -q "^PASS" $(PER_OUT)/$*/sim.log
+
+# The block against the floating-point receiver on the noisy bursts these tests dumped. A test in
+# the known-issue list prints its verdict without deciding make test.
+MODEL_TESTS := per_short sweep
+
+model-compare:
+	status=0; \
+	  for test in $(MODEL_TESTS); do \
+	    $(PYTHON) dv/model/per.py counts --noisy-only $(OUT)/tests/$$test > $(OUT)/tests/$$test/model.log 2>&1; \
+	    verdict=$$(grep -h -E "^(PASS|FAIL)" $(OUT)/tests/$$test/model.log || echo "FAIL no verdict"); \
+	    if echo " $(KNOWN_TESTS) " | grep -q " $$test "; then \
+	      echo "KNOWN ISSUE $$test against the model: $$verdict"; \
+	    else \
+	      echo "$$test against the model: $$verdict"; \
+	      echo "$$verdict" | grep -q "^PASS" || status=1; \
+	    fi; \
+	  done; \
+	  test $$status -eq 0
 
 # Coverage
 

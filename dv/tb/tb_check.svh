@@ -121,7 +121,7 @@ class tb_scoreboard;
                             wanted));
   endfunction
 
-  function void check(tb_report r);
+  virtual function void check(tb_report r);
     tb_expect e;
     tb_burst b;
     bit [31:0] header;

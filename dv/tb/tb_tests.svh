@@ -1,5 +1,7 @@
 // Top-level tests
 
+`include "tb_tests_per.svh"
+
 class tb_tests;
 
   tb_env env;
@@ -43,6 +45,10 @@ class tb_tests;
       "toa_rms": toa_rms();
       "registers": registers();
       "full_load": full_load();
+      "per", "per_short", "sweep": begin
+        tb_per_tests extra = new(env);
+        extra.run(name);
+      end
       default: env.fail_now({"unknown test ", name});
     endcase
     env.finish();
