@@ -203,8 +203,47 @@ Two tests are too long for CI and run by name (``make top-<name>``).
 
 Still planned are the worst-case latency test (every channel ending together at 64 ksym/s with
 I = 8, too long to simulate in real time), disables at random points including the FFT wait, a
-``hdr_fail`` burst run alone and under load with a bit-identical report for the next burst, and
-the packet error rate comparison against the NumPy model.
+``hdr_fail`` burst run alone and under load with a bit-identical report for the next burst.
+
+Tests against the floating-point receiver
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take whatever the block reports and record one outcome per burst. A burst counts as
+good only when its report says ``ok`` and every byte is right. A report belongs to the oldest
+burst of its channel whose true TOA lies within four symbols of the reported one, and a burst
+that gets no such report counts as an error. Each test writes every burst to ``per_bursts.txt``
+(its parameters, its data bytes and the exact 12-bit samples the driver sent) and the block's
+outcomes to ``per_results.txt``. ``dv/model/per.py`` then runs the floating-point receiver on
+the same samples, so block and model are compared burst for burst.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``sweep``
+     - 36 bursts on four channels at 64, 512, 128 and 256 ksym/s with ``ACQ_RANGE`` at 12.5 % of
+       the symbol rate, twelve each noise-free, at 10 dB and at 6 dB. Within each level the
+       frequency sits on both edges of the range, at zero and at random points, and the timing
+       offset steps through a whole symbol. Random inner rate, RS(255,223), k' from 8 to 48
+     - noise-free and 10 dB bursts must end ``ok`` with every byte right. At 6 dB the block may
+       fail at most 2 m + 2 bursts, where m is the model's failure count on the same bursts
+   * - ``per_short``
+     - 16 bursts at rate 1/2 and 3 dB and 16 at rate 7/8 and 7 dB, RS(255,223) with k' = 64,
+       I = 1, spread over every channel
+     - the block may fail at most 2 m + 2 bursts, as above
+   * - ``per``
+     - one inner rate and Es/N0 on every channel, set by ``+rate=``, ``+esn0=`` (0.25 dB steps),
+       ``+bursts=`` and ``+kprime=``, otherwise drawn as in ``per_short``
+     - none by itself, ``make per`` compares the PER curves
+
+Every burst of these tests has a random carrier phase, timing offset and UW select, and each
+channel keeps one amplitude range (160 to 850 LSB, 12.5 % wide) so that its detection threshold
+suits all its bursts. ``per_short`` is in ``top_tests.txt`` and ``sweep`` in the known-issue list.
+``make test`` runs both with the other top-level tests and then ``make model-compare``, which runs
+``per.py counts`` on their noisy bursts. ``per`` runs only under ``make per`` (see Packet error
+rate).
 
 Cover points
 ------------
@@ -368,10 +407,41 @@ random decodes with up to t + 3 errors, are checked against ``reedsolo`` and ``g
 Floating-point model
 --------------------
 
-``dv/model/bdm_model.py`` holds the transmitter, the channelizer and a receiver in floating point.
-The receiver takes the coarse frequency from the same 128-point FFT over the preamble, finds the
-UW by correlation at every sample with parabolic interpolation, tracks the carrier with a
-decision-directed OQPSK loop, interpolates with cubic Lagrange weights, quantizes soft values to
-4 bits and decodes with a soft Viterbi decoder and ``reedsolo``. It takes the header fields as
-known and does not model energy detection or the timing loop. ``--mcrb`` prints the TOA bound,
-``--toa`` the model's own TOA spread, and ``--per RATE`` sweeps the packet error rate.
+``dv/model/bdm_model.py`` holds the transmitter, the channelizer, the channel codes and the TOA
+bound. ``dv/model/bdm_receiver.py`` is a receiver for one channel written from the design pages.
+It takes a stretch of 12-bit samples and goes through the same steps as the block:
+
+- energy detection on groups of four samples and the detection point D, with the immediate
+  re-detection after a failed peak test,
+- the 128-point FFT of the preamble sums, the peak within ``ACQ_RANGE``, the parabola and the
+  peak test,
+- cubic Farrow interpolation at tau - 1 to tau + 3 and the carrier NCO, with the quadrant, phase,
+  pull-in and settle gears, the two-block preamble frequency estimate loaded at symbol 96 and the
+  hold until the UW,
+- the UW search on four timing phases with the 5-bit window, the in-phase metrics for the
+  candidate and its confirmation, the parabola through the complex metrics with its bias table,
+  the rotation and the residual angle,
+- the TOA, the timing preset and the phase turn, then the entry and track gears and the
+  early-late timing loop,
+- the lock detector, the header with its CRC and field checks, 4-bit soft decisions, the
+  depunctured soft Viterbi decoder (vectorized over the 64 states) and ``reedsolo``.
+
+Everything is computed in double precision. We keep the block's normalization of the loop errors
+by the leading one of the amplitude (with the CORDIC gain), because it sets the loop gains, but
+not its word widths, CORDIC iterations or tables. The Es/N0 estimator is not modelled. Where the
+design pages leave a detail open we chose as follows, so a mismatch with the block should be
+looked for here first:
+
+- The lock detector's level and surplus start as plain means and are compared with their
+  limits only once their 32-symbol and 128-symbol windows are full.
+- The quadrant turn is 0 to 3 quarter cycles and counts fully in the correction C. Symbol 0 is
+  summed into block A with the correction it was derotated with, before the turn.
+- The 5-bit window puts the symbol amplitude at 7.5 steps, so the UW threshold is 480.
+
+Note that with this reading the preamble frequency estimate depends on the starting phase. On
+noise-free preambles at zero and 0.05 cycle per symbol the loaded frequency is off by 0 to
+4.8e-4 cycle per symbol, the largest errors after a turn of three quarters, because symbol 0 then
+lies a quarter cycle away from the other points of block A.
+
+``bdm_model.py --mcrb`` prints the TOA bound, ``--toa`` the model's own TOA spread, and
+``--per RATE`` sweeps the packet error rate of the model alone.

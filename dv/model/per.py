@@ -49,6 +49,7 @@ def read_run(directory):
             fields = line.split()
             if fields:
                 bursts[int(fields[0])]["rtl"] = int(fields[1])
+                bursts[int(fields[0])]["rtl_toa"] = float(fields[2])
     missing = [b for b in bursts.values() if "rtl" not in b]
     if missing:
         raise SystemExit(f"FAIL per: {directory} has {len(missing)} bursts without a block outcome")
@@ -56,22 +57,25 @@ def read_run(directory):
 
 
 def model_outcome(burst, max_depth=8):
+    """Outcome and TOA error in 1/64 symbol of the floating-point receiver."""
     samples = read_samples(burst["samples"])
     report = bdm_receiver.receive(samples, burst["threshold"], burst["acq_bins"], burst["uw"], max_depth)
     if report is None:
-        return NO_REPORT
-    if abs(16.0 * burst["first_index"] + report["toa"] - burst["toa_true"]) > TOA_WINDOW:
-        return NO_REPORT
+        return NO_REPORT, None
+    error = 16.0 * burst["first_index"] + report["toa"] - burst["toa_true"]
+    if abs(error) > TOA_WINDOW:
+        return NO_REPORT, None
     if report["status"] != "ok":
-        return bdm_receiver.STATUS_NAMES.index(report["status"])
-    return 0 if report["bytes"] == burst["data"] else BAD_PAYLOAD
+        return bdm_receiver.STATUS_NAMES.index(report["status"]), error
+    return (0 if report["bytes"] == burst["data"] else BAD_PAYLOAD), error
 
 
 def run_model(bursts, processes):
     with Pool(processes) as pool:
         results = pool.map(model_outcome, bursts, chunksize=4)
-    for burst, result in zip(bursts, results):
-        burst["model"] = result
+    for burst, (outcome, error) in zip(bursts, results):
+        burst["model"] = outcome
+        burst["model_toa"] = error
 
 
 def crossing(points):
@@ -109,6 +113,11 @@ def agreement(bursts):
     return both, rtl_only, model_only
 
 
+def breakdown(bursts, side):
+    counts = [sum(b[side] == outcome for b in bursts) for outcome in range(len(OUTCOMES))]
+    return ", ".join(f"{count} {OUTCOMES[outcome]}" for outcome, count in enumerate(counts) if outcome and count) or "-"
+
+
 def compare_per(bursts, output):
     points = {}
     for burst in bursts:
@@ -117,10 +126,10 @@ def compare_per(bursts, output):
     for (rate, qdb), group in sorted(points.items()):
         both, rtl_only, model_only = agreement(group)
         rows.append((model.RATE_LABEL[rate], f"{qdb / 4:.2f}", len(group), both + rtl_only, both + model_only,
-                     rtl_only, model_only))
+                     rtl_only, model_only, breakdown(group, "rtl"), breakdown(group, "model")))
     lines = ["Packet error rate per point", "",
              table(rows, ("Rate", "Es/N0 dB", "Bursts", "Block fails", "Model fails", "Block only",
-                          "Model only")), ""]
+                          "Model only", "Block outcomes", "Model outcomes")), ""]
     summary = []
     verdict = True
     for rate in range(5):
@@ -157,6 +166,12 @@ def compare_counts(bursts, label):
     limit = 2 * ours + 2
     print(f"{label}: {len(bursts)} bursts, block {rtl} failed, model {ours} failed, {rtl_only} only by the block, "
           f"{model_only} only by the model (limit {limit})")
+    toa = [(b["rtl_toa"], b["model_toa"]) for b in bursts if b["rtl"] != NO_REPORT and b["model_toa"] is not None]
+    if toa:
+        toa = np.array(toa)
+        print(f"TOA error in 1/64 symbol over {len(toa)} bursts: block RMS {np.sqrt(np.mean(toa[:, 0] ** 2)):.2f}, "
+              f"model RMS {np.sqrt(np.mean(toa[:, 1] ** 2)):.2f}, "
+              f"RMS difference {np.sqrt(np.mean((toa[:, 0] - toa[:, 1]) ** 2)):.2f}")
     for burst in bursts:
         if burst["rtl"] != burst["model"]:
             print(f"  burst {burst['id']} rate {burst['rate']} Es/N0 {burst['esn0_qdb'] / 4:.2f} dB "
