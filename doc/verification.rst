@@ -418,7 +418,7 @@ It takes a stretch of 12-bit samples and goes through the same steps as the bloc
 - cubic Farrow interpolation at tau - 1 to tau + 3 and the carrier NCO, with the quadrant, phase,
   pull-in and settle gears, the two-block preamble frequency estimate loaded at symbol 96 and the
   hold until the UW,
-- the UW search on four timing phases with the 5-bit window, the in-phase metrics for the
+- the UW search on four timing phases with the 6-bit window, the in-phase metrics for the
   candidate and its confirmation, the parabola through the complex metrics with its bias table,
   the rotation and the residual angle,
 - the TOA, the timing preset and the phase turn, then the entry and track gears and the
@@ -436,7 +436,7 @@ looked for here first:
   limits only once their 32-symbol and 128-symbol windows are full.
 - The quadrant turn is 0 to 3 quarter cycles and counts fully in the correction C. Symbol 0 is
   summed into block A with the correction it was derotated with, before the turn.
-- The 5-bit window puts the symbol amplitude at 7.5 steps, so the UW threshold is 480.
+- The 6-bit window puts the symbol amplitude at 15 steps, so the UW threshold is 960.
 
 Note that with this reading the preamble frequency estimate depends on the starting phase. On
 noise-free preambles at zero and 0.05 cycle per symbol the loaded frequency is off by 0 to

@@ -32,8 +32,9 @@ ERROR_LIMIT = 2.0 ** 16
 
 # Frame sync
 LEVEL_SYMBOLS = 96
-WINDOW_AMPLITUDE = 7.5
-WINDOW_LIMIT = 15
+WINDOW_AMPLITUDE = 15.0
+WINDOW_LIMIT = 31
+UW_OFFSET_LIMIT = 63.0 / 64.0
 FIRST_VISIT = 64
 LAST_VISIT = 264
 
@@ -53,18 +54,18 @@ def uw_bits(uw_select):
     return a, b
 
 
-def parabola(minus, centre, plus):
+def parabola(minus, centre, plus, limit=0.5):
     curvature = 2.0 * centre - minus - plus
-    if curvature <= 0.0 or abs(plus - minus) > curvature:
-        return 0.5 if plus > minus else -0.5
+    if curvature <= 0.0 or abs(plus - minus) > 2.0 * limit * curvature:
+        return limit if plus > minus else -limit
     return (plus - minus) / (2.0 * curvature)
 
 
 def _uw_bias_table():
     # A parabola through a raised cosine sampled at T/4 is biased. We map its estimate back to
-    # the true offset by inverting the curve on a fine grid.
-    true_offset = np.linspace(-0.5, 0.5, 1001)
-    estimate = np.array([parabola(*model.raised_cosine((np.array([-1.0, 0.0, 1.0]) - x) / 4.0))
+    # the true offset by inverting the curve on a fine grid, out to a whole sample.
+    true_offset = np.linspace(-1.0, 1.0, 2001)
+    estimate = np.array([parabola(*model.raised_cosine((np.array([-1.0, 0.0, 1.0]) - x) / 4.0), limit=2.0)
                          for x in true_offset])
     return estimate, true_offset
 
@@ -243,7 +244,7 @@ class Tracker:
 # Frame sync
 
 class UwSearch:
-    """Four timing phases per visit on the 5-bit window, in-phase metrics for the choice and
+    """Four timing phases per visit on the 6-bit window, in-phase metrics for the choice and
     quadrature metrics for the fine timing and the residual angle."""
 
     def __init__(self, uw_select):
@@ -251,7 +252,6 @@ class UwSearch:
         self.level = 0.0
         self.rail_i = []
         self.rail_q = []
-        self.ahead = []
         self.carry = 0.0
         self.taus = []
 
@@ -269,7 +269,6 @@ class UwSearch:
         self.rail_i += [self.carry] + [quantize(values[m].real) for m in range(3)]
         self.rail_q += [quantize(values[m].imag) for m in range(1, 5)]
         self.carry = quantize(values[3].real)
-        self.ahead.append(quantize(values[4].real))
         self.taus.append(tau)
 
     def metrics(self):
@@ -298,9 +297,6 @@ class UwSearch:
             y[0, p] = window(rail_q, a, p - 2) - window(rail_i, b, p + 2)
             m[1, p] = window(rail_q, a, p - 4) - window(rail_i, b, p)
             y[1, p] = -(window(rail_i, a, p - 2) + window(rail_q, b, p - 2))
-
-        # The I value at tau + 3 of the current record stands in for the next record's tau - 1
-        y[0, 3] -= b[last] * (np.array(self.ahead) - strided(rail_i, 5))
         return m, y
 
     def find(self):
@@ -325,7 +321,7 @@ class UwSearch:
             minus = complex_metric(4 * visit + phase - 1)
             plus = complex_metric(4 * visit + phase + 1)
             products = [(centre.conjugate() * other).real for other in (minus, centre, plus)]
-            estimate = parabola(*products)
+            estimate = parabola(*products, limit=UW_OFFSET_LIMIT)
             offset = float(np.interp(estimate, *UW_BIAS))
             return visit, alignment, phase, sign, offset, math.atan2(centre.imag, centre.real)
         return None
