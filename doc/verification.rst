@@ -416,13 +416,13 @@ It takes a stretch of 12-bit samples and goes through the same steps as the bloc
 - the 128-point FFT of the preamble sums, the peak within ``ACQ_RANGE``, the parabola and the
   peak test,
 - cubic Farrow interpolation at tau - 1 to tau + 3 and the carrier NCO, with the quadrant, phase,
-  pull-in and settle gears, the two-block preamble frequency estimate loaded at symbol 96 and the
-  hold until the UW,
+  pull-in and settle gears, the hold from symbol 96 and the two-block preamble frequency estimate
+  loaded at symbol 97,
 - the UW search on four timing phases with the 6-bit window, the in-phase metrics for the
   candidate and its confirmation, the parabola through the complex metrics with its bias table,
   the rotation and the residual angle,
-- the TOA, the timing preset and the phase turn, then the entry and track gears and the
-  early-late timing loop,
+- the TOA, the timing preset and the phase turn, then the entry and recover gears on the
+  transition detector, the track gear and the early-late timing loop,
 - the lock detector, the header with its CRC and field checks, 4-bit soft decisions, the
   depunctured soft Viterbi decoder (vectorized over the 64 states) and ``reedsolo``.
 
@@ -434,14 +434,12 @@ looked for here first:
 
 - The lock detector's level and surplus start as plain means and are compared with their
   limits only once their 32-symbol and 128-symbol windows are full.
-- The quadrant turn is 0 to 3 quarter cycles and counts fully in the correction C. Symbol 0 is
-  summed into block A with the correction it was derotated with, before the turn.
 - The 6-bit window puts the symbol amplitude at 15 steps, so the UW threshold is 960.
 
-Note that with this reading the preamble frequency estimate depends on the starting phase. On
-noise-free preambles at zero and 0.05 cycle per symbol the loaded frequency is off by 0 to
-4.8e-4 cycle per symbol, the largest errors after a turn of three quarters, because symbol 0 then
-lies a quarter cycle away from the other points of block A.
+On noise-free preambles at zero and 0.05 cycle per symbol the model loads a frequency within
+5e-6 cycle per symbol of the truth for every starting phase. With block A on symbols 0 to 31, as
+an earlier version of the design had it, the error reached 4.8e-4 cycle per symbol after a
+quadrant turn of three quarters, because symbol 0 is measured before the turn.
 
 ``bdm_model.py --mcrb`` prints the TOA bound, ``--toa`` the model's own TOA spread, and
 ``--per RATE`` sweeps the packet error rate of the model alone.

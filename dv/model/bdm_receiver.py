@@ -16,14 +16,19 @@ TRACK_START = 544
 # Carrier gears in tracked symbols, gains as powers of two on the normalized error
 PHASE_GEAR_END = 16
 PULL_IN_END = 48
-LOAD_SYMBOL = 96
+HOLD_SYMBOL = 96
+LOAD_SYMBOL = 97
 BLOCK_SYMBOLS = 32
+BLOCK_A_FIRST = 1
+BLOCK_B_FIRST = 65
 ENTRY_SYMBOLS = 32
+RECOVER_END = 96
 GEARS = {
     "phase": (6, None),
     "pull_in": (5, 0),
     "settle": (4, -2),
-    "entry": (5, -1),
+    "entry": (6, None),
+    "recover": (6, -2),
     "track": (3, -3),
 }
 TIMING_GAINS = (5, -6)
@@ -153,6 +158,7 @@ class Tracker:
         self.amplitude = 0.0
         self.block_sums = [0j, 0j]
         self.correction_sums = [0.0, 0.0]
+        self.previous = (1.0, 1.0, 0.0)
 
     def tau(self):
         return self.base + 2 + self.mu
@@ -187,13 +193,12 @@ class Tracker:
             correction = self.phase - self.coarse_phase
             if k == 0:
                 self.quadrant(values[1])
-            elif k < LOAD_SYMBOL:
+            elif k < HOLD_SYMBOL:
                 self.carrier_step(error, "phase" if k < PHASE_GEAR_END else
                                   "pull_in" if k < PULL_IN_END else "settle")
             self.preamble_estimate(k, values[1], correction)
         else:
-            error = math.copysign(1.0, i_tau) * q_tau - math.copysign(1.0, q_half) * i_half
-            self.carrier_step(error, "entry" if self.after_uw < ENTRY_SYMBOLS else "track")
+            self.carrier_after_uw(values)
 
         # Timing runs only after the UW, otherwise the step is exactly one symbol
         move = 0.0
@@ -223,8 +228,32 @@ class Tracker:
             self.freq += scaled * 2.0 ** (freq_gain - 24)
         self.phase += scaled * 2.0 ** (phase_gain - 24)
 
+    def carrier_after_uw(self, values):
+        i_tau, q_tau = values[1].real, values[1].imag
+        q_half = values[3].imag
+        a = math.copysign(1.0, i_tau)
+        b = math.copysign(1.0, q_half)
+        previous_a, previous_b, previous_i_half = self.previous
+        self.previous = (a, b, values[3].real)
+        j = self.after_uw
+        if j >= RECOVER_END:
+            self.carrier_step(a * q_tau - b * values[3].real, "track")
+            return
+
+        # Transition detector, the I term one symbol late. The first symbol is skipped because
+        # frame sync has just turned the NCO.
+        error = 0.0
+        if j > 0:
+            error = ((previous_b != b) * a * q_tau
+                     - (previous_a != a) * previous_b * previous_i_half)
+        self.carrier_step(error, "entry" if j < ENTRY_SYMBOLS else "recover")
+
     def preamble_estimate(self, k, point, correction):
-        block = 0 if k < BLOCK_SYMBOLS else 1 if 2 * BLOCK_SYMBOLS <= k < LOAD_SYMBOL else None
+        block = None
+        if BLOCK_A_FIRST <= k < BLOCK_A_FIRST + BLOCK_SYMBOLS:
+            block = 0
+        elif BLOCK_B_FIRST <= k < BLOCK_B_FIRST + BLOCK_SYMBOLS:
+            block = 1
         if block is not None:
             self.block_sums[block] += point
             self.correction_sums[block] += correction

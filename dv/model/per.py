@@ -113,6 +113,14 @@ def agreement(bursts):
     return both, rtl_only, model_only
 
 
+def outside(groups, side):
+    """Where the crossing lies when the points do not bracket it."""
+    rates = [sum(b[side] != 0 for b in group) / len(group) for _, group in groups]
+    if min(rates) > TARGET_PER:
+        return f"above {groups[-1][0]:.2f}"
+    return f"below {groups[0][0]:.2f}"
+
+
 def breakdown(bursts, side):
     counts = [sum(b[side] == outcome for b in bursts) for outcome in range(len(OUTCOMES))]
     return ", ".join(f"{count} {OUTCOMES[outcome]}" for outcome, count in enumerate(counts) if outcome and count) or "-"
@@ -140,8 +148,8 @@ def compare_per(bursts, output):
         ours = crossing([(e, sum(b["model"] != 0 for b in g), len(g)) for e, g in groups])
         if rtl is None or ours is None:
             verdict = False
-            summary.append((model.RATE_LABEL[rate], "n/a" if rtl is None else f"{rtl:.2f}",
-                            "n/a" if ours is None else f"{ours:.2f}", "not bracketed"))
+            summary.append((model.RATE_LABEL[rate], outside(groups, "rtl") if rtl is None else f"{rtl:.2f}",
+                            outside(groups, "model") if ours is None else f"{ours:.2f}", "not bracketed"))
             continue
         difference = rtl - ours
         verdict &= abs(difference) <= TARGET_DB
