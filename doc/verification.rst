@@ -245,6 +245,56 @@ suits all its bursts. ``per_short`` is in ``top_tests.txt`` and ``sweep`` in the
 ``per.py counts`` on their noisy bursts. ``per`` runs only under ``make per`` (see Packet error
 rate).
 
+Packet error rate
+~~~~~~~~~~~~~~~~~
+
+``make per BUILD=small`` runs ``per`` at five Es/N0 points for each inner rate (``PER_POINTS``,
+``PER_BURSTS`` bursts per point, ``PER_JOBS`` simulations at once) and then ``per.py per``, which
+runs the model on every dumped burst. For the block and for the model it fits a logistic curve in
+Es/N0 to each rate's outcomes by maximum likelihood and reads the 1 % crossing from the fit. The
+target is a difference of at most 0.5 dB at every inner rate. When no point of a rate lies at or
+below 1 %, or none above it, the crossing is reported as outside the grid and the target fails.
+The tables also go to ``build/<build>/per/results.txt``.
+
+The run below, ``make per BUILD=small SEED=11 PER_BURSTS=80 PER_JOBS=2``, took 55 minutes with
+two simulations at once and fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Inner rate
+     - Block, 1 % crossing
+     - Model, 1 % crossing
+     - Difference
+   * - 1/2
+     - above 6.0 dB
+     - 3.31 dB
+     - more than 2.7 dB
+   * - 2/3
+     - above 5.0 dB
+     - 4.05 dB
+     - more than 0.9 dB
+   * - 3/4
+     - above 6.0 dB
+     - 4.92 dB
+     - more than 1.1 dB
+   * - 5/6
+     - 6.48 dB
+     - 6.30 dB
+     - +0.18 dB
+   * - 7/8
+     - 6.96 dB
+     - 6.68 dB
+     - +0.28 dB
+
+Where the decoders limit the error rate both receivers fail nearly the same bursts, mostly with
+``rs_fail``. For example rate 5/6 at 5 dB failed 34 of 80 bursts in the block and 32 in the
+model, and rate 2/3 at 3 dB failed 29 and 31. Above that region the block keeps a floor that the
+model does not have. From 4 to 6 dB the block failed 1 to 6 bursts of 80 at rates 1/2 to 3/4,
+nearly all as ``hdr_fail`` after a UW was found or as a missed UW (no report), while the model
+failed none at rate 1/2 from 4 dB, one at rate 2/3 at 4 dB and none at rate 3/4 from 5 dB. This
+is the carrier problem listed in the known issues.
+
 Cover points
 ------------
 

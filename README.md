@@ -75,6 +75,7 @@ register header for firmware is `sw/include/sw_bdm_regs.h`.
 | Full load, every channel at 512 ksym/s in real time | no sample dropped, worst report latency 1,003 cycles, small build | `make top-full_load BUILD=small SEED=11` |
 | Report latency | worst 499 cycles in `clean`, every burst checked against 23,000 | `make top-clean BUILD=small SEED=11` |
 | TOA RMS error at 10 dB, 64 bursts | 1.394/64 symbol against 1.430/64 (1.5 x MCRB) | `make top-toa_rms BUILD=small SEED=11` (fails, see below) |
+| PER 1 % crossing, block against the floating-point receiver on the same bursts | within 0.18 dB at rate 5/6 and 0.28 dB at 7/8, not reached by 5 or 6 dB in the block at rates 1/2 to 3/4 | `make per BUILD=small SEED=11 PER_BURSTS=80 PER_JOBS=2` (fails, see below) |
 | Line and branch coverage of the RTL, unit and top-level tests merged | 99.3 % lines, 98.5 % branches, every unit above 90 %, small build | `make coverage BUILD=small SEED=11` |
 | Proofs | 6 proofs pass, one bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 23 killed, 1 waived, 6 survive | `make mutants` |
@@ -93,17 +94,20 @@ on the final RTL. Layout (`make pnr`) has not been run.
   UW the decision-directed loop does not pull it back at 6 to 10 dB. Such a burst decodes a wrong
   header or payload (`hdr_fail` or `rs_fail`). It was seen in about 2 bursts in 450 at 6 dB in a
   demodulator and frame sync harness, and in one of 64 clean 10 dB bursts in `toa_rms`.
+- The same fault keeps the block's packet error rate from reaching 1 % at rates 1/2, 2/3 and 3/4.
+  From 4 to 6 dB 1 to 6 bursts in 80 end as `hdr_fail` or without a report, where the
+  floating-point receiver decodes them, so the 0.5 dB PER target is met only at rates 5/6 and 7/8
+  (Verification, section Packet error rate). The offset sweep `sweep` fails on one 10 dB burst
+  reported as `hdr_fail` and runs in `make test` as a known issue.
 - `toa_rms` fails because of that burst, and its 10 dB TOA spread sits just inside the limit over
   64 bursts (above it over 24). The test runs in `make test` as a known issue
   (`dv/tests/known_issues.txt`) and does not decide the target.
 - At large frequency offsets (0.1 of the symbol rate) the Es/N0 estimate saturates near 15 dB,
   below the specification's 18 dB for bursts above 20 dB.
 - Not yet tested at the top level: the worst-case report latency (every channel ending together at
-  64 ksym/s with I = 8), a burst's report being bit-identical alone and under load, packet error
-  rate against the floating-point model, disables at random points of a burst, and the directed
-  cases for dropped samples, stopped samples and descriptor exhaustion.
-- The floating-point receiver in `dv/model` takes the header fields as known and models neither
-  energy detection nor the timing loop.
+  64 ksym/s with I = 8), a burst's report being bit-identical alone and under load, disables at
+  random points of a burst, and the directed cases for dropped samples, stopped samples and
+  descriptor exhaustion.
 - `make coverage BUILD=large` fails on one test-plan cover point: no report with interleave
   depth 5 came out of the tests with seed 11 (lines and branches were 99.3 % and 98.6 %). CI does
   not run coverage yet, because it takes about 16 minutes in the small build.
