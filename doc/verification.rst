@@ -249,9 +249,10 @@ With ``make top-sweep BUILD=small SEED=11`` every noise-free burst decodes, but 
 rate 1/2 ends as ``hdr_fail`` after its UW was found, so ``sweep`` fails. At 6 dB the block failed
 one of its twelve bursts (``hdr_fail`` at rate 5/6) and the model none. ``per_short`` passes with
 ``make top-per_short BUILD=small SEED=11``: the block failed one burst of 32 (``hdr_fail`` at
-rate 1/2 and 0.12 cycle per symbol) and the model none. Over these 44 noisy bursts the TOA errors
-of block and model differ by 0.72/64 symbol RMS, against 1.48/64 and 1.36/64 for the errors
-themselves, so the two receivers stamp the same bursts alike.
+rate 1/2 and 0.12 cycle per symbol) and the model none. Over these 44 noisy bursts
+(``per.py counts --noisy-only`` on both test folders) the TOA errors of block and model differ by
+0.72/64 symbol RMS, against 1.48/64 and 1.36/64 for the errors themselves, so the two receivers
+stamp the same bursts alike.
 
 Packet error rate
 ~~~~~~~~~~~~~~~~~
