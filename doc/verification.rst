@@ -304,6 +304,12 @@ nearly all as ``hdr_fail`` after a UW was found or as a missed UW (no report), w
 failed none at rate 1/2 from 4 dB, one at rate 2/3 at 4 dB and none at rate 3/4 from 5 dB. This
 is the carrier problem listed in the known issues.
 
+To place the block's crossings we added two points at 7 and 8 dB for rate 1/2 and 3/4 and at 6
+and 7 dB for rate 2/3 (``make run-per-0_28`` and so on, 80 bursts each, seed 11). The block then
+failed 1, 0, 1, 0, 0 and 1 of 80 bursts, all ``hdr_fail``, and the model none. Over the extended
+grid the fits give 6.55, 5.09 and 5.48 dB for the block, 3.24, 1.04 and 0.56 dB above the model.
+A floor of one failure in 80 up to 8 dB is no logistic tail, so these crossings are only a guide.
+
 Cover points
 ------------
 
