@@ -296,7 +296,7 @@ two simulations at once and fails the target.
      - 6.68 dB
      - +0.28 dB
 
-Where the decoders limit the error rate both receivers fail nearly the same bursts, mostly with
+Where the decoders limit the error rate both receivers fail about as many bursts, mostly with
 ``rs_fail``. For example rate 5/6 at 5 dB failed 34 of 80 bursts in the block and 32 in the
 model, and rate 2/3 at 3 dB failed 29 and 31. Above that region the block keeps a floor that the
 model does not have. From 4 to 6 dB the block failed 1 to 6 bursts of 80 at rates 1/2 to 3/4,
@@ -304,9 +304,10 @@ nearly all as ``hdr_fail`` after a UW was found or as a missed UW (no report), w
 failed none at rate 1/2 from 4 dB, one at rate 2/3 at 4 dB and none at rate 3/4 from 5 dB. This
 is the carrier problem listed in the known issues.
 
-To place the block's crossings we added two points at 7 and 8 dB for rate 1/2 and 3/4 and at 6
-and 7 dB for rate 2/3 (``make run-per-0_28`` and so on, 80 bursts each, seed 11). The block then
-failed 1, 0, 1, 0, 0 and 1 of 80 bursts, all ``hdr_fail``, and the model none. Over the extended
+To place the block's crossings we added two points per rate (``make run-per-0_28`` and so on, 80
+bursts each, seed 11). The block failed one burst of 80 at rate 1/2 and 7 dB, at rate 2/3 and
+6 dB and at rate 3/4 and 8 dB, each as ``hdr_fail``, and none at rate 1/2 and 8 dB, rate 2/3 and
+7 dB and rate 3/4 and 7 dB. The model failed none of them. Over the extended
 grid the fits give 6.55, 5.09 and 5.48 dB for the block, 3.24, 1.04 and 0.56 dB above the model.
 A floor of one failure in 80 up to 8 dB is no logistic tail, so these crossings are only a guide.
 
