@@ -203,8 +203,113 @@ Two tests are too long for CI and run by name (``make top-<name>``).
 
 Still planned are the worst-case latency test (every channel ending together at 64 ksym/s with
 I = 8, too long to simulate in real time), disables at random points including the FFT wait, a
-``hdr_fail`` burst run alone and under load with a bit-identical report for the next burst, and
-the packet error rate comparison against the NumPy model.
+``hdr_fail`` burst run alone and under load with a bit-identical report for the next burst.
+
+Tests against the floating-point receiver
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take whatever the block reports and record one outcome per burst. A burst counts as
+good only when its report says ``ok`` and every byte is right. A report belongs to the oldest
+burst of its channel whose true TOA lies within four symbols of the reported one, and a burst
+that gets no such report counts as an error. Each test writes every burst to ``per_bursts.txt``
+(its parameters, its data bytes and the exact 12-bit samples the driver sent) and the block's
+outcomes to ``per_results.txt``. ``dv/model/per.py`` then runs the floating-point receiver on
+the same samples, so block and model are compared burst for burst.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``sweep``
+     - 36 bursts on four channels at 64, 512, 128 and 256 ksym/s with ``ACQ_RANGE`` at 12.5 % of
+       the symbol rate, twelve each noise-free, at 10 dB and at 6 dB. Within each level the
+       frequency sits on both edges of the range, at zero and at random points, and the timing
+       offset steps through a whole symbol. Random inner rate, RS(255,223), k' from 8 to 48
+     - noise-free and 10 dB bursts must end ``ok`` with every byte right. At 6 dB the block may
+       fail at most 2 m + 2 bursts, where m is the model's failure count on the same bursts
+   * - ``per_short``
+     - 16 bursts at rate 1/2 and 3 dB and 16 at rate 7/8 and 7 dB, RS(255,223) with k' = 64,
+       I = 1, spread over every channel
+     - the block may fail at most 2 m + 2 bursts, as above
+   * - ``per``
+     - one inner rate and Es/N0 on every channel, set by ``+rate=``, ``+esn0=`` (0.25 dB steps),
+       ``+bursts=`` and ``+kprime=``, otherwise drawn as in ``per_short``
+     - none by itself, ``make per`` compares the PER curves
+
+Every burst of these tests has a random carrier phase, timing offset and UW select, and each
+channel keeps one amplitude range (160 to 850 LSB, 12.5 % wide) so that its detection threshold
+suits all its bursts. ``per_short`` is in ``top_tests.txt`` and ``sweep`` in the known-issue list.
+``make test`` runs both with the other top-level tests and then ``make model-compare``, which runs
+``per.py counts`` on their noisy bursts. ``per`` runs only under ``make per`` (see Packet error
+rate).
+
+With ``make top-sweep BUILD=small SEED=11`` every noise-free burst decodes, but one 10 dB burst at
+rate 1/2 ends as ``hdr_fail`` after its UW was found, so ``sweep`` fails. At 6 dB the block failed
+one of its twelve bursts (``hdr_fail`` at rate 5/6) and the model none. ``per_short`` passes with
+``make top-per_short BUILD=small SEED=11``: the block failed one burst of 32 (``hdr_fail`` at
+rate 1/2 and 0.12 cycle per symbol) and the model none. Over these 44 noisy bursts
+(``per.py counts --noisy-only`` on both test folders) the TOA errors of block and model differ by
+0.72/64 symbol RMS, against 1.48/64 and 1.36/64 for the errors themselves, so the two receivers
+stamp the same bursts alike.
+
+Packet error rate
+~~~~~~~~~~~~~~~~~
+
+``make per BUILD=small`` runs ``per`` at five Es/N0 points for each inner rate (``PER_POINTS``,
+``PER_BURSTS`` bursts per point, ``PER_JOBS`` simulations at once) and then ``per.py per``, which
+runs the model on every dumped burst. For the block and for the model it fits a logistic curve in
+Es/N0 to each rate's outcomes by maximum likelihood and reads the 1 % crossing from the fit. The
+target is a difference of at most 0.5 dB at every inner rate. When no point of a rate lies at or
+below 1 %, or none above it, the crossing is reported as outside the grid and the target fails.
+The tables also go to ``build/<build>/per/results.txt``.
+
+The run below, ``make per BUILD=small SEED=11 PER_BURSTS=80 PER_JOBS=2``, took 55 minutes with
+two simulations at once and fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Inner rate
+     - Block, 1 % crossing
+     - Model, 1 % crossing
+     - Difference
+   * - 1/2
+     - above 6.0 dB
+     - 3.31 dB
+     - more than 2.7 dB
+   * - 2/3
+     - above 5.0 dB
+     - 4.05 dB
+     - more than 0.9 dB
+   * - 3/4
+     - above 6.0 dB
+     - 4.92 dB
+     - more than 1.1 dB
+   * - 5/6
+     - 6.48 dB
+     - 6.30 dB
+     - +0.18 dB
+   * - 7/8
+     - 6.96 dB
+     - 6.68 dB
+     - +0.28 dB
+
+Where the decoders limit the error rate both receivers fail about as many bursts, mostly with
+``rs_fail``. For example rate 5/6 at 5 dB failed 34 of 80 bursts in the block and 32 in the
+model, and rate 2/3 at 3 dB failed 29 and 31. Above that region the block keeps a floor that the
+model does not have. From 4 to 6 dB the block failed 1 to 6 bursts of 80 at rates 1/2 to 3/4,
+nearly all as ``hdr_fail`` after a UW was found or as a missed UW (no report), while the model
+failed none at rate 1/2 from 4 dB, one at rate 2/3 at 4 dB and none at rate 3/4 from 5 dB. This
+is the carrier problem listed in the known issues.
+
+To place the block's crossings we added two points per rate (``make run-per-0_28`` and so on, 80
+bursts each, seed 11). The block failed one burst of 80 at rate 1/2 and 7 dB, at rate 2/3 and
+6 dB and at rate 3/4 and 8 dB, each as ``hdr_fail``, and none at rate 1/2 and 8 dB, rate 2/3 and
+7 dB and rate 3/4 and 7 dB. The model failed none of them. Over the extended
+grid the fits give 6.55, 5.09 and 5.48 dB for the block, 3.24, 1.04 and 0.56 dB above the model.
+A floor of one failure in 80 up to 8 dB is no logistic tail, so these crossings are only a guide.
 
 Cover points
 ------------
@@ -368,10 +473,39 @@ random decodes with up to t + 3 errors, are checked against ``reedsolo`` and ``g
 Floating-point model
 --------------------
 
-``dv/model/bdm_model.py`` holds the transmitter, the channelizer and a receiver in floating point.
-The receiver takes the coarse frequency from the same 128-point FFT over the preamble, finds the
-UW by correlation at every sample with parabolic interpolation, tracks the carrier with a
-decision-directed OQPSK loop, interpolates with cubic Lagrange weights, quantizes soft values to
-4 bits and decodes with a soft Viterbi decoder and ``reedsolo``. It takes the header fields as
-known and does not model energy detection or the timing loop. ``--mcrb`` prints the TOA bound,
-``--toa`` the model's own TOA spread, and ``--per RATE`` sweeps the packet error rate.
+``dv/model/bdm_model.py`` holds the transmitter, the channelizer, the channel codes and the TOA
+bound. ``dv/model/bdm_receiver.py`` is a receiver for one channel written from the design pages.
+It takes a stretch of 12-bit samples and goes through the same steps as the block:
+
+- energy detection on groups of four samples and the detection point D, with the immediate
+  re-detection after a failed peak test,
+- the 128-point FFT of the preamble sums, the peak within ``ACQ_RANGE``, the parabola and the
+  peak test,
+- cubic Farrow interpolation at tau - 1 to tau + 3 and the carrier NCO, with the quadrant, phase,
+  pull-in and settle gears, the hold from symbol 96 and the two-block preamble frequency estimate
+  loaded at symbol 97,
+- the UW search on four timing phases with the 6-bit window, the in-phase metrics for the
+  candidate and its confirmation, the parabola through the complex metrics with its bias table,
+  the rotation and the residual angle,
+- the TOA, the timing preset and the phase turn, then the entry and recover gears on the
+  transition detector, the track gear and the early-late timing loop,
+- the lock detector, the header with its CRC and field checks, 4-bit soft decisions, the
+  depunctured soft Viterbi decoder (vectorized over the 64 states) and ``reedsolo``.
+
+Everything is computed in double precision. We keep the block's normalization of the loop errors
+by the leading one of the amplitude (with the CORDIC gain), because it sets the loop gains, but
+not its word widths, CORDIC iterations or tables. The Es/N0 estimator is not modelled. Where the
+design pages leave a detail open we chose as follows, so a mismatch with the block should be
+looked for here first:
+
+- The lock detector's level and surplus start as plain means and are compared with their
+  limits only once their 32-symbol and 128-symbol windows are full.
+- The 6-bit window puts the symbol amplitude at 15 steps, so the UW threshold is 960.
+
+On noise-free preambles at zero and 0.05 cycle per symbol the model loads a frequency within
+5e-6 cycle per symbol of the truth for every starting phase. With block A on symbols 0 to 31, as
+an earlier version of the design had it, the error reached 4.8e-4 cycle per symbol after a
+quadrant turn of three quarters, because symbol 0 is measured before the turn.
+
+``bdm_model.py --mcrb`` prints the TOA bound, ``--toa`` the model's own TOA spread, and
+``--per RATE`` sweeps the packet error rate of the model alone.
