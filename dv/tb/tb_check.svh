@@ -21,6 +21,9 @@ class tb_expect;
   bit check_latency = 1;
   int rotation = -1;
 
+  // Filled by the scoreboard when the report arrives
+  tb_report received;
+
 endclass
 
 class tb_model;
@@ -138,7 +141,19 @@ class tb_scoreboard;
     end
     e = pending[r.channel()].pop_front();
     b = e.burst;
+    e.received = r;
     compared++;
+
+    // Burst order within the channel
+    foreach (pending[r.channel()][k]) begin
+      if (!pending[r.channel()][k].check_measurements) continue;
+      if (real'(r.toa()) - pending[r.channel()][k].burst.toa_true < 16.0 &&
+          real'(r.toa()) - pending[r.channel()][k].burst.toa_true > -16.0 &&
+          (real'(r.toa()) - b.toa_true >= 16.0 || real'(r.toa()) - b.toa_true <= -16.0)) begin
+        tb_log::error($sformatf("ch %0d: report of burst %0d arrived before that of burst %0d", r.channel(),
+                                pending[r.channel()][k].burst.id, b.id));
+      end
+    end
 
     // Fields known exactly
     if (r.status() != int'(e.status)) mismatch(e, "status", r.status(), e.status);

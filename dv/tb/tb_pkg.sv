@@ -12,6 +12,7 @@ package tb_pkg;
   `include "tb_bus.svh"
   `include "tb_check.svh"
   `include "tb_env.svh"
+  `include "tb_tests_load.svh"
   `include "tb_tests.svh"
 
 endpackage

@@ -3,9 +3,11 @@
 class tb_tests;
 
   tb_env env;
+  tb_tests_load load;
 
   function new(tb_env env);
     this.env = env;
+    load = new(env);
   endfunction
 
   function int pick_channel();
@@ -43,7 +45,10 @@ class tb_tests;
       "toa_rms": toa_rms();
       "registers": registers();
       "full_load": full_load();
-      default: env.fail_now({"unknown test ", name});
+      default: begin
+        if (load.knows(name)) load.run(name);
+        else env.fail_now({"unknown test ", name});
+      end
     endcase
     env.finish();
   endtask
