@@ -33,8 +33,9 @@ Where that test is not yet in the suite, the row says so.
        a survivor buffer of their own. ACS writes and traceback reads never meet on one macro.
      - Viterbi unit test with channels posting back to back and long output holds, and
        ``backpressure`` at the top level. Both pass. The proof ``vit_scheduler`` shows no payload
-       job while the channel's previous job or traceback is open. A top-level case with header
-       jobs of other channels interleaved is still planned.
+       job while the channel's previous job or traceback is open. ``held_burst`` holds the output
+       for a whole rate 7/8 burst and releases it as every other channel completes a header, and
+       passes in the small build.
    * - 3
      - The timing loop cannot lock on the constant preamble, so a stamp read at the UW end is taken
        mid pull-in, and a start near half a symbol slips by one symbol.
@@ -51,7 +52,8 @@ Where that test is not yet in the suite, the row says so.
      - High
      - A channel issues no payload symbol until its header result is back.
      - ``hdr_fail`` runs each failing header followed at minimum guard by a good burst, and
-       passes. The same pair under load with a bit-identical second report is still planned.
+       passes. ``hdr_fail_load`` runs such a pair alone and with every other channel loaded and
+       finds both reports equal in every field. Passes in the small build.
    * - 5
      - After a failure in mid-burst the channel detects inside the failed burst and loses the
        next burst's preamble.
@@ -59,14 +61,17 @@ Where that test is not yet in the suite, the row says so.
      - After ``hdr_fail``, truncation or a UW miss, detection is held off until the short energy
        average falls below the threshold.
      - ``hdr_fail`` and ``truncated`` (carrier dropped in the payload), each followed at minimum
-       guard by a good burst. Both pass.
+       guard by a good burst. Both pass. ``recover_alone`` also holds each good burst's report to
+       its report after silence. It fails as a listed known issue: the decoded fields agree, but
+       the detection point moves by up to 2 samples and the TOA by 1/64 symbol.
    * - 6
      - Disabling a channel races with its in-flight write-back, which stores track mode again.
      - Medium-high
      - A disable is a request that the writer of the current mode applies, posting ``truncated``
        for a burst past its UW. Enable is accepted only while idle. Queued work drains.
      - ``disable`` clears enable past the header and re-enables for a good burst, and passes.
-       Disables at random points, the FFT wait included, are still planned.
+       ``disable_points`` disables at seven points of a burst, the FFT wait included, and
+       passes in the small build.
    * - 7
      - A window written while the channel is busy, or with ``open_at`` already passed, never opens.
      - Medium
@@ -74,7 +79,9 @@ Where that test is not yet in the suite, the row says so.
        [open_at, close). A window whose close has passed is discarded and counted.
      - ``windows`` (a burst before any window, one in a scheduled window, one in the queued next
        window) passes. The acquisition unit test covers a window already closed when it becomes
-       active. A window opened in the past at the top level is still planned.
+       active. ``window_cases`` arms a window after its ``open_at``, queues next windows while
+       bursts run past the active close and arms a window after its close, and passes in the
+       small build.
    * - 8
      - The latency budget undercounted the end of the burst, and two-stage GF multiplies doubled
        Berlekamp-Massey, together exceeding 23,000 cycles.
@@ -82,14 +89,16 @@ Where that test is not yet in the suite, the row says so.
      - The final symbol issues once its decision samples are in. Berlekamp-Massey alternates
        between two codewords.
      - Report latency is checked on every burst by the scoreboard (worst 1,003 cycles in
-       ``full_load``). The worst case (32 channels ending together at 64 ksym/s with I = 8) is
-       still planned.
+       ``full_load``). ``latency_worst`` ends a longest burst on every channel together at
+       64 ksym/s with I = ``MaxDepth``. Its worst report latency is 7,801 cycles with
+       ``make top-latency_worst BUILD=large SEED=11`` and 5,214 cycles with ``BUILD=small``.
    * - 9
      - A five-cycle demodulator issue cannot be met through one sample-ring port.
      - Medium
      - The budget is 9 cycles per issue, 64 Msym/s against 16.4 Msym/s needed.
      - ``full_load``, every channel at 512 ksym/s in real time at minimum guard, no sample
-       dropped. Passes in the small build, not run in the large build.
+       dropped. Passes in the small build. In the large build (``make top-full_load BUILD=large
+       SEED=11``) no sample is dropped, but the run fails on one Es/N0 estimate.
    * - 10
      - After samples are dropped, the ring's contents skip the gap, so the cursor's count falls
        behind the sample count and every later TOA and window of the channel is off.
@@ -97,8 +106,8 @@ Where that test is not yet in the suite, the row says so.
      - From the first drop every sample of the channel is dropped until the burst is abandoned.
        The ring is then emptied and the cursor restarts at the next sample's own number.
      - The ``ingest`` proof shows the ring fill equals sample count minus cursor (bounded, 28
-       cycles). The top-level case, backpressure held until a channel drops and then a good
-       burst with an exact TOA, is still planned.
+       cycles). ``drop_toa`` holds the output until a channel drops inside a burst, and the next
+       burst's TOA equals its TOA after silence. Passes in the small build.
    * - 11
      - A false detection just before a good preamble fails the peak test, and the hold-off rule
        then waits for the energy to fall, which the good burst prevents, so it is lost.
@@ -106,7 +115,8 @@ Where that test is not yet in the suite, the row says so.
      - A failed peak test keeps the energy averages and re-detects at once. Only ``hdr_fail``,
        truncation and a UW miss hold detection off.
      - The acquisition unit test repeats detections on a noise burst that fails the peak test.
-       The top-level case, a noise burst just before a good preamble, is still planned.
+       ``false_detect`` sends noise that fails the peak test 8 symbols before a good preamble, and
+       the burst decodes as it does after silence. Passes in the small build.
    * - 12
      - The decision-directed carrier loop keeps running through the UW at unknown timing. At
        half a symbol off its stable points move by 90 degrees, so the phase turns within the UW
@@ -123,8 +133,9 @@ Where that test is not yet in the suite, the row says so.
      - Medium
      - A pending disable with nothing in flight issues a visit that needs neither samples nor
        soft-ring room. Its write-back applies the disable.
-     - Still planned at the top level (samples stopped mid-burst, then a disable that reaches
-       idle).
+     - ``disable_points`` stops the samples before the UW and in the payload, then disables,
+       and the channel reaches idle with one ``truncated`` report or none. Passes in the small
+       build.
    * - 14
      - A later burst's header overwrites the only header register while an earlier burst still
        waits for its payload decoding, which then runs with the wrong code.
@@ -132,9 +143,10 @@ Where that test is not yet in the suite, the row says so.
      - Each burst's fields travel in a descriptor, two per channel. Decoding parameters travel with
        the Viterbi post and the decoded bytes. A channel without a free descriptor stalls before
        its UW.
-     - The ``descriptor_store`` proof shows a slot never has two owners. The top-level case,
-       backpressure holding one report while two more bursts of the channel arrive, is still
-       planned.
+     - The ``descriptor_store`` proof shows a slot never has two owners. ``three_queued`` holds
+       the second of three bursts' reports while the third header is decoded, and all three are
+       exact. Passes in the small build. With the first report held instead, the third burst
+       stalls before its UW and is lost to a ring overflow, as the specification allows.
    * - 15
      - A burst flushed while its header job is still queued leaves that job behind. Frame sync
        dropped the channel's next header result, but the Viterbi merges the next burst's header

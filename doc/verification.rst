@@ -90,7 +90,8 @@ Checks
      - first report beat within 23,000 cycles of the cycle the burst's last sample was accepted,
        on every burst of a test that holds ``m_axis_tready_i`` high
    * - Count and order
-     - one report per burst in an open window, a channel's reports in burst order, no other report
+     - one report per burst in an open window, a channel's reports in burst order (a report whose
+       TOA fits a later burst of its channel is an error), no other report
    * - Report framing
      - four beats with ``tuser`` high, ``tkeep`` all ones except on the last payload beat,
        ``tlast`` on the last beat
@@ -186,8 +187,58 @@ random, and so are the symbol rate, UW select and ``ACQ_RANGE`` of every channel
      - ``ID``, ``BUILD``, unmapped and unaligned addresses, a write to a read-only register, a
        third ``ARM``, ``ARM`` with ``CANCEL``, then ``clean``
      - SLVERR and OKAY as specified, window set bits in ``CH_STATUS``
+   * - ``identity``
+     - one burst at 10 dB with a random code, sent three times with a reset between: alone, with
+       every other channel carrying short bursts at minimum guard at the peak input load (one
+       sample every 9 ``NumChannels`` cycles per channel), and under random output stalls
+     - the three reports equal in every field and payload byte
+   * - ``hdr_fail_load``
+     - a ``hdr_fail`` burst followed at minimum guard by a good one, alone and with every other
+       channel loaded as in ``identity``
+     - both reports equal between the two runs
+   * - ``drop_toa``
+     - output held until a long second burst overflows the ring, then a good burst, and again
+       with silence in place of the first two bursts
+     - a drop counted, ``truncated`` for the second burst, TOA and decoded fields of the good
+       burst equal in both runs
+   * - ``false_detect``
+     - 150 symbols of noise at preamble power, then a good burst at minimum guard, and again with
+       silence in place of the noise
+     - ``CH_PEAK_FAIL`` counted, decoded fields of the good burst equal in both runs
+   * - ``three_queued``
+     - three short rate 7/8 bursts at minimum guard, the first report held until the second
+       header is in, the second report held until the third header is in
+     - ``CH_DROPPED`` = 0
+   * - ``held_burst``
+     - output held for the whole of a short rate 7/8 burst and released just as every other
+       channel completes a header
+     - ``CH_DROPPED`` = 0
+   * - ``disable_points``
+     - seven bursts in random order, each disabled at one point: waiting for the FFT result,
+       collecting the FFT input, tracking before the UW, after the UW before the header is in,
+       in the payload, and with the samples stopped before the UW and in the payload. Each is
+       re-enabled, and a good burst follows the last
+     - ``truncated`` for a disable past the UW (header fields 0 before the header is in),
+       no report before it, mode idle with no disable pending
+   * - ``window_cases``
+     - a window armed after its ``open_at`` has passed, next windows queued while bursts run past
+       the active window's close, a window armed after its close, then a burst outside any window
+     - ``CH_WIN_DISCARD`` = 1, ``IRQ_STATUS.WINDOW`` set, both window sets empty afterwards,
+       ``CH_DETECT`` = 3
 
-Two tests are too long for CI and run by name (``make top-<name>``).
+The tests that repeat a burst with silence in place of the samples before it read the detection
+point back from ``CH_DETECT`` while the samples arrive. After a hold-off or a failed peak test the
+burst can be detected a few samples away from its detection in the silent run, which moves the
+frequency estimate. ``drop_toa`` therefore holds the TOA and the decoded fields to the silent run,
+and ``false_detect`` only the decoded fields.
+
+``recover_alone`` sends a ``hdr_fail`` burst and a burst whose carrier drops 400 symbols into the
+payload, each followed at minimum guard by a good burst, then the same good bursts with silence in
+place of the failed ones, and holds the whole report to the silent run. It runs in ``make test``
+from the known-issues list, because the reports differ by 1/64 symbol in TOA and by 1 to 2 Hz in
+frequency at seed 11.
+
+Three tests are too long for CI and run by name (``make top-<name>``).
 
 .. list-table::
    :header-rows: 1
@@ -200,11 +251,31 @@ Two tests are too long for CI and run by name (``make top-<name>``).
    * - ``toa_rms``
      - 64 short bursts each at 6 and 10 dB (``+bursts=N`` changes the count), RMS TOA error
        against 1.5 times the bound. With 64 bursts the measured RMS itself scatters by about 9 %
+   * - ``latency_worst``
+     - every channel ends a rate 7/8 burst of RS(255,223) with k' = 223 and I = ``MaxDepth`` in the
+       same round of the input. The samples come faster than real time (one every 4
+       ``NumChannels`` cycles per channel) up to the last 32 symbols and at 64 ksym/s (one every
+       2,246 cycles) from there. Every report is held to 23,000 cycles
 
-Still planned are the worst-case latency test (every channel ending together at 64 ksym/s with
-I = 8, too long to simulate in real time), disables at random points including the FFT wait, a
-``hdr_fail`` burst run alone and under load with a bit-identical report for the next burst, and
-the packet error rate comparison against the NumPy model.
+Long runs
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make top-full_load BUILD=large SEED=11``
+     - 96 reports, no sample dropped, worst latency 1,164 cycles. Fails on one Es/N0 estimate
+       (burst 52 on channel 17, 10.25 dB reported for 12.00 dB sent)
+   * - ``make top-latency_worst BUILD=small SEED=11``
+     - passes, worst latency 5,214 cycles over 8 channels with I = 4
+   * - ``make top-latency_worst BUILD=large SEED=11``
+     - passes, worst latency 7,801 cycles over 32 channels with I = 8. The codewords carry no
+       errors. Reports leave 272 cycles apart, so the output of 1,784 bytes per report sets most
+       of that figure
+
+Still planned is the packet error rate comparison against the NumPy model.
 
 Cover points
 ------------
