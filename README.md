@@ -74,6 +74,9 @@ register header for firmware is `sw/include/sw_bdm_regs.h`.
 | Top-level tests, 18 tests from one channel to all channels, and the RS cross-check | pass, small and large builds | `make top BUILD=small SEED=11`, `make top BUILD=large SEED=11` |
 | Full load, every channel at 512 ksym/s in real time | no sample dropped, worst report latency 1,003 cycles, small build | `make top-full_load BUILD=small SEED=11` |
 | Report latency | worst 499 cycles in `clean`, every burst checked against 23,000 | `make top-clean BUILD=small SEED=11` |
+| Worst-case report latency, every channel ending a burst with I = 8 together at 64 ksym/s | 7,801 cycles against 23,000, large build | `make top-latency_worst BUILD=large SEED=11` |
+| Full load in the large build | no sample dropped, worst report latency 1,164 cycles, one Es/N0 estimate out of its limit | `make top-full_load BUILD=large SEED=11` |
+| Directed tests for bit identity under load and backpressure, drops, disables, windows and queued bursts, 8 tests | pass, small build | `make top BUILD=small SEED=11` |
 | TOA RMS error at 10 dB, 64 bursts | 1.394/64 symbol against 1.430/64 (1.5 x MCRB) | `make top-toa_rms BUILD=small SEED=11` (fails, see below) |
 | Line and branch coverage of the RTL, unit and top-level tests merged | 99.3 % lines, 98.5 % branches, every unit above 90 %, small build | `make coverage BUILD=small SEED=11` |
 | Proofs | 6 proofs pass, one bounded at 28 cycles | `make formal` |
@@ -98,10 +101,11 @@ on the final RTL. Layout (`make pnr`) has not been run.
   (`dv/tests/known_issues.txt`) and does not decide the target.
 - At large frequency offsets (0.1 of the symbol rate) the Es/N0 estimate saturates near 15 dB,
   below the specification's 18 dB for bursts above 20 dB.
-- Not yet tested at the top level: the worst-case report latency (every channel ending together at
-  64 ksym/s with I = 8), a burst's report being bit-identical alone and under load, packet error
-  rate against the floating-point model, disables at random points of a burst, and the directed
-  cases for dropped samples, stopped samples and descriptor exhaustion.
+- Not yet tested at the top level: packet error rate against the floating-point model.
+- A good burst that follows a `hdr_fail` burst or a carrier drop at minimum guard decodes exactly,
+  but its detection point can sit up to 2 samples away from where it is detected after silence,
+  and its TOA then differs by 1/64 symbol and its frequency by 1 to 2 Hz. `recover_alone` checks
+  the whole report and runs as a known issue.
 - The floating-point receiver in `dv/model` takes the header fields as known and models neither
   energy detection nor the timing loop.
 - `make coverage BUILD=large` fails on one test-plan cover point: no report with interleave
