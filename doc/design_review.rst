@@ -53,7 +53,7 @@ Where that test is not yet in the suite, the row says so.
      - A channel issues no payload symbol until its header result is back.
      - ``hdr_fail`` runs each failing header followed at minimum guard by a good burst, and
        passes. ``hdr_fail_load`` runs such a pair alone and with every other channel loaded and
-       finds both reports equal in every field. Passes in the small build.
+       finds both reports equal in every field. Passes in both builds.
    * - 5
      - After a failure in mid-burst the channel detects inside the failed burst and loses the
        next burst's preamble.
@@ -107,7 +107,8 @@ Where that test is not yet in the suite, the row says so.
        The ring is then emptied and the cursor restarts at the next sample's own number.
      - The ``ingest`` proof shows the ring fill equals sample count minus cursor (bounded, 28
        cycles). ``drop_toa`` holds the output until a channel drops inside a burst, and the next
-       burst's TOA equals its TOA after silence. Passes in the small build.
+       burst's TOA equals its TOA after silence. Passes in both builds. ``drop_holdoff`` finds
+       that detection is not held off in the rest of the overflowing burst, a listed known issue.
    * - 11
      - A false detection just before a good preamble fails the peak test, and the hold-off rule
        then waits for the energy to fall, which the good burst prevents, so it is lost.
@@ -116,7 +117,7 @@ Where that test is not yet in the suite, the row says so.
        truncation and a UW miss hold detection off.
      - The acquisition unit test repeats detections on a noise burst that fails the peak test.
        ``false_detect`` sends noise that fails the peak test 8 symbols before a good preamble, and
-       the burst decodes as it does after silence. Passes in the small build.
+       the burst decodes as it does after silence. Passes in both builds.
    * - 12
      - The decision-directed carrier loop keeps running through the UW at unknown timing. At
        half a symbol off its stable points move by 90 degrees, so the phase turns within the UW
@@ -145,7 +146,7 @@ Where that test is not yet in the suite, the row says so.
        its UW.
      - The ``descriptor_store`` proof shows a slot never has two owners. ``three_queued`` holds
        the second of three bursts' reports while the third header is decoded, and all three are
-       exact. Passes in the small build. With the first report held instead, the third burst
+       exact. Passes in both builds. With the first report held instead, the third burst
        stalls before its UW and is lost to a ring overflow, as the specification allows.
    * - 15
      - A burst flushed while its header job is still queued leaves that job behind. Frame sync

@@ -238,6 +238,11 @@ place of the failed ones, and holds the whole report to the silent run. It runs 
 from the known-issues list, because the reports differ by 1/64 symbol in TOA and by 1 to 2 Hz in
 frequency at seed 11.
 
+``drop_holdoff`` repeats the first run of ``drop_toa`` and requires that nothing is detected
+between the first drop and the end of the overflowing burst, since detection is held off after a
+drop. It is a known issue as well: at seed 11 the channel detects three times in the rest of that
+burst, about 550 samples apart, before it detects the next burst.
+
 Three tests are too long for CI and run by name (``make top-<name>``).
 
 .. list-table::

@@ -30,7 +30,7 @@ class tb_tests_load;
 
   function bit knows(string name);
     case (name)
-      "identity", "hdr_fail_load", "recover_alone", "drop_toa", "false_detect", "three_queued", "held_burst",
+      "identity", "hdr_fail_load", "recover_alone", "drop_toa", "drop_holdoff", "false_detect", "three_queued", "held_burst",
           "disable_points", "window_cases", "latency_worst":
       return 1;
       default: return 0;
@@ -43,6 +43,7 @@ class tb_tests_load;
       "hdr_fail_load": hdr_fail_load();
       "recover_alone": recover_alone();
       "drop_toa": drop_toa();
+      "drop_holdoff": drop_toa(1);
       "false_detect": false_detect();
       "three_queued": three_queued();
       "held_burst": held_burst();
@@ -458,8 +459,9 @@ class tb_tests_load;
   endtask
 
   // Output held until the channel drops samples inside a long burst, then the next burst's
-  // report must equal the one it gets alone
-  task drop_toa();
+  // report must equal the one it gets alone. With holdoff set, the run stops after the drop and
+  // checks instead that nothing is detected in the rest of the abandoned burst.
+  task drop_toa(bit holdoff = 0);
     int channel = pick_channel();
     int level = amplitude_level();
     int seed = $urandom;
@@ -512,6 +514,15 @@ class tb_tests_load;
     env.monitor.ready_percent = 100;
     env.wait_done();
     stop_watching("after drops");
+    if (holdoff) begin
+      foreach (detections[k]) begin
+        if (first_drop >= 0 && detections[k] > first_drop && detections[k] <= victim_end) begin
+          tb_log::error($sformatf("detection seen at sample %0d, after the drop at %0d and before the burst's end at %0d",
+                                  detections[k], first_drop, victim_end));
+        end
+      end
+      return;
+    end
     restart();
 
     setup(channel, threshold);

@@ -106,6 +106,9 @@ on the final RTL. Layout (`make pnr`) has not been run.
   but its detection point can sit up to 2 samples away from where it is detected after silence,
   and its TOA then differs by 1/64 symbol and its frequency by 1 to 2 Hz. `recover_alone` checks
   the whole report and runs as a known issue.
+- After samples are dropped inside a burst, the channel detects again in the rest of that burst
+  instead of holding detection off (`drop_holdoff`, a known issue). At seed 11 the next burst is
+  still found.
 - The floating-point receiver in `dv/model` takes the header fields as known and models neither
   energy detection nor the timing loop.
 - `make coverage BUILD=large` fails on one test-plan cover point: no report with interleave
