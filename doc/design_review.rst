@@ -35,7 +35,7 @@ Where that test is not yet in the suite, the row says so.
        ``backpressure`` at the top level. Both pass. The proof ``vit_scheduler`` shows no payload
        job while the channel's previous job or traceback is open. ``held_burst`` holds the output
        for a whole rate 7/8 burst and releases it as every other channel completes a header, and
-       passes in the small build.
+       passes in both builds.
    * - 3
      - The timing loop cannot lock on the constant preamble, so a stamp read at the UW end is taken
        mid pull-in, and a start near half a symbol slips by one symbol.
@@ -71,7 +71,7 @@ Where that test is not yet in the suite, the row says so.
        for a burst past its UW. Enable is accepted only while idle. Queued work drains.
      - ``disable`` clears enable past the header and re-enables for a good burst, and passes.
        ``disable_points`` disables at seven points of a burst, the FFT wait included, and
-       passes in the small build.
+       passes in both builds.
    * - 7
      - A window written while the channel is busy, or with ``open_at`` already passed, never opens.
      - Medium
@@ -80,8 +80,8 @@ Where that test is not yet in the suite, the row says so.
      - ``windows`` (a burst before any window, one in a scheduled window, one in the queued next
        window) passes. The acquisition unit test covers a window already closed when it becomes
        active. ``window_cases`` arms a window after its ``open_at``, queues next windows while
-       bursts run past the active close and arms a window after its close, and passes in the
-       small build.
+       bursts run past the active close and arms a window after its close, and passes in both
+       builds.
    * - 8
      - The latency budget undercounted the end of the burst, and two-stage GF multiplies doubled
        Berlekamp-Massey, together exceeding 23,000 cycles.
@@ -135,8 +135,8 @@ Where that test is not yet in the suite, the row says so.
      - A pending disable with nothing in flight issues a visit that needs neither samples nor
        soft-ring room. Its write-back applies the disable.
      - ``disable_points`` stops the samples before the UW and in the payload, then disables,
-       and the channel reaches idle with one ``truncated`` report or none. Passes in the small
-       build.
+       and the channel reaches idle with one ``truncated`` report or none. Passes in both
+       builds.
    * - 14
      - A later burst's header overwrites the only header register while an earlier burst still
        waits for its payload decoding, which then runs with the wrong code.

@@ -76,7 +76,7 @@ register header for firmware is `sw/include/sw_bdm_regs.h`.
 | Report latency | worst 499 cycles in `clean`, every burst checked against 23,000 | `make top-clean BUILD=small SEED=11` |
 | Worst-case report latency, every channel ending a burst with I = 8 together at 64 ksym/s | 7,801 cycles against 23,000, large build | `make top-latency_worst BUILD=large SEED=11` |
 | Full load in the large build | no sample dropped, worst report latency 1,164 cycles, one Es/N0 estimate out of its limit | `make top-full_load BUILD=large SEED=11` |
-| Directed tests for bit identity under load and backpressure, drops, disables, windows and queued bursts, 8 tests | pass, small build | `make top BUILD=small SEED=11` |
+| Directed tests for bit identity under load and backpressure, drops, disables, windows and queued bursts, 8 tests | pass, small and large builds | `make top BUILD=small SEED=11`, `make top-<test> BUILD=large SEED=11` |
 | TOA RMS error at 10 dB, 64 bursts | 1.394/64 symbol against 1.430/64 (1.5 x MCRB) | `make top-toa_rms BUILD=small SEED=11` (fails, see below) |
 | Line and branch coverage of the RTL, unit and top-level tests merged | 99.3 % lines, 98.5 % branches, every unit above 90 %, small build | `make coverage BUILD=small SEED=11` |
 | Proofs | 6 proofs pass, one bounded at 28 cycles | `make formal` |
