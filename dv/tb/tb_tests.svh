@@ -5,9 +5,11 @@
 class tb_tests;
 
   tb_env env;
+  tb_tests_load load;
 
   function new(tb_env env);
     this.env = env;
+    load = new(env);
   endfunction
 
   function int pick_channel();
@@ -49,7 +51,10 @@ class tb_tests;
         tb_per_tests extra = new(env);
         extra.run(name);
       end
-      default: env.fail_now({"unknown test ", name});
+      default: begin
+        if (load.knows(name)) load.run(name);
+        else env.fail_now({"unknown test ", name});
+      end
     endcase
     env.finish();
   endtask

@@ -74,6 +74,9 @@ register header for firmware is `sw/include/sw_bdm_regs.h`.
 | Top-level tests, 18 tests from one channel to all channels, and the RS cross-check | pass, small and large builds | `make top BUILD=small SEED=11`, `make top BUILD=large SEED=11` |
 | Full load, every channel at 512 ksym/s in real time | no sample dropped, worst report latency 1,003 cycles, small build | `make top-full_load BUILD=small SEED=11` |
 | Report latency | worst 499 cycles in `clean`, every burst checked against 23,000 | `make top-clean BUILD=small SEED=11` |
+| Worst-case report latency, every channel ending a burst with I = 8 together at 64 ksym/s | 7,801 cycles against 23,000, large build | `make top-latency_worst BUILD=large SEED=11` |
+| Full load in the large build | no sample dropped, worst report latency 1,164 cycles, one Es/N0 estimate out of its limit | `make top-full_load BUILD=large SEED=11` |
+| Directed tests for bit identity under load and backpressure, drops, disables, windows and queued bursts, 8 tests | pass, small and large builds | `make top BUILD=small SEED=11`, `make top-<test> BUILD=large SEED=11` |
 | TOA RMS error at 10 dB, 64 bursts | 1.394/64 symbol against 1.430/64 (1.5 x MCRB) | `make top-toa_rms BUILD=small SEED=11` (fails, see below) |
 | PER 1 % crossing, block against the floating-point receiver on the same bursts | within 0.18 dB at rate 5/6 and 0.28 dB at 7/8, not reached by 5 or 6 dB in the block at rates 1/2 to 3/4 | `make per BUILD=small SEED=11 PER_BURSTS=80 PER_JOBS=2` (fails, see below) |
 | Line and branch coverage of the RTL, unit and top-level tests merged | 99.3 % lines, 98.5 % branches, every unit above 90 %, small build | `make coverage BUILD=small SEED=11` |
@@ -104,10 +107,13 @@ on the final RTL. Layout (`make pnr`) has not been run.
   (`dv/tests/known_issues.txt`) and does not decide the target.
 - At large frequency offsets (0.1 of the symbol rate) the Es/N0 estimate saturates near 15 dB,
   below the specification's 18 dB for bursts above 20 dB.
-- Not yet tested at the top level: the worst-case report latency (every channel ending together at
-  64 ksym/s with I = 8), a burst's report being bit-identical alone and under load, disables at
-  random points of a burst, and the directed cases for dropped samples, stopped samples and
-  descriptor exhaustion.
+- A good burst that follows a `hdr_fail` burst or a carrier drop at minimum guard decodes exactly,
+  but its detection point can sit up to 2 samples away from where it is detected after silence,
+  and its TOA then differs by 1/64 symbol and its frequency by 1 to 2 Hz. `recover_alone` checks
+  the whole report and runs as a known issue.
+- After samples are dropped inside a burst, the channel detects again in the rest of that burst
+  instead of holding detection off (`drop_holdoff`, a known issue). At seed 11 the next burst is
+  still found.
 - `make coverage BUILD=large` fails on one test-plan cover point: no report with interleave
   depth 5 came out of the tests with seed 11 (lines and branches were 99.3 % and 98.6 %). CI does
   not run coverage yet, because it takes about 16 minutes in the small build.
