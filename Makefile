@@ -100,12 +100,17 @@ top: tbcheck $(OUT)/tb/obj/tb_top
 	  test $$status -eq 0
 	$(MAKE) --no-print-directory top-rs
 
-TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
+# The firmware layer goes into the testbench through DPI-C. Verilator builds it as C++, so it is
+# also compiled once as C99 here.
+TB_C_SOURCES := sw/src/sw_bdm_fw.c dv/tb/tb_fw.c
+TB_CFLAGS := -CFLAGS -I$(CURDIR)/sw/include
+TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.c sw/include/*.h sw/src/*.c)
 
 $(OUT)/tb/obj/tb_top: $(shell cat rtl/*.f rtl/*/*.f 2>/dev/null | grep '\.sv') $(TB_SOURCES)
 	mkdir -p $(OUT)/tb
-	verilator $(VERILATOR_FLAGS) -Mdir $(OUT)/tb/obj -f $(RTL_F) -f $(CHK_F) -f dv/tb/tb.f \
-	  --top-module tb_top -o tb_top
+	$(CC) -std=c99 -Wall -Wextra -Werror -pedantic -Isw/include -fsyntax-only sw/src/sw_bdm_fw.c
+	verilator $(VERILATOR_FLAGS) $(TB_CFLAGS) -Mdir $(OUT)/tb/obj -f $(RTL_F) -f $(CHK_F) -f dv/tb/tb.f \
+	  $(TB_C_SOURCES) --top-module tb_top -o tb_top
 
 LONG_TESTS := $(shell grep -v '^\#' dv/tests/long_tests.txt 2>/dev/null)
 
@@ -122,8 +127,8 @@ run-top-%:
 # Testbench models against the NumPy model, before any RTL is involved
 $(OUT)/tbcheck/obj/tb_model_check: $(TB_SOURCES)
 	mkdir -p $(OUT)/tbcheck
-	verilator $(VERILATOR_FLAGS) -Mdir $(OUT)/tbcheck/obj -f dv/tb/model_check.f \
-	  --top-module tb_model_check -o tb_model_check
+	verilator $(VERILATOR_FLAGS) $(TB_CFLAGS) -Mdir $(OUT)/tbcheck/obj -f dv/tb/model_check.f \
+	  $(TB_C_SOURCES) --top-module tb_model_check -o tb_model_check
 
 tbcheck: $(OUT)/tbcheck/obj/tb_model_check
 	cd $(OUT)/tbcheck && ./obj/tb_model_check $(SIM_ARGS) > sim.log

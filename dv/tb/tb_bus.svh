@@ -121,46 +121,156 @@ class tb_sample_driver;
 
 endclass
 
+// Firmware layer in C, which builds each call's accesses from the register header
+
+import "DPI-C" function chandle tb_fw_batch();
+import "DPI-C" function int tb_fw_count(input chandle batch);
+import "DPI-C" function void tb_fw_access(input chandle batch, input int index, output bit [31:0] address,
+                                          output bit [31:0] data, output bit write);
+import "DPI-C" function void tb_fw_store(input chandle batch, input int index, input bit [31:0] data);
+import "DPI-C" function string tb_fw_reg_name(input int index);
+import "DPI-C" function void tb_fw_reg(input int index, output bit [31:0] offset, output bit per_channel,
+                                       output int access, output bit [31:0] reset, output bit [31:0] reset_mask,
+                                       output bit [31:0] writable);
+
+import "DPI-C" function int unsigned sw_reg_count();
+import "DPI-C" function int sw_reg_find(input string name);
+import "DPI-C" function int unsigned sw_reg_address(input int unsigned ch, input int unsigned offset);
+import "DPI-C" function int unsigned sw_build_channels(input int unsigned build);
+import "DPI-C" function int unsigned sw_build_depth(input int unsigned build);
+import "DPI-C" function int unsigned sw_build_version(input int unsigned build);
+import "DPI-C" function longint unsigned sw_value48(input chandle batch, input int unsigned index);
+
+import "DPI-C" sw_chan_cfg = function int fw_chan_cfg(input chandle batch, input int unsigned ch,
+                                                      input int unsigned sym_rate, input int unsigned uw,
+                                                      input real acq_range, input int unsigned enable);
+import "DPI-C" sw_threshold = function int fw_threshold(input chandle batch, input int unsigned ch,
+                                                        input int unsigned threshold);
+import "DPI-C" sw_window = function int fw_window(input chandle batch, input int unsigned ch,
+                                                  input longint unsigned open_at, input int unsigned len_sym);
+import "DPI-C" sw_window_cancel = function int fw_window_cancel(input chandle batch, input int unsigned ch);
+import "DPI-C" sw_irq_enable = function int fw_irq_enable(input chandle batch, input int unsigned mask);
+import "DPI-C" sw_irq_clear = function int fw_irq_clear(input chandle batch, input int unsigned mask);
+import "DPI-C" sw_pps_latch = function int fw_pps_latch(input chandle batch, input int unsigned channels);
+import "DPI-C" sw_read48 = function int fw_read48(input chandle batch, input int unsigned ch,
+                                                 input int unsigned low_offset);
+
+typedef enum int {
+  AccessRo = 0,
+  AccessRw = 1,
+  AccessW1c = 2,
+  AccessWo = 3
+} register_access_e;
+
+class tb_register_info;
+
+  string name;
+  bit [15:0] offset;
+  bit per_channel;
+  register_access_e access;
+  bit [31:0] reset;
+  bit [31:0] reset_mask;
+  bit [31:0] writable;
+
+  function new(int index);
+    bit [31:0] header_offset;
+    int header_access;
+    name = tb_fw_reg_name(index);
+    tb_fw_reg(index, header_offset, per_channel, header_access, reset, reset_mask, writable);
+    offset = 16'(header_offset);
+    access = register_access_e'(header_access);
+  endfunction
+
+endclass
+
 class tb_register_bfm;
 
   virtual tb_dut_if vif;
   int timeout = 2000;
+  chandle batch;
 
-  localparam bit [15:0] RegId = 16'h0000;
-  localparam bit [15:0] RegBuild = 16'h0004;
-  localparam bit [15:0] RegIrqStatus = 16'h000C;
-  localparam bit [15:0] RegIrqEnable = 16'h0010;
-  localparam bit [15:0] RegPpsCount = 16'h0014;
-  localparam bit [15:0] RegStrayCount = 16'h0018;
-  localparam bit [15:0] ChCfg = 16'h00;
-  localparam bit [15:0] ChSymRate = 16'h04;
-  localparam bit [15:0] ChThreshold = 16'h08;
-  localparam bit [15:0] ChStatus = 16'h0C;
-  localparam bit [15:0] ChWinOpenLo = 16'h10;
-  localparam bit [15:0] ChWinOpenHi = 16'h14;
-  localparam bit [15:0] ChWinLen = 16'h18;
-  localparam bit [15:0] ChWinCmd = 16'h1C;
-  localparam bit [15:0] ChSampleCountLo = 16'h20;
-  localparam bit [15:0] ChSampleCountHi = 16'h24;
-  localparam bit [15:0] ChPpsLatchLo = 16'h28;
-  localparam bit [15:0] ChPpsLatchHi = 16'h2C;
-  localparam bit [15:0] ChOk = 16'h30;
-  localparam bit [15:0] ChRsFail = 16'h34;
-  localparam bit [15:0] ChHdrFail = 16'h38;
-  localparam bit [15:0] ChTruncated = 16'h3C;
-  localparam bit [15:0] ChUwMiss = 16'h40;
-  localparam bit [15:0] ChPeakFail = 16'h44;
-  localparam bit [15:0] ChDropped = 16'h48;
-  localparam bit [15:0] ChWinDiscard = 16'h4C;
-  localparam bit [15:0] ChDetect = 16'h50;
+  // Offsets as the register header gives them
+  static tb_register_info map[$];
+  static bit [15:0] RegId;
+  static bit [15:0] RegBuild;
+  static bit [15:0] RegIrqStatus;
+  static bit [15:0] RegIrqEnable;
+  static bit [15:0] RegPpsCount;
+  static bit [15:0] RegStrayCount;
+  static bit [15:0] ChCfg;
+  static bit [15:0] ChSymRate;
+  static bit [15:0] ChThreshold;
+  static bit [15:0] ChStatus;
+  static bit [15:0] ChWinOpenLo;
+  static bit [15:0] ChWinOpenHi;
+  static bit [15:0] ChWinLen;
+  static bit [15:0] ChWinCmd;
+  static bit [15:0] ChSampleCountLo;
+  static bit [15:0] ChSampleCountHi;
+  static bit [15:0] ChPpsLatchLo;
+  static bit [15:0] ChPpsLatchHi;
+  static bit [15:0] ChOk;
+  static bit [15:0] ChRsFail;
+  static bit [15:0] ChHdrFail;
+  static bit [15:0] ChTruncated;
+  static bit [15:0] ChUwMiss;
+  static bit [15:0] ChPeakFail;
+  static bit [15:0] ChDropped;
+  static bit [15:0] ChWinDiscard;
+  static bit [15:0] ChDetect;
   localparam longint FreeRun = -1;
 
   function new(virtual tb_dut_if vif);
     this.vif = vif;
+    batch = tb_fw_batch();
+    if (map.size() == 0) load_map();
+  endfunction
+
+  static function bit [15:0] offset(string name);
+    int index = sw_reg_find(name);
+    if (index < 0) begin
+      tb_log::error({"the register header has no ", name});
+      return 16'hFFFF;
+    end
+    return map[index].offset;
+  endfunction
+
+  static function void load_map();
+    for (int index = 0; index < int'(sw_reg_count()); index++) begin
+      tb_register_info info = new(index);
+      map.push_back(info);
+    end
+    RegId = offset("ID");
+    RegBuild = offset("BUILD");
+    RegIrqStatus = offset("IRQ_STATUS");
+    RegIrqEnable = offset("IRQ_ENABLE");
+    RegPpsCount = offset("PPS_COUNT");
+    RegStrayCount = offset("STRAY_COUNT");
+    ChCfg = offset("CH_CFG");
+    ChSymRate = offset("CH_SYM_RATE");
+    ChThreshold = offset("CH_THRESHOLD");
+    ChStatus = offset("CH_STATUS");
+    ChWinOpenLo = offset("CH_WIN_OPEN_LO");
+    ChWinOpenHi = offset("CH_WIN_OPEN_HI");
+    ChWinLen = offset("CH_WIN_LEN");
+    ChWinCmd = offset("CH_WIN_CMD");
+    ChSampleCountLo = offset("CH_SAMPLE_COUNT_LO");
+    ChSampleCountHi = offset("CH_SAMPLE_COUNT_HI");
+    ChPpsLatchLo = offset("CH_PPS_LATCH_LO");
+    ChPpsLatchHi = offset("CH_PPS_LATCH_HI");
+    ChOk = offset("CH_OK");
+    ChRsFail = offset("CH_RS_FAIL");
+    ChHdrFail = offset("CH_HDR_FAIL");
+    ChTruncated = offset("CH_TRUNCATED");
+    ChUwMiss = offset("CH_UW_MISS");
+    ChPeakFail = offset("CH_PEAK_FAIL");
+    ChDropped = offset("CH_DROPPED");
+    ChWinDiscard = offset("CH_WIN_DISCARD");
+    ChDetect = offset("CH_DETECT");
   endfunction
 
   static function bit [15:0] channel_address(int channel, bit [15:0] offset);
-    return 16'h1000 + 16'(channel * 'h80) + offset;
+    return 16'(sw_reg_address(channel, offset));
   endfunction
 
   task idle_pins();
@@ -260,40 +370,96 @@ class tb_register_bfm;
     read_ok(channel_address(channel, offset), data);
   endtask
 
-  task read_count(int channel, bit [15:0] low, output longint value);
-    bit [31:0] word_low;
-    bit [31:0] word_high;
-    read_channel(channel, low, word_low);
-    read_channel(channel, low + 16'h4, word_high);
-    value = {word_high[15:0], word_low};
+  task write_channel(int channel, bit [15:0] offset, bit [31:0] data);
+    write_ok(channel_address(channel, offset), data);
+  endtask
+
+  // Offers a write and a read of one address from the same edge. together tells whether AW, W
+  // and AR were all accepted at one clock edge.
+  task write_read_together(bit [15:0] address, bit [31:0] write_data, output bit [31:0] read_data,
+                           output bit together);
+    bit [1:0] write_response;
+    bit [1:0] read_response;
+    longint write_cycle = -1;
+    longint data_cycle = -1;
+    longint read_cycle = -1;
+    fork
+      write(address, write_data, write_response);
+      read(address, read_data, read_response);
+      begin
+        for (int cycles = 0; cycles < 50 && (write_cycle < 0 || data_cycle < 0 || read_cycle < 0); cycles++) begin
+          @(posedge vif.clk);
+          if (vif.awvalid && vif.awready && write_cycle < 0) write_cycle = tb_log::cycle();
+          if (vif.wvalid && vif.wready && data_cycle < 0) data_cycle = tb_log::cycle();
+          if (vif.arvalid && vif.arready && read_cycle < 0) read_cycle = tb_log::cycle();
+        end
+      end
+    join
+    together = write_cycle >= 0 && write_cycle == data_cycle && write_cycle == read_cycle;
+    if (write_response != 2'b00) tb_log::error($sformatf("write to 0x%04h answered %0d", address, write_response));
+    if (read_response != 2'b00) tb_log::error($sformatf("read of 0x%04h answered %0d", address, read_response));
   endtask
 
   // Firmware calls
 
+  // Performs the accesses of the batch that the C call has just filled
+  task run_batch(string call, int count);
+    bit [31:0] address;
+    bit [31:0] data;
+    bit write;
+    if (count < 0) begin
+      tb_log::error({call, " refused its arguments"});
+      return;
+    end
+    if (count != tb_fw_count(batch)) tb_log::error($sformatf("%s returned %0d for a batch of %0d", call, count, tb_fw_count(batch)));
+    for (int index = 0; index < count; index++) begin
+      tb_fw_access(batch, index, address, data, write);
+      if (address[31:16] != 0) begin
+        tb_log::error($sformatf("%s gave the address %08h", call, address));
+        continue;
+      end
+      if (write) begin
+        write_ok(address[15:0], data);
+      end else begin
+        read_ok(address[15:0], data);
+        tb_fw_store(batch, index, data);
+      end
+    end
+  endtask
+
   task sw_threshold(int channel, int unsigned threshold);
-    write_ok(channel_address(channel, ChThreshold), threshold);
+    run_batch("sw_threshold", fw_threshold(batch, channel, threshold));
   endtask
 
   task sw_chan_cfg(int channel, int unsigned sym_rate, int uw, real acq_range, bit enable = 1);
-    int fft_bins = int'(acq_range * 128.0);
-    write_ok(channel_address(channel, ChSymRate), sym_rate);
-    write_ok(channel_address(channel, ChCfg), {18'd0, 6'(fft_bins), 2'd0, 2'(uw), 3'd0, enable});
+    run_batch("sw_chan_cfg", fw_chan_cfg(batch, channel, sym_rate, uw, acq_range, enable));
   endtask
 
   task sw_window(int channel, longint open_at, int unsigned len_sym = 0);
-    if (open_at == FreeRun) begin
-      write_ok(channel_address(channel, ChWinOpenHi), 32'h8000_0000);
-    end else begin
-      write_ok(channel_address(channel, ChWinOpenLo), open_at[31:0]);
-      write_ok(channel_address(channel, ChWinOpenHi), {16'd0, open_at[47:32]});
-      write_ok(channel_address(channel, ChWinLen), len_sym);
-    end
-    write_ok(channel_address(channel, ChWinCmd), 32'h1);
+    run_batch("sw_window", fw_window(batch, channel, open_at, len_sym));
+  endtask
+
+  task sw_window_cancel(int channel);
+    run_batch("sw_window_cancel", fw_window_cancel(batch, channel));
+  endtask
+
+  task sw_irq_enable(bit [31:0] mask);
+    run_batch("sw_irq_enable", fw_irq_enable(batch, mask));
+  endtask
+
+  task sw_irq_clear(bit [31:0] mask);
+    run_batch("sw_irq_clear", fw_irq_clear(batch, mask));
   endtask
 
   task sw_pps_latch(int channels, output longint sample_count[]);
+    run_batch("sw_pps_latch", fw_pps_latch(batch, channels));
     sample_count = new[channels];
-    foreach (sample_count[c]) read_count(c, ChPpsLatchLo, sample_count[c]);
+    foreach (sample_count[c]) sample_count[c] = longint'(sw_value48(batch, 2 * c));
+  endtask
+
+  task read_count(int channel, bit [15:0] low, output longint value);
+    run_batch("sw_read48", fw_read48(batch, channel, low));
+    value = longint'(sw_value48(batch, 0));
   endtask
 
 endclass

@@ -27,10 +27,12 @@
 #define SW_BDM_IRQ_WINDOW (1u << 1)
 #define SW_BDM_IRQ_DROP (1u << 2)
 #define SW_BDM_IRQ_PPS (1u << 3)
+#define SW_BDM_IRQ_ALL 0x0000000Fu
 
 /* Channel blocks */
 #define SW_BDM_CH_BASE 0x1000u
 #define SW_BDM_CH_STRIDE 0x80u
+#define SW_BDM_CHANNELS_MAX 32u
 #define SW_BDM_CH(ch, offset) (SW_BDM_CH_BASE + SW_BDM_CH_STRIDE * (uint32_t)(ch) + (offset))
 
 #define SW_BDM_CH_CFG 0x00u
@@ -117,7 +119,9 @@
 /* Beat 1 holds the TOA in bits 51:0, sample count times 16 plus the 1/64-symbol fraction */
 #define SW_BDM_REPORT_TOA_MASK 0x000FFFFFFFFFFFFFull
 /* Beat 2 holds the frequency offset in Hz in bits 31:0 and Es/N0 in 0.25 dB steps in bits 47:32 */
+#define SW_BDM_REPORT_FREQ_MASK 0xFFFFFFFFull
 #define SW_BDM_REPORT_ESN0_SHIFT 32u
+#define SW_BDM_REPORT_ESN0_MASK 0xFFFFull
 /* Beat 3 byte c holds codeword c's corrected count, this value marks a failed codeword */
 #define SW_BDM_CODEWORD_FAILED 0xFFu
 
