@@ -57,6 +57,8 @@ module tb_protocol_chk (
   c_partial_keep :
   cover property (disable iff (!bus.rst_n) bus.m_tvalid && bus.m_tready && bus.m_tlast && !bus.m_tuser &&
                   bus.m_tkeep != 8'hFF);
+  c_offered_in_reset :
+  cover property (!bus.rst_n && bus.s_tvalid && bus.awvalid && bus.wvalid && bus.arvalid);
   c_report_only :
   cover property (disable iff (!bus.rst_n) bus.m_tvalid && bus.m_tready && bus.m_tlast && bus.m_tuser);
 

@@ -43,6 +43,11 @@ class tb_tests;
       "toa_rms": toa_rms();
       "registers": registers();
       "full_load": full_load();
+      "firmware": firmware();
+      "reg_map": reg_map();
+      "counters": counters();
+      "disable_points": disable_points();
+      "reset_traffic": reset_traffic();
       default: env.fail_now({"unknown test ", name});
     endcase
     env.finish();
@@ -631,5 +636,7 @@ class tb_tests;
     if (value[4:3] != 2'b00) tb_log::error($sformatf("CH_STATUS %08h after CANCEL", value));
     clean();
   endtask
+
+  `include "tb_tests_regs.svh"
 
 endclass
