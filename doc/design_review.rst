@@ -66,7 +66,9 @@ Where that test is not yet in the suite, the row says so.
      - A disable is a request that the writer of the current mode applies, posting ``truncated``
        for a burst past its UW. Enable is accepted only while idle. Queued work drains.
      - ``disable`` clears enable past the header and re-enables for a good burst, and passes.
-       Disables at random points, the FFT wait included, are still planned.
+       ``disable_points`` disables in search, in acquire, after the acquisition samples (the FFT
+       wait), before the UW, past the header and with the report still in the decoders, with an
+       enable written while the disable is pending. Disables at random points are still planned.
    * - 7
      - A window written while the channel is busy, or with ``open_at`` already passed, never opens.
      - Medium
@@ -97,8 +99,9 @@ Where that test is not yet in the suite, the row says so.
      - From the first drop every sample of the channel is dropped until the burst is abandoned.
        The ring is then emptied and the cursor restarts at the next sample's own number.
      - The ``ingest`` proof shows the ring fill equals sample count minus cursor (bounded, 28
-       cycles). The top-level case, backpressure held until a channel drops and then a good
-       burst with an exact TOA, is still planned.
+       cycles). ``counters`` overflows a ring at one sample per cycle past the header, which
+       gives one ``truncated`` report, and then decodes a good burst with its TOA in bounds.
+       The same case under output backpressure is still planned.
    * - 11
      - A false detection just before a good preamble fails the peak test, and the hold-off rule
        then waits for the energy to fall, which the good burst prevents, so it is lost.
@@ -123,8 +126,8 @@ Where that test is not yet in the suite, the row says so.
      - Medium
      - A pending disable with nothing in flight issues a visit that needs neither samples nor
        soft-ring room. Its write-back applies the disable.
-     - Still planned at the top level (samples stopped mid-burst, then a disable that reaches
-       idle).
+     - ``disable_points`` stops the samples past the header, then disables, and the channel
+       reaches idle with one ``truncated`` report.
    * - 14
      - A later burst's header overwrites the only header register while an earlier burst still
        waits for its payload decoding, which then runs with the wrong code.

@@ -3,11 +3,19 @@ Verification
 
 The top-level testbench drives ``sw_bdm_top`` through its pins only. It is a set of plain
 SystemVerilog classes in ``dv/tb``: a burst transaction, a transmitter, a channelizer model, a
-sample driver, an AXI4-Lite bus functional model with the firmware calls, a report monitor, a
-reference model and a scoreboard. Everything it expects comes from the specification (the Burst
-format and Interface pages), never from the RTL. A NumPy model in ``dv/model`` checks the
-testbench's own transmitter and channelizer and gives the floating-point reference for the
-accuracy and error-rate targets.
+sample driver, an AXI4-Lite bus functional model, a report monitor, a reference model and a
+scoreboard. Everything it expects comes from the specification (the Burst format and Interface
+pages), never from the RTL. A NumPy model in ``dv/model`` checks the testbench's own transmitter
+and channelizer and gives the floating-point reference for the accuracy and error-rate targets.
+
+The firmware calls (``sw_chan_cfg``, ``sw_threshold``, ``sw_window``, ``sw_window_cancel``,
+``sw_irq_enable``, ``sw_irq_clear``, ``sw_pps_latch`` and the 48-bit reads) are the C functions of
+``sw/src/sw_bdm_fw.c``, written against the register header and called through DPI-C. A call fills
+a batch with the register accesses it needs, the bus functional model performs them and hands the
+read data back, and C assembles the 48-bit values. The testbench also takes every register offset,
+reset value and field mask from the firmware layer's register table, which is built from the
+header's macros, so every top-level test exercises the header. We split the work this way because Verilator 5.052 cannot run a DPI-exported task that
+waits on the clock.
 
 ``make test BUILD=small SEED=11`` runs the unit tests, the testbench model check, every test named
 in ``dv/tests/top_tests.txt`` and finally the RS cross-check. ``BUILD=large`` runs the same tests on
@@ -186,6 +194,43 @@ random, and so are the symbol rate, UW select and ``ACQ_RANGE`` of every channel
      - ``ID``, ``BUILD``, unmapped and unaligned addresses, a write to a read-only register, a
        third ``ARM``, ``ARM`` with ``CANCEL``, then ``clean``
      - SLVERR and OKAY as specified, window set bits in ``CH_STATUS``
+   * - ``firmware``
+     - the station's calls at 256 ksym/s, UW 1 and an acquisition range of 0.125: a scheduled
+       window around one burst, a burst after it closes, a free-running window, a PPS edge at a
+       random symbol of the next burst
+     - ``CH_DETECT`` = 2, window set bits, every latch, TOA less the latch against the true
+       distance from the edge to the UW within one sample, a 48-bit sample count read under
+       traffic, ``IRQ_STATUS`` and ``irq_o``
+   * - ``reg_map``
+     - every register of every channel after reset, unmapped addresses in every gap of the
+       global and channel blocks and in blocks past the last channel, every mapped address plus 1
+       to 3, writes to read-only registers, two read-write patterns, a write and a read
+       accepted in one cycle on every read-write register, ``IRQ_STATUS`` and ``PPS_COUNT``,
+       samples on channel numbers past the last, two PPS edges, then ``clean``
+     - reset values, SLVERR with no effect on any register, fields as the header masks them,
+       the old value for the read that meets a write, ``irq_o`` through enable, set and clear,
+       ``STRAY_COUNT``, every latch
+   * - ``counters``
+     - on one channel an ``ok``, an ``rs_fail`` and a ``hdr_fail`` burst, a carrier drop, a burst
+       with another UW, 300 symbols of noise above the threshold, a ring overflow at one sample
+       per cycle past the header followed by a good burst, and a window that closed before it
+       was armed
+     - every channel counter stepped to its exact count (``CH_PEAK_FAIL`` and ``CH_DROPPED`` at
+       least once), ``CH_DETECT`` equal to the sum of the outcomes, other channels at 0,
+       ``REPORT``, ``WINDOW`` and ``DROP`` in ``IRQ_STATUS``
+   * - ``disable_points``
+     - a disable in search, on the first read of acquire, after the acquisition samples, on the
+       first read of track, past the header, past the header with the samples stopped, and after
+       the burst with its report still in the decoders, in random order, while a second channel
+       decodes a burst each time
+     - one ``truncated`` report for the two payload points, the ``ok`` report for the last point,
+       none otherwise, an enable written while the disable is pending is refused, counters,
+       idle until enabled again, then a good burst
+   * - ``reset_traffic``
+     - reset with a burst on every channel and a report held under backpressure, a write, a read
+       and a sample offered through reset, then ``clean``
+     - all three accepted in the first cycle after reset, every register at its reset value,
+       sample counts
 
 Two tests are too long for CI and run by name (``make top-<name>``).
 
@@ -219,9 +264,11 @@ Cover points
    * - Output backpressure, a partial last ``tkeep``, a report without payload beats
      - ``tb_protocol_chk``
    * - A sample and a register access in the first cycle after reset
-     - ``reset``
+     - ``reset``, ``reset_traffic``
+   * - A sample, a write and a read offered while ``rst_ni`` is low
+     - ``tb_protocol_chk``
    * - A PPS edge inside a burst
-     - ``pps``
+     - ``pps``, ``firmware``
 
 Coverage
 --------

@@ -64,7 +64,9 @@ make synth BUILD=large            # ASAP7 synthesis and slow-corner timing
 The tests need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, ccache, and Python 3
 with numpy, galois and reedsolo. `.ci/run` installs the Python packages in a virtual environment
 and runs lint and elab on both builds, the small build's tests, the proofs and the mutants. The
-register header for firmware is `sw/include/sw_bdm_regs.h`.
+register header for firmware is `sw/include/sw_bdm_regs.h`. The firmware calls written against it
+(`sw/include/sw_bdm_fw.h`, `sw/src/sw_bdm_fw.c`) are plain C99 and are what every top-level test
+calls, through DPI-C, to configure channels, arm windows and read the PPS latch.
 
 ## Measured results
 
@@ -72,6 +74,7 @@ register header for firmware is `sw/include/sw_bdm_regs.h`.
 |---|---|---|
 | Unit tests (acquisition, demodulator, frame sync, Viterbi, RS) | pass, small and large builds | `make unit-<unit> BUILD=small SEED=11`, `BUILD=large` |
 | Top-level tests, 18 tests from one channel to all channels, and the RS cross-check | pass, small and large builds | `make top BUILD=small SEED=11`, `make top BUILD=large SEED=11` |
+| Register map, counters, interrupt, PPS latch, reset in traffic and disables through the C firmware calls (5 of the top-level tests) | pass, small build | `make top BUILD=small SEED=11` |
 | Full load, every channel at 512 ksym/s in real time | no sample dropped, worst report latency 1,003 cycles, small build | `make top-full_load BUILD=small SEED=11` |
 | Report latency | worst 499 cycles in `clean`, every burst checked against 23,000 | `make top-clean BUILD=small SEED=11` |
 | TOA RMS error at 10 dB, 64 bursts | 1.394/64 symbol against 1.430/64 (1.5 x MCRB) | `make top-toa_rms BUILD=small SEED=11` (fails, see below) |
