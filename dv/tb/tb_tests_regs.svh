@@ -405,8 +405,7 @@
       end
       check_map($sformatf("after read-write pattern %0d", round));
     end
-    env.regs.write_ok(tb_register_bfm::RegIrqEnable, IrqAll);
-    model[tb_register_bfm::RegIrqEnable] = IrqAll;
+    env.regs.write_ok(tb_register_bfm::RegIrqEnable, 32'hFFFF_FFFF);
     expect_value(tb_register_bfm::RegIrqEnable, IrqAll, "IRQ_ENABLE with every bit written");
     env.regs.sw_irq_enable(0);
     model[tb_register_bfm::RegIrqEnable] = 0;

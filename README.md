@@ -74,7 +74,7 @@ calls, through DPI-C, to configure channels, arm windows and read the PPS latch.
 |---|---|---|
 | Unit tests (acquisition, demodulator, frame sync, Viterbi, RS) | pass, small and large builds | `make unit-<unit> BUILD=small SEED=11`, `BUILD=large` |
 | Top-level tests, 18 tests from one channel to all channels, and the RS cross-check | pass, small and large builds | `make top BUILD=small SEED=11`, `make top BUILD=large SEED=11` |
-| Register map, counters, interrupt, PPS latch, reset in traffic and disables through the C firmware calls (5 of the top-level tests) | pass, small build | `make top BUILD=small SEED=11` |
+| Register map, counters, interrupt, PPS latch, reset in traffic and disables through the C firmware calls (5 of the top-level tests) | pass, small and large builds | `make top BUILD=small SEED=11`, `make top-<test> BUILD=large SEED=11` |
 | Full load, every channel at 512 ksym/s in real time | no sample dropped, worst report latency 1,003 cycles, small build | `make top-full_load BUILD=small SEED=11` |
 | Report latency | worst 499 cycles in `clean`, every burst checked against 23,000 | `make top-clean BUILD=small SEED=11` |
 | TOA RMS error at 10 dB, 64 bursts | 1.394/64 symbol against 1.430/64 (1.5 x MCRB) | `make top-toa_rms BUILD=small SEED=11` (fails, see below) |
