@@ -72,6 +72,9 @@ Where that test is not yet in the suite, the row says so.
      - ``disable`` clears enable past the header and re-enables for a good burst, and passes.
        ``disable_points`` disables at seven points of a burst, the FFT wait included, and
        passes in both builds.
+       ``disable_regs`` disables in search, in acquire, after the acquisition samples (the FFT
+       wait), before the UW, past the header and with the report still in the decoders, with an
+       enable written while the disable is pending.
    * - 7
      - A window written while the channel is busy, or with ``open_at`` already passed, never opens.
      - Medium
@@ -109,6 +112,8 @@ Where that test is not yet in the suite, the row says so.
        cycles). ``drop_toa`` holds the output until a channel drops inside a burst, and the next
        burst's TOA equals its TOA after silence. Passes in both builds. ``drop_holdoff`` finds
        that detection is not held off in the rest of the overflowing burst, a listed known issue.
+       cycles). ``counters`` overflows a ring at one sample per cycle past the header, which
+       gives one ``truncated`` report, and then decodes a good burst with its TOA in bounds.
    * - 11
      - A false detection just before a good preamble fails the peak test, and the hold-off rule
        then waits for the energy to fall, which the good burst prevents, so it is lost.
@@ -137,6 +142,8 @@ Where that test is not yet in the suite, the row says so.
      - ``disable_points`` stops the samples before the UW and in the payload, then disables,
        and the channel reaches idle with one ``truncated`` report or none. Passes in both
        builds.
+     - ``disable_regs`` stops the samples past the header, then disables, and the channel
+       reaches idle with one ``truncated`` report.
    * - 14
      - A later burst's header overwrites the only header register while an earlier burst still
        waits for its payload decoding, which then runs with the wrong code.

@@ -47,6 +47,11 @@ class tb_tests;
       "toa_rms": toa_rms();
       "registers": registers();
       "full_load": full_load();
+      "firmware": firmware();
+      "reg_map": reg_map();
+      "counters": counters();
+      "disable_regs": disable_regs();
+      "reset_traffic": reset_traffic();
       "per", "per_short", "sweep": begin
         tb_per_tests extra = new(env);
         extra.run(name);
@@ -642,5 +647,7 @@ class tb_tests;
     if (value[4:3] != 2'b00) tb_log::error($sformatf("CH_STATUS %08h after CANCEL", value));
     clean();
   endtask
+
+  `include "tb_tests_regs.svh"
 
 endclass
