@@ -96,11 +96,15 @@ to 1 and the starting phase is random, the loop runs in gears counted in tracked
      - 2\ :sup:`5`
      - 2\ :sup:`0`
    * - Settle
-     - from symbol 48 until ``base_count`` >= D + 928
+     - symbols 48 to 95
      - 2\ :sup:`4`
      - 2\ :sup:`-2`
+   * - Load
+     - symbol 96, the first at or past D + 928 samples
+     - phase set from the preamble estimate
+     - frequency set from the preamble estimate
    * - Hold
-     - from D + 928 until the UW is found
+     - from symbol 97 until the UW is found
      - none, the phase still advances
      - none
    * - Entry
@@ -119,6 +123,58 @@ sample. Its integrator is kept small because it only has to follow the symbol cl
 transmitter, and a wider one wandered by a tenth of a sample at 4 dB. The quadrant gear matters
 because a DA loop started near half a cycle off hangs at the unstable point and winds its
 integrator up meanwhile, and at 4 dB that often ends in a wrong quadrant at the UW.
+
+Preamble frequency estimate
+---------------------------
+
+The loop alone does not settle its integrator within the 96 preamble symbols it gets, and the
+frequency it holds at D + 928 can be a quarter of an FFT bin off. We therefore measure the
+frequency over the preamble with a data-aided two-block estimator and load it at the hold. The
+loop keeps running while we measure, so the preamble point stays near 45 degrees for the level
+that frame sync takes, and we take its own corrections back out of the estimate.
+
+The context keeps the correction C, the NCO phase minus the phase an NCO running at
+``coarse_freq`` alone would have. Every update adds the phase step of the loop and the next
+symbol of loop frequency to C, and the quadrant turn counts as a step. C is signed and wide
+enough for two cycles, so it never wraps within a preamble. The derotated point at tau,
+(I(tau), Q(tau)), is summed over block A (symbols 0 to 31) and block B (symbols 64 to 95), and C
+is summed over the same blocks. The phase of the received carrier against the coarse NCO,
+averaged over a block, is then arg(S) + mean(C). Block centres are 64 symbols apart, so
+
+  f = (arg(S_B) - arg(S_A) + (sum_B C - sum_A C) / 32) / 64
+
+in cycles per symbol, which takes only shifts.
+
+The angles come from the CORDIC. On symbol 32 and on symbol 96 the sum just completed (shifted
+down to the interpolant width) enters the CORDIC as a sixth item after the five interpolants, in
+vectoring mode. In that mode the quarter-turn stage picks the quarter from the signs and each
+iteration turns towards the real axis, so the angle register ends at minus arg(S). The item leaves
+one cycle after the fifth interpolant and is ready before the loop filter needs it, so the
+latency stays 38 cycles. The angle of block A is kept in the context for symbol 96.
+
+The load happens in the filter stage of symbol 96. The loop frequency is replaced by f, and the
+NCO phase is turned so the preamble point sits at 45 degrees at that tau, by
+arg(S_B) - 1/8 + mean_B(C) - C + 16.5 f cycles (block B's centre is 16.5 symbols before
+symbol 96). From there the NCO runs at ``coarse_freq`` + f without correction until the UW.
+
+The estimate is free of the starting error as long as the preamble point stays within a quarter
+cycle of 45 degrees through both blocks, which the loop guarantees for the FFT's residual of up to
+0.3 bin (0.0023 cycle per symbol). At Es/N0 = 6 dB one 32-symbol block sum has a phase
+standard deviation of 1/sqrt(2 x 32 x 4) = 0.0625 rad, so f has a standard deviation of
+sqrt(2) x 0.0625 / (2 pi x 64) = 2.2e-4 cycle per symbol (0.028 bin). At the edge of the
+acquisition range (0.125 of the symbol rate) the channelizer's matched filter loses 0.42 dB of
+signal, which raises that to 2.3e-4. The constant preamble picks up no phase from the cross-rail
+ISI that the offset causes, because the odd part of the offset pulse sums to zero over a constant
+sequence.
+
+The UW ends at most 88 symbols after the hold (detection at the start of the preamble), which is
+104.5 symbols after the centre of block B. The phase error at the end of the UW is the block B
+phase noise (3.6 degrees) and the frequency error over 104.5 symbols (8.7 degrees), 9.4 degrees
+standard deviation together. At three standard deviations the walk between the hold and the end
+of the UW is 22 degrees, and the whole error 28 degrees, at 6 dB and the edge of the range. The UW
+correlation decides the rotation correctly up to 45 degrees and loses 1.1 dB of peak at 28 degrees.
+Frame sync then adds the residual angle of the UW correlation to the NCO, so the header starts
+with the correlation's own phase error, and the entry gear has to pull in only that.
 
 Amplitude, lock and Es/N0
 -------------------------
