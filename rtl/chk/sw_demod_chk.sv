@@ -25,7 +25,13 @@ module sw_demod_chk
     input logic entry_valid_i,
     input logic measure_valid_i,
     input logic rotated_valid_i,
-    input logic [2:0] rotated_index_i
+    input logic [2:0] rotated_index_i,
+    input logic vector_push_i,
+    input logic vector_ready_i,
+    input logic vector_pop_i,
+    input logic vector_valid_i,
+    input logic filtered_valid_i,
+    input logic inject_i
 );
 
   localparam int unsigned Latency = 38;
@@ -104,7 +110,7 @@ module sw_demod_chk
   else $error("record FIFO underflow");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rotated_valid_i && rotated_index_i != 3'd4 |=> rotated_valid_i &&
+      rotated_valid_i && rotated_index_i < 3'd4 |=> rotated_valid_i &&
       rotated_index_i == $past(
       rotated_index_i
   ) + 1'b1)
@@ -112,6 +118,22 @@ module sw_demod_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) measure_valid_i |=> !measure_valid_i)
   else $error("measure longer than a cycle");
+
+  // Block sum requests and their slot after the fifth interpolant
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vector_push_i |-> vector_ready_i)
+  else $error("block sum request FIFO overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vector_pop_i |-> vector_valid_i)
+  else $error("block sum request FIFO underflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inject_i |-> !filtered_valid_i)
+  else $error("block sum meets an interpolant at the CORDIC");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rotated_valid_i && rotated_index_i == 3'd5 |-> $past(
+      rotated_valid_i && rotated_index_i == 3'd4
+  ))
+  else $error("block angle not right after the fifth interpolant");
 
 endmodule
 
@@ -133,5 +155,11 @@ bind sw_demod sw_demod_chk #(
     .entry_valid_i   (entry_valid),
     .measure_valid_i (measure.valid),
     .rotated_valid_i (rotated.valid),
-    .rotated_index_i (rotated.index)
+    .rotated_index_i (rotated.index),
+    .vector_push_i   (captured),
+    .vector_ready_i  (vector_ready),
+    .vector_pop_i    (vector_pop),
+    .vector_valid_i  (vector_valid),
+    .filtered_valid_i(filtered.valid),
+    .inject_i        (inject)
 );

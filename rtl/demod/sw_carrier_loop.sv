@@ -1,8 +1,9 @@
 // Decision-directed OQPSK Costas loop with a proportional-integral filter in power-of-two
 // gears. The error is sign(I) Q at tau minus sign(Q) I at tau + T/2, normalized by the
 // amplitude estimate. On the preamble the known symbols replace the decisions, and the first
-// symbol only turns the NCO to the quadrant of the preamble point. The loop holds from the
-// freeze point until frame sync finds the UW.
+// symbol only turns the NCO to the quadrant of the preamble point. Two preamble blocks and the
+// loop's own corrections give a frequency estimate, which is loaded with a matching phase on the
+// first symbol of the hold. The loop then holds until frame sync finds the UW.
 
 module sw_carrier_loop
   import sw_pkg::*;
@@ -21,7 +22,17 @@ module sw_carrier_loop
     input  logic        [FreezeCountWidth-1:0] since_detect_i,
     input  logic                               uw_found_i,
     output logic        [        NcoWidth-1:0] phase_o,
-    output logic signed [       FreqWidth-1:0] freq_o
+    output logic signed [       FreqWidth-1:0] freq_o,
+
+    input  logic signed [        AngleWidth-1:0] block_angle_i,
+    input  cplx_estimate_t                       estimate_sum_i,
+    input  logic signed [   CorrectionWidth-1:0] correction_i,
+    input  logic signed [CorrectionSumWidth-1:0] correction_sum_i,
+    input  logic        [          NcoWidth-1:0] block_phase_i,
+    output cplx_estimate_t                       estimate_sum_o,
+    output logic signed [   CorrectionWidth-1:0] correction_o,
+    output logic signed [CorrectionSumWidth-1:0] correction_sum_o,
+    output logic        [          NcoWidth-1:0] block_phase_o
 );
 
   localparam int unsigned ShiftedWidth = ErrorWidth + 16;
@@ -33,22 +44,43 @@ module sw_carrier_loop
     GearPhase,
     GearPull,
     GearSettle,
+    GearLoad,
     GearHold,
     GearEntry,
     GearTrack
   } gear_e;
 
-  logic [1:0] valid;
-  gear_e gear[2];
+  localparam int unsigned LoadStages = 5;
+  // Preamble point at 45 degrees
+  localparam logic [NcoWidth-1:0] EighthCycle = NcoWidth'(1) << (NcoWidth - 3);
+
+  logic [LoadStages-1:0] valid;
+  gear_e gear[LoadStages];
   logic signed [ErrorWidth-1:0] error;
   logic [5:0] level_msb;
   logic [1:0] quadrant[2];
   logic signed [NormErrorWidth-1:0] norm_error;
+  logic signed [NcoWidth-1:0] loop_step;
+
+  logic in_block;
+  logic block_a_end;
+  logic [NcoWidth-1:0] block_mean;
+  logic [NcoWidth-1:0] block_phase;
+  logic [NcoWidth-1:0] turn_offset;
+  logic signed [NcoWidth-1:0] lag_phase;
+  logic [NcoWidth-1:0] turn_base;
+  logic [NcoWidth-1:0] turn_partial;
+  logic [NcoWidth-1:0] turn_half;
+  logic [NcoWidth-1:0] turn;
+  logic signed [FreqWidth-1:0] estimate;
+  logic signed [CorrectionWidth-1:0] correction_partial;
 
   // Loop gear from the symbol's place in the burst
   function automatic gear_e select_gear();
     if (uw_found_i) begin
       return (track_count_i < MomentCountWidth'(TrackGearSymbols)) ? GearEntry : GearTrack;
+    end else if (symbol_count_i == SymbolCountWidth'(LoadSymbol)) begin
+      return GearLoad;
     end else if (since_detect_i >= FreezeCountWidth'(FreezeSamples)) begin
       return GearHold;
     end else if (symbol_count_i == '0) begin
@@ -91,8 +123,13 @@ module sw_carrier_loop
     end else begin
       norm_error <= NormErrorWidth'(shifted);
     end
-    gear[1] <= gear[0];
     quadrant[1] <= quadrant[0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int stage = 1; stage < LoadStages; stage++) begin
+      gear[stage] <= gear[stage-1];
+    end
   end
 
   // Gain by shift, left for a positive amount
@@ -116,39 +153,98 @@ module sw_carrier_loop
     return FreqWidth'(sum);
   endfunction
 
-  // Filter and NCO update
+  // Phase step of the gear
+  function automatic logic signed [NcoWidth-1:0] phase_step(input gear_e mode,
+                                                           input logic [1:0] turns);
+    unique case (mode)
+      GearInit: return {turns, (NcoWidth - 2)'(0)};
+      GearPhase: return gain(norm_error, PhaseGearKp);
+      GearPull: return gain(norm_error, PullGearKp);
+      GearSettle: return gain(norm_error, SettleGearKp);
+      GearEntry: return gain(norm_error, EntryGearKp);
+      GearTrack: return gain(norm_error, TrackGearKp);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Filter and NCO update, and the estimate's phase turn three stages later
   always_ff @(posedge clk_i) begin
     if (valid[1]) begin
+      loop_step <= phase_step(gear[1], quadrant[1]);
+      phase_o <= phase_tau_i + phase_step(gear[1], quadrant[1]);
       unique case (gear[1])
-        GearInit: begin
-          phase_o <= phase_tau_i + {quadrant[1], (NcoWidth - 2)'(0)};
-          freq_o  <= freq_i;
-        end
-        GearPhase: begin
-          phase_o <= phase_tau_i + gain(norm_error, PhaseGearKp);
-          freq_o  <= freq_i;
-        end
-        GearPull: begin
-          phase_o <= phase_tau_i + gain(norm_error, PullGearKp);
-          freq_o  <= add_saturate(freq_i, gain(norm_error, PullGearKi));
-        end
-        GearSettle: begin
-          phase_o <= phase_tau_i + gain(norm_error, SettleGearKp);
-          freq_o  <= add_saturate(freq_i, gain(norm_error, SettleGearKi));
-        end
-        GearEntry: begin
-          phase_o <= phase_tau_i + gain(norm_error, EntryGearKp);
-          freq_o  <= add_saturate(freq_i, gain(norm_error, EntryGearKi));
-        end
-        GearTrack: begin
-          phase_o <= phase_tau_i + gain(norm_error, TrackGearKp);
-          freq_o  <= add_saturate(freq_i, gain(norm_error, TrackGearKi));
-        end
-        default: begin
-          phase_o <= phase_tau_i;
-          freq_o  <= freq_i;
-        end
+        GearPull: freq_o <= add_saturate(freq_i, gain(norm_error, PullGearKi));
+        GearSettle: freq_o <= add_saturate(freq_i, gain(norm_error, SettleGearKi));
+        GearEntry: freq_o <= add_saturate(freq_i, gain(norm_error, EntryGearKi));
+        GearTrack: freq_o <= add_saturate(freq_i, gain(norm_error, TrackGearKi));
+        default: freq_o <= freq_i;
       endcase
+    end else if (valid[LoadStages-1] && gear[LoadStages-1] == GearLoad) begin
+      phase_o <= phase_tau_i + turn;
+      freq_o  <= estimate;
+    end
+  end
+
+  // Block sums
+  assign in_block = (symbol_count_i >= SymbolCountWidth'(EstimateStartSymbol) &&
+                     symbol_count_i < SymbolCountWidth'(BlockEndSymbol)) ||
+      (symbol_count_i >= SymbolCountWidth'(EstimateStartSymbol + EstimateLagSymbols) &&
+       symbol_count_i < SymbolCountWidth'(LoadSymbol));
+  assign block_a_end = (symbol_count_i == SymbolCountWidth'(BlockEndSymbol));
+
+  always_ff @(posedge clk_i) begin
+    cplx_t tau;
+    tau = measure.interp[1];
+    if (measure.valid) begin
+      if (uw_found_i) begin
+        estimate_sum_o   <= estimate_sum_i;
+        correction_sum_o <= correction_sum_i;
+      end else if (in_block) begin
+        estimate_sum_o.i <= estimate_sum_i.i + EstimateSumWidth'(tau.i);
+        estimate_sum_o.q <= estimate_sum_i.q + EstimateSumWidth'(tau.q);
+        correction_sum_o <= correction_sum_i + CorrectionSumWidth'(correction_i);
+      end else if (block_a_end) begin
+        estimate_sum_o   <= '0;
+        correction_sum_o <= '0;
+      end else begin
+        estimate_sum_o   <= estimate_sum_i;
+        correction_sum_o <= correction_sum_i;
+      end
+    end
+  end
+
+  // Carrier phase of the block just measured against the coarse NCO
+  assign block_mean = NcoWidth'(correction_sum_i >>> EstimateBlockShift);
+
+  always_ff @(posedge clk_i) begin
+    if (valid[0]) begin
+      block_phase <= (NcoWidth'(block_angle_i) << AngleShift) + block_mean;
+      turn_offset <= block_mean - NcoWidth'(correction_i) - EighthCycle;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid[1]) begin
+      block_phase_o <= (!uw_found_i && block_a_end) ? block_phase : block_phase_i;
+      lag_phase <= block_phase - block_phase_i;
+      turn_base <= (NcoWidth'(block_angle_i) << AngleShift) + turn_offset;
+    end
+  end
+
+  // Estimate, and the turn to the preamble point at this tau from the centre of block B
+  always_ff @(posedge clk_i) begin
+    if (valid[2]) begin
+      estimate <= FreqWidth'(lag_phase >>> EstimateLagShift);
+      turn_partial <= turn_base + NcoWidth'(lag_phase >>> (EstimateLagShift - 4));
+      turn_half <= NcoWidth'(lag_phase >>> (EstimateLagShift + 1));
+      correction_partial <= correction_i + CorrectionWidth'(loop_step);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid[3]) begin
+      turn <= turn_partial + turn_half;
+      correction_o <= correction_partial + CorrectionWidth'(freq_o);
     end
   end
 
@@ -156,7 +252,7 @@ module sw_carrier_loop
     if (!rst_ni) begin
       valid <= '0;
     end else begin
-      valid <= {valid[0], measure.valid};
+      valid <= {valid[LoadStages-2:0], measure.valid};
     end
   end
 

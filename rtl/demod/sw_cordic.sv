@@ -1,6 +1,7 @@
 // Pipelined CORDIC derotator, one iteration per stage. The first stage turns the sample by
 // whole quarter cycles so the iterations only cover plus or minus 1/8 cycle. The output keeps
-// the CORDIC gain of about 1.647 and is rounded to whole LSBs.
+// the CORDIC gain of about 1.647 and is rounded to whole LSBs. An item marked as a vector is
+// turned onto the real axis instead, and its angle leaves with it.
 
 module sw_cordic
   import sw_demod_pkg::*;
@@ -15,7 +16,6 @@ module sw_cordic
   localparam int unsigned Iterations = 14;
   localparam int unsigned Guard = 2;
   localparam int unsigned Width = FarrowWidth + Guard + 2;
-  localparam int unsigned AngleWidth = CordicPhaseWidth + 2;
   localparam int unsigned OutputShift = Guard + 2;
   localparam int signed OutputMax = 2 ** (InterpWidth - 1) - 1;
 
@@ -41,6 +41,7 @@ module sw_cordic
   logic signed [Width-1:0] y[Iterations+1];
   logic signed [AngleWidth-1:0] angle[Iterations+1];
   logic [2:0] index[Iterations+1];
+  logic [Iterations:0] vector;
   logic [Iterations:0] valid;
 
   // Quarter turns
@@ -51,6 +52,10 @@ module sw_cordic
     logic signed [Width-1:0] in_q;
     rounded = interp.phase + (CordicPhaseWidth'(1) << (CordicPhaseWidth - 3));
     quadrant = 2'(rounded >> (CordicPhaseWidth - 2));
+    // A vector goes to the right half plane, where the iterations reach it
+    if (interp.vector) begin
+      quadrant = !interp.i[FarrowWidth-1] ? 2'd0 : (interp.q[FarrowWidth-1] ? 2'd3 : 2'd1);
+    end
     in_i = Width'(interp.i) <<< Guard;
     in_q = Width'(interp.q) <<< Guard;
     unique case (quadrant)
@@ -71,14 +76,23 @@ module sw_cordic
         y[0] <= in_i;
       end
     endcase
-    angle[0] <= AngleWidth'($signed(interp.phase - {quadrant, (CordicPhaseWidth - 2)'(0)})) <<< 2;
-    index[0] <= interp.index;
+    if (interp.vector) begin
+      angle[0] <= -AngleWidth'({quadrant, (AngleWidth - 2)'(0)});
+    end else begin
+      angle[0] <= AngleWidth'($signed(interp.phase - {quadrant, (CordicPhaseWidth - 2)'(0)})) <<< 2;
+    end
+    index[0]  <= interp.index;
+    vector[0] <= interp.vector;
   end
 
   // Iterations
   for (genvar stage = 0; stage < Iterations; stage++) begin : g_stage
+    logic clockwise;
+
+    assign clockwise = vector[stage] ? !y[stage][Width-1] : !angle[stage][AngleWidth-1];
+
     always_ff @(posedge clk_i) begin
-      if (!angle[stage][AngleWidth-1]) begin
+      if (clockwise) begin
         x[stage+1] <= x[stage] + (y[stage] >>> stage);
         y[stage+1] <= y[stage] - (x[stage] >>> stage);
         angle[stage+1] <= angle[stage] - Arctangent[stage];
@@ -87,7 +101,8 @@ module sw_cordic
         y[stage+1] <= y[stage] + (x[stage] >>> stage);
         angle[stage+1] <= angle[stage] + Arctangent[stage];
       end
-      index[stage+1] <= index[stage];
+      index[stage+1]  <= index[stage];
+      vector[stage+1] <= vector[stage];
     end
   end
 
@@ -108,6 +123,7 @@ module sw_cordic
     rotated.value.i <= round_saturate(x[Iterations]);
     rotated.value.q <= round_saturate(y[Iterations]);
     rotated.index   <= index[Iterations];
+    rotated.angle   <= vector[Iterations] ? -angle[Iterations] : '0;
   end
 
   always_ff @(posedge clk_i) begin

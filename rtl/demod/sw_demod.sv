@@ -86,6 +86,31 @@ module sw_demod
   logic [MomentAbsWidth-1:0] moment_abs;
   logic [MomentSquareWidth-1:0] moment_square;
 
+  typedef struct packed {
+    logic vector;
+    cplx_estimate_t sum;
+  } vector_request_t;
+
+  localparam int unsigned VectorRequestWidth = $bits(vector_request_t);
+
+  vector_request_t vector_in;
+  vector_request_t vector_out;
+  logic vector_pop;
+  // Request FIFO status is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic vector_ready;
+  logic vector_valid;
+  logic [1:0] vector_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic inject;
+  cplx_estimate_t inject_sum;
+  logic signed [AngleWidth-1:0] block_angle;
+  cplx_estimate_t estimate_sum;
+  logic signed [CorrectionWidth-1:0] correction;
+  logic signed [CorrectionSumWidth-1:0] correction_sum;
+  logic [NcoWidth-1:0] block_phase;
+
+  sw_demod_interp_if filtered ();
   sw_demod_interp_if interp ();
   sw_demod_rotated_if rotated ();
   sw_demod_measure_if measure ();
@@ -148,8 +173,65 @@ module sw_demod
       .samples_i(samples),
       .mu_i     (ctx.timing.mu),
       .phases_i (phases),
-      .interp   (interp.source)
+      .interp   (filtered.source)
   );
+
+  // Block sum requests. They queue from issue to the end of the Farrow output, because the next
+  // issue can arrive before the filter has finished this one.
+  always_comb begin
+    vector_in = '0;
+    vector_in.vector = !first && !flush && !issued_ctx.fsync.uw_found &&
+        (ctx.carrier.symbol_count == SymbolCountWidth'(BlockEndSymbol) ||
+         ctx.carrier.symbol_count == SymbolCountWidth'(LoadSymbol));
+    vector_in.sum = ctx.carrier.estimate_sum;
+  end
+
+  assign vector_pop = filtered.valid && (filtered.index == 3'(NumInterp - 1));
+
+  sw_fifo #(
+      .Width(VectorRequestWidth),
+      .Depth(2)
+  ) u_vector_requests (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (captured),
+      .in_ready_o (vector_ready),
+      .in_data_i  (vector_in),
+      .out_valid_o(vector_valid),
+      .out_ready_i(vector_pop),
+      .out_data_o (vector_out),
+      .count_o    (vector_count)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      inject <= 1'b0;
+    end else begin
+      inject <= vector_pop && vector_out.vector;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (vector_pop) begin
+      inject_sum <= vector_out.sum;
+    end
+  end
+
+  // The block sum follows the fifth interpolant into the CORDIC
+  always_comb begin
+    interp.valid  = filtered.valid || inject;
+    interp.vector = !filtered.valid && inject;
+    interp.phase  = filtered.phase;
+    if (filtered.valid) begin
+      interp.index = filtered.index;
+      interp.i = filtered.i;
+      interp.q = filtered.q;
+    end else begin
+      interp.index = 3'(VectorIndex);
+      interp.i = FarrowWidth'(inject_sum.i >>> VectorShift);
+      interp.q = FarrowWidth'(inject_sum.q >>> VectorShift);
+    end
+  end
 
   sw_esn0 u_esn0 (
       .clk_i   (clk_i),
@@ -208,8 +290,14 @@ module sw_demod
 
   // Interpolants of one symbol
   always_ff @(posedge clk_i) begin
-    if (rotated.valid && (rotated.index != 3'(NumInterp - 1))) begin
+    if (rotated.valid && (rotated.index < 3'(NumInterp - 1))) begin
       staging[2'(rotated.index)] <= rotated.value;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rotated.valid && (rotated.index == 3'(VectorIndex))) begin
+      block_angle <= rotated.angle;
     end
   end
 
@@ -242,7 +330,17 @@ module sw_demod
       .since_detect_i(FreezeCountWidth'(entry.base_count - entry.ctx.carrier.detect_count)),
       .uw_found_i    (entry.uw_found),
       .phase_o       (loop_phase),
-      .freq_o        (loop_freq)
+      .freq_o        (loop_freq),
+
+      .block_angle_i   (block_angle),
+      .estimate_sum_i  (entry.ctx.carrier.estimate_sum),
+      .correction_i    (entry.ctx.carrier.correction),
+      .correction_sum_i(entry.ctx.carrier.correction_sum),
+      .block_phase_i   (entry.ctx.carrier.block_phase),
+      .estimate_sum_o  (estimate_sum),
+      .correction_o    (correction),
+      .correction_sum_o(correction_sum),
+      .block_phase_o   (block_phase)
   );
 
   sw_timing_loop u_timing_loop (
@@ -332,6 +430,10 @@ module sw_demod
         record.ctx.carrier.moment_count = moment_count;
         record.ctx.carrier.moment_abs = moment_abs;
         record.ctx.carrier.moment_square = moment_square;
+        record.ctx.carrier.estimate_sum = estimate_sum;
+        record.ctx.carrier.correction = correction;
+        record.ctx.carrier.correction_sum = correction_sum;
+        record.ctx.carrier.block_phase = block_phase;
       end
       symbol.channel <= entry.channel;
       symbol.symbol  <= record;

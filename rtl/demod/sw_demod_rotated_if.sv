@@ -1,4 +1,4 @@
-// Derotated interpolants from the CORDIC, one per cycle
+// Derotated interpolants from the CORDIC, one per cycle, and measured angles
 
 interface sw_demod_rotated_if;
   import sw_demod_pkg::*;
@@ -6,8 +6,9 @@ interface sw_demod_rotated_if;
   logic valid;
   logic [2:0] index;
   cplx_t value;
+  logic signed [AngleWidth-1:0] angle;
 
-  modport source(output valid, output index, output value);
-  modport sink(input valid, input index, input value);
+  modport source(output valid, output index, output value, output angle);
+  modport sink(input valid, input index, input value, input angle);
 
 endinterface

@@ -240,4 +240,6 @@ module sw_farrow
     end
   end
 
+  assign interp.vector = 1'b0;
+
 endmodule

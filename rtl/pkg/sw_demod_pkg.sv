@@ -42,6 +42,24 @@ package sw_demod_pkg;
   localparam int unsigned FreezeCountWidth = 16;
   localparam int unsigned TrackGearSymbols = 32;
 
+  // Preamble frequency estimate. Blocks A and B are summed, their angles are taken on the
+  // symbol after each block, and the estimate is loaded on the symbol after block B. Symbol 0
+  // stays out because the quadrant turn after it breaks the phase average.
+  localparam int unsigned EstimateStartSymbol = 1;
+  localparam int unsigned EstimateSymbols = 32;
+  localparam int unsigned EstimateLagSymbols = 64;
+  localparam int unsigned BlockEndSymbol = EstimateStartSymbol + EstimateSymbols;
+  localparam int unsigned EstimateLagShift = 6;
+  localparam int unsigned EstimateBlockShift = 5;
+  localparam int unsigned LoadSymbol = BlockEndSymbol + EstimateLagSymbols;
+  localparam int unsigned EstimateSumWidth = InterpWidth + EstimateBlockShift;
+  localparam int unsigned VectorShift = EstimateSumWidth - FarrowWidth;
+  localparam int unsigned AngleWidth = CordicPhaseWidth + 2;
+  localparam int unsigned AngleShift = NcoWidth - AngleWidth;
+  localparam int unsigned CorrectionWidth = NcoWidth + 2;
+  localparam int unsigned CorrectionSumWidth = CorrectionWidth + EstimateBlockShift;
+  localparam int unsigned VectorIndex = NumInterp;
+
   // Loop gains as left shifts of the normalized error, negative for right shifts
   localparam int PhaseGearKp = 6;
   localparam int PullGearKp = 5;
@@ -63,6 +81,11 @@ package sw_demod_pkg;
 
   // Es/N0 when the noise moment is not positive, in 0.25 dB
   localparam int EsN0Ceiling = 160;
+
+  typedef struct packed {
+    logic signed [EstimateSumWidth-1:0] q;
+    logic signed [EstimateSumWidth-1:0] i;
+  } cplx_estimate_t;
 
   // Timing loop state kept between symbols
   typedef struct packed {
@@ -86,6 +109,10 @@ package sw_demod_pkg;
     logic [MomentCountWidth-1:0] moment_count;
     logic [MomentAbsWidth-1:0] moment_abs;
     logic [MomentSquareWidth-1:0] moment_square;
+    cplx_estimate_t estimate_sum;
+    logic signed [CorrectionWidth-1:0] correction;
+    logic signed [CorrectionSumWidth-1:0] correction_sum;
+    logic [NcoWidth-1:0] block_phase;
   } carrier_ctx_t;
 
   // Position of the leading one, 0 for a zero input

@@ -111,6 +111,7 @@ def channel_configs(rng, channels):
             detect_symbols=int(rng.integers(8, 24)),
             drop=-1,
             flush=-1,
+            kick=0.0,
         )
         configs.append(config)
 
@@ -128,6 +129,69 @@ def channel_configs(rng, channels):
     return configs
 
 
+def edge_configs(rng, channels):
+    """Second set: offsets at the edge of the acquisition range and phase kicks at the UW."""
+    configs = []
+    for _ in range(channels):
+        configs.append(dict(
+            uw_select=int(rng.integers(0, 4)),
+            data_symbols=int(rng.integers(400, 600)),
+            delay=float(rng.uniform(0, 4)),
+            freq=float(rng.uniform(-0.125, 0.125)),
+            residual=float(rng.uniform(-0.0023, 0.0023)),
+            phase=float(rng.uniform()),
+            amplitude=float(rng.uniform(128, 1024)),
+            esn0=float(rng.uniform(6, 16)),
+            detect_symbols=int(rng.integers(8, 24)),
+            drop=-1,
+            flush=-1,
+            kick=float(rng.uniform(-40, 40)),
+        ))
+
+    # The FFT leaves up to 0.3 bin, kicks are in degrees
+    roles = [
+        dict(esn0=6.0, freq=0.125, residual=0.0023, kick=40.0),
+        dict(esn0=6.0, freq=-0.125, residual=-0.0023, kick=-40.0),
+        dict(esn0=6.0, freq=0.125, residual=-0.0023, kick=0.0),
+        dict(esn0=6.0, freq=-0.125, residual=0.0023, kick=0.0),
+        dict(esn0=None, freq=0.125, residual=0.0023, kick=0.0, amplitude=300.0),
+        dict(esn0=None, freq=-0.125, residual=-0.0023, kick=0.0, amplitude=900.0),
+        dict(esn0=24.0, freq=-0.125, residual=0.0023, kick=0.0),
+        dict(esn0=6.0, freq=0.02, kick=-40.0, data_symbols=1000),
+    ]
+    for channel, role in enumerate(roles[:channels]):
+        configs[channel].update(role)
+    return configs
+
+
+def write_set(rng, configs, directory, prefix):
+    with open(os.path.join(directory, f'{prefix}channels.txt'), 'w') as index:
+        index.write(f'{len(configs)}\n')
+        for channel, config in enumerate(configs):
+            y, a, b, t0, errors = make_channel(rng, config)
+            base_offset = int(rng.integers(0, 2 ** 48 - 2 ** 20))
+            detect = LEAD * SPS + SPS * config['detect_symbols']
+            freq_units = int(round(config['freq'] * 2 ** 24))
+            coarse = int(round((config['freq'] + config['residual']) * 2 ** 24))
+            phase_units = int(round(config['phase'] * 2 ** 24)) % 2 ** 24
+            t0_units = int(round(t0 * 2 ** 16))
+            esn0_quarter = -1 if config['esn0'] is None else int(round(config['esn0'] * 4))
+            kick_units = int(round(config['kick'] / 360 * 2 ** 24))
+            # Allowed decision errors: the ideal receiver's plus margin for loop noise
+            max_errors = int(np.ceil(1.5 * errors + 8))
+            fields = [len(y), base_offset, base_offset + detect, base_offset + detect + TRACK_START,
+                      coarse, freq_units, phase_units, t0_units, config['uw_select'], len(a),
+                      DATA_START, config['drop'], config['flush'], esn0_quarter, errors, max_errors,
+                      kick_units]
+            index.write(' '.join(str(value) for value in fields) + '\n')
+            with open(os.path.join(directory, f'{prefix}samples_{channel}.txt'), 'w') as handle:
+                for value in y:
+                    handle.write(f'{int(value.real)} {int(value.imag)}\n')
+            with open(os.path.join(directory, f'{prefix}bits_{channel}.txt'), 'w') as handle:
+                for bit_a, bit_b in zip(a, b):
+                    handle.write(f'{bit_a} {bit_b}\n')
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument('--out', required=True)
@@ -138,30 +202,8 @@ def main():
 
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
-    configs = channel_configs(rng, args.channels)
-    with open(os.path.join(args.out, 'channels.txt'), 'w') as index:
-        index.write(f'{args.channels}\n')
-        for channel, config in enumerate(configs):
-            y, a, b, t0, errors = make_channel(rng, config)
-            base_offset = int(rng.integers(0, 2 ** 48 - 2 ** 20))
-            detect = LEAD * SPS + SPS * config['detect_symbols']
-            freq_units = int(round(config['freq'] * 2 ** 24))
-            coarse = int(round((config['freq'] + config['residual']) * 2 ** 24))
-            phase_units = int(round(config['phase'] * 2 ** 24)) % 2 ** 24
-            t0_units = int(round(t0 * 2 ** 16))
-            esn0_quarter = -1 if config['esn0'] is None else int(round(config['esn0'] * 4))
-            # Allowed decision errors: the ideal receiver's plus margin for loop noise
-            max_errors = int(np.ceil(1.5 * errors + 8))
-            fields = [len(y), base_offset, base_offset + detect, base_offset + detect + TRACK_START,
-                      coarse, freq_units, phase_units, t0_units, config['uw_select'], len(a),
-                      DATA_START, config['drop'], config['flush'], esn0_quarter, errors, max_errors]
-            index.write(' '.join(str(value) for value in fields) + '\n')
-            with open(os.path.join(args.out, f'samples_{channel}.txt'), 'w') as handle:
-                for value in y:
-                    handle.write(f'{int(value.real)} {int(value.imag)}\n')
-            with open(os.path.join(args.out, f'bits_{channel}.txt'), 'w') as handle:
-                for bit_a, bit_b in zip(a, b):
-                    handle.write(f'{bit_a} {bit_b}\n')
+    write_set(rng, channel_configs(rng, args.channels), args.out, '')
+    write_set(rng, edge_configs(rng, args.channels), args.out, 'edge_')
 
 
 if __name__ == '__main__':

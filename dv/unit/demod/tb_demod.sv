@@ -17,6 +17,10 @@ module tb_demod #(
   localparam real TimingRmsLimit = 0.15;  // samples
   localparam int EsN0Tolerance = 6;  // 1.5 dB in quarter dB
   localparam int EsN0Floor = 72;  // 18 dB
+  localparam int LoadRecord = 98;  // symbol count after the load symbol
+  localparam int PullStart = 64;
+  localparam int PullEnd = 192;
+  localparam real PullLimit = 10.0;  // degrees, mean absolute phase error
 
   typedef struct {
     longint samples;
@@ -35,6 +39,7 @@ module tb_demod #(
     int esn0;
     int ideal_errors;
     int max_errors;
+    longint kick;
   } config_t;
 
   typedef struct {
@@ -68,6 +73,11 @@ module tb_demod #(
     int soft_sum;
     int soft_count;
     bit finished;
+    bit hold_seen;
+    longint hold_freq_error;
+    longint hold_phase_error;
+    real pull_sum;
+    int pull_count;
   } result_t;
 
   logic clk;
@@ -123,21 +133,21 @@ module tb_demod #(
   endfunction
 
   // Vectors
-  task automatic load_vectors();
+  task automatic load_vectors(input string prefix);
     string directory;
     int handle;
     int count;
     int value_a;
     int value_b;
     if (!$value$plusargs("vectors=%s", directory)) directory = ".";
-    handle = $fopen({directory, "/channels.txt"}, "r");
-    if (handle == 0) $fatal(1, "no channels.txt in %s", directory);
+    handle = $fopen({directory, "/", prefix, "channels.txt"}, "r");
+    if (handle == 0) $fatal(1, "no %schannels.txt in %s", prefix, directory);
     void'($fscanf(handle, "%d", count));
     if (count != NumChannels) $fatal(1, "vectors are for %0d channels", count);
     for (int channel = 0; channel < NumChannels; channel++) begin
       void'($fscanf(
           handle,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           cfg[channel].samples,
           cfg[channel].base_offset,
           cfg[channel].detect,
@@ -153,19 +163,24 @@ module tb_demod #(
           cfg[channel].flush,
           cfg[channel].esn0,
           cfg[channel].ideal_errors,
-          cfg[channel].max_errors
+          cfg[channel].max_errors,
+          cfg[channel].kick
       ));
     end
     $fclose(handle);
     for (int channel = 0; channel < NumChannels; channel++) begin
-      handle = $fopen($sformatf("%s/samples_%0d.txt", directory, channel), "r");
+      sample_i[channel].delete();
+      sample_q[channel].delete();
+      bit_a[channel].delete();
+      bit_b[channel].delete();
+      handle = $fopen($sformatf("%s/%ssamples_%0d.txt", directory, prefix, channel), "r");
       for (longint index = 0; index < cfg[channel].samples; index++) begin
         void'($fscanf(handle, "%d %d", value_a, value_b));
         sample_i[channel].push_back(value_a);
         sample_q[channel].push_back(value_b);
       end
       $fclose(handle);
-      handle = $fopen($sformatf("%s/bits_%0d.txt", directory, channel), "r");
+      handle = $fopen($sformatf("%s/%sbits_%0d.txt", directory, prefix, channel), "r");
       for (int index = 0; index < cfg[channel].symbols; index++) begin
         void'($fscanf(handle, "%d %d", value_a, value_b));
         bit_a[channel].push_back(value_a);
@@ -223,7 +238,7 @@ module tb_demod #(
     true_phase = cfg[channel].phase + (cfg[channel].freq * tau) / (4 * SampleUnit);
     rotation = (((true_phase - nco) % (64'd1 << 24) + (64'd1 << 24) + (64'd1 << 21)) >> 22) & 3;
     move = instant - tau - 4 * SampleUnit;
-    nco = nco + (rotation << 22) + (total_freq * move) / (4 * SampleUnit);
+    nco = nco + (rotation << 22) + (total_freq * move) / (4 * SampleUnit) + cfg[channel].kick;
     state[channel].ctx.carrier.phase = nco[23:8];
     state[channel].ctx.carrier.phase_fraction = nco[7:0];
     state[channel].ctx.timing.mu = MuWidth'(instant % SampleUnit);
@@ -235,6 +250,19 @@ module tb_demod #(
     state[channel].symbol = int'(next_symbol);
     if (advance < 0 || advance > 15)
       fail($sformatf("channel %0d preset advance %0d", channel, advance));
+  endfunction
+
+  // NCO phase against the true carrier at tau, in 2^-24 cycle from -1/2 to 1/2 cycle
+  function automatic longint phase_error(int channel, symbol_t record, longint tau);
+    longint nco;
+    longint true_phase;
+    longint difference;
+    nco = {record.ctx.carrier.phase, record.ctx.carrier.phase_fraction};
+    true_phase = cfg[channel].phase + (cfg[channel].freq * tau) / (4 * SampleUnit);
+    difference = (nco - true_phase) % (64'd1 << 24);
+    if (difference < 0) difference += 64'd1 << 24;
+    if (difference >= (64'd1 << 23)) difference -= 64'd1 << 24;
+    return difference;
   endfunction
 
   function automatic int magnitude(int value);
@@ -288,8 +316,33 @@ module tb_demod #(
     if (state[channel].records == 1) state[channel].ctx.fsync.uw_found = 1'b0;
     tau = longint'(record.tau_position) - (cfg[channel].base_offset << 16);
 
+    if ($test$plusargs("trace") && channel == 3 && !state[channel].found) begin
+      longint value_freq;
+      longint value_corr;
+      longint value_csum;
+      value_freq = longint'(record.ctx.carrier.freq);
+      value_corr = longint'(record.ctx.carrier.correction);
+      value_csum = longint'(record.ctx.carrier.correction_sum);
+      $display("TRACE %0d %0d %0d %0d %0d %0d %0d %0d", record.ctx.carrier.symbol_count,
+               phase_error(channel, record, tau), value_corr, value_csum,
+               longint'(record.ctx.carrier.block_phase), value_freq,
+               longint'(record.interp[1].i), longint'(record.interp[1].q));
+    end
+    if (!state[channel].found && int'(record.ctx.carrier.symbol_count) == LoadRecord) begin
+      result[channel].hold_seen = 1'b1;
+      result[channel].hold_freq_error = cfg[channel].coarse + longint'(record.ctx.carrier.freq) -
+          cfg[channel].freq;
+      result[channel].hold_phase_error = phase_error(channel, record, tau);
+    end
+
     if (state[channel].found) begin
       n = state[channel].symbol;
+      if (n - cfg[channel].data_start >= PullStart && n - cfg[channel].data_start < PullEnd) begin
+        real degrees;
+        degrees = real'(phase_error(channel, record, tau)) * 360.0 / 16777216.0;
+        result[channel].pull_sum += (degrees < 0.0) ? -degrees : degrees;
+        result[channel].pull_count++;
+      end
       if (n < cfg[channel].symbols && (cfg[channel].drop < 0 || n < cfg[channel].drop)) begin
         result[channel].errors += int'((record.decision.i < 0) != (bit_a[channel][n] != 0));
         result[channel].errors += int'((record.decision.q < 0) != (bit_b[channel][n] != 0));
@@ -430,7 +483,7 @@ module tb_demod #(
     rst_n = 1'b0;
     issue.valid = 1'b0;
     recording_alone = 1'b0;
-    load_vectors();
+    load_vectors("");
     for (int channel = 0; channel < NumChannels; channel++) state[channel] = cleared();
     reset_dut(4);
 
@@ -468,6 +521,13 @@ module tb_demod #(
       end
     end
     for (int channel = 0; channel < NumChannels; channel++) check_channel(channel);
+
+    // Edge of the acquisition range and phase kicks at the UW
+    load_vectors("edge_");
+    for (int channel = 0; channel < NumChannels; channel++) start_channel(channel);
+    drive(20000000);
+    $display("edge set");
+    for (int channel = 0; channel < NumChannels; channel++) check_channel(channel);
     if (failures == 0) begin
       $display("PASS demod unit, %0d channels", NumChannels);
     end else begin
@@ -475,6 +535,31 @@ module tb_demod #(
     end
     $finish;
   end
+
+  // Frequency and phase at the hold against four standard deviations of the two-block estimate
+  task automatic check_hold(int channel);
+    real snr;
+    real freq_sigma;
+    real phase_sigma;
+    real freq_error;
+    real phase_error_cycles;
+    snr = (cfg[channel].esn0 < 0) ? 1.0e4 : $pow(10.0, real'(cfg[channel].esn0) / 40.0);
+    phase_sigma = $sqrt(1.0 / (64.0 * snr)) / (2.0 * 3.141592653589793);
+    freq_sigma = $sqrt(2.0) * phase_sigma / 64.0;
+    phase_sigma = $sqrt(phase_sigma * phase_sigma + 16.5 * 16.5 * freq_sigma * freq_sigma);
+    freq_error = real'(result[channel].hold_freq_error) / 16777216.0;
+    phase_error_cycles = real'(result[channel].hold_phase_error) / 16777216.0;
+    $display("channel %0d: at the hold frequency error %.2e cycle/symbol (sigma %.2e), phase error %.1f degrees (sigma %.1f)",
+             channel, freq_error, freq_sigma, phase_error_cycles * 360.0, phase_sigma * 360.0);
+    if (!result[channel].hold_seen) begin
+      fail($sformatf("channel %0d never reached the hold", channel));
+      return;
+    end
+    if ((freq_error < 0.0 ? -freq_error : freq_error) > 4.0 * freq_sigma + 1.0e-5)
+      fail($sformatf("channel %0d frequency at the hold", channel));
+    if ((phase_error_cycles < 0.0 ? -phase_error_cycles : phase_error_cycles) > 4.0 * phase_sigma + 0.002)
+      fail($sformatf("channel %0d phase at the hold", channel));
+  endtask
 
   task automatic check_channel(int channel);
     real rms;
@@ -504,6 +589,14 @@ module tb_demod #(
         fail($sformatf("channel %0d lock not dropped in time", channel));
       end
       return;
+    end
+    check_hold(channel);
+    if (cfg[channel].kick != 0) begin
+      real pull;
+      pull = (result[channel].pull_count > 0) ? result[channel].pull_sum / result[channel].pull_count : 360.0;
+      $display("channel %0d: kick %.1f degrees, mean phase error %.1f degrees over data symbols %0d to %0d",
+               channel, real'(cfg[channel].kick) * 360.0 / 16777216.0, pull, PullStart, PullEnd - 1);
+      if (pull > PullLimit) fail($sformatf("channel %0d no pull-in from the kick", channel));
     end
     if (result[channel].freq_error > FreqTolerance || result[channel].freq_error < -FreqTolerance) begin
       fail($sformatf("channel %0d frequency off by %0d", channel, result[channel].freq_error));
