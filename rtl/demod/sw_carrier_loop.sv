@@ -21,6 +21,7 @@ module sw_carrier_loop
     input  logic        [MomentCountWidth-1:0] track_count_i,
     input  logic        [FreezeCountWidth-1:0] since_detect_i,
     input  logic                               uw_found_i,
+    input  logic                               uw_seen_i,
     output logic        [        NcoWidth-1:0] phase_o,
     output logic signed [       FreqWidth-1:0] freq_o,
 
@@ -32,14 +33,21 @@ module sw_carrier_loop
     output cplx_estimate_t                       estimate_sum_o,
     output logic signed [   CorrectionWidth-1:0] correction_o,
     output logic signed [CorrectionSumWidth-1:0] correction_sum_o,
-    output logic        [          NcoWidth-1:0] block_phase_o
+    output logic        [          NcoWidth-1:0] block_phase_o,
+
+    input  logic signed [InterpWidth-1:0] previous_half_i_i,
+    input  logic                          previous_sign_i_i,
+    input  logic                          previous_sign_q_i,
+    output logic signed [InterpWidth-1:0] previous_half_i_o,
+    output logic                          previous_sign_i_o,
+    output logic                          previous_sign_q_o
 );
 
   localparam int unsigned ShiftedWidth = ErrorWidth + 16;
   localparam int signed NormMax = 2 ** (NormErrorWidth - 1) - 1;
   localparam logic signed [FreqWidth-1:0] FreqMax = {1'b0, {(FreqWidth - 1) {1'b1}}};
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     GearInit,
     GearPhase,
     GearPull,
@@ -47,6 +55,7 @@ module sw_carrier_loop
     GearLoad,
     GearHold,
     GearEntry,
+    GearRecover,
     GearTrack
   } gear_e;
 
@@ -78,7 +87,10 @@ module sw_carrier_loop
   // Loop gear from the symbol's place in the burst
   function automatic gear_e select_gear();
     if (uw_found_i) begin
-      return (track_count_i < MomentCountWidth'(TrackGearSymbols)) ? GearEntry : GearTrack;
+      if (track_count_i < MomentCountWidth'(EntryGearSymbols)) begin
+        return GearEntry;
+      end
+      return (track_count_i < MomentCountWidth'(TrackGearSymbols)) ? GearRecover : GearTrack;
     end else if (symbol_count_i == SymbolCountWidth'(LoadSymbol)) begin
       return GearLoad;
     end else if (since_detect_i >= FreezeCountWidth'(FreezeSamples)) begin
@@ -93,6 +105,27 @@ module sw_carrier_loop
     return GearSettle;
   endfunction
 
+  // Error from the rail transitions only. Where a rail changes sign its sample half a symbol
+  // off the peak carries no symbol of its own, so the other rail's decision stays right up to
+  // 90 degrees and the detector keeps pulling where the plain one fades near 40 degrees. The
+  // I rail half a symbol after tau waits a symbol for the next I decision. The first symbol
+  // after the UW has no usable history, because frame sync has just turned the NCO.
+  function automatic logic signed [ErrorWidth-1:0] transition_error(input cplx_t tau,
+                                                                    input cplx_t half);
+    logic signed [ErrorWidth-1:0] q_term;
+    logic signed [ErrorWidth-1:0] i_term;
+    q_term = '0;
+    i_term = '0;
+    if (uw_seen_i && (previous_sign_q_i != half.q[InterpWidth-1])) begin
+      q_term = tau.i[InterpWidth-1] ? -ErrorWidth'(tau.q) : ErrorWidth'(tau.q);
+    end
+    if (uw_seen_i && (previous_sign_i_i != tau.i[InterpWidth-1])) begin
+      i_term = previous_sign_q_i ? -ErrorWidth'(previous_half_i_i) :
+          ErrorWidth'(previous_half_i_i);
+    end
+    return q_term - i_term;
+  endfunction
+
   // Phase error
   always_ff @(posedge clk_i) begin
     cplx_t tau;
@@ -101,7 +134,9 @@ module sw_carrier_loop
     half = measure.interp[3];
     if (measure.valid) begin
       gear[0] <= select_gear();
-      if (uw_found_i) begin
+      if (select_gear() inside {GearEntry, GearRecover}) begin
+        error <= transition_error(tau, half);
+      end else if (uw_found_i) begin
         error <= (tau.i[InterpWidth-1] ? -ErrorWidth'(tau.q) : ErrorWidth'(tau.q)) -
             (half.q[InterpWidth-1] ? -ErrorWidth'(half.i) : ErrorWidth'(half.i));
       end else begin
@@ -162,6 +197,7 @@ module sw_carrier_loop
       GearPull: return gain(norm_error, PullGearKp);
       GearSettle: return gain(norm_error, SettleGearKp);
       GearEntry: return gain(norm_error, EntryGearKp);
+      GearRecover: return gain(norm_error, RecoverGearKp);
       GearTrack: return gain(norm_error, TrackGearKp);
       default: return '0;
     endcase
@@ -175,13 +211,22 @@ module sw_carrier_loop
       unique case (gear[1])
         GearPull: freq_o <= add_saturate(freq_i, gain(norm_error, PullGearKi));
         GearSettle: freq_o <= add_saturate(freq_i, gain(norm_error, SettleGearKi));
-        GearEntry: freq_o <= add_saturate(freq_i, gain(norm_error, EntryGearKi));
+        GearRecover: freq_o <= add_saturate(freq_i, gain(norm_error, RecoverGearKi));
         GearTrack: freq_o <= add_saturate(freq_i, gain(norm_error, TrackGearKi));
         default: freq_o <= freq_i;
       endcase
     end else if (valid[LoadStages-1] && gear[LoadStages-1] == GearLoad) begin
       phase_o <= phase_tau_i + turn;
       freq_o  <= estimate;
+    end
+  end
+
+  // Decisions kept for the next symbol
+  always_ff @(posedge clk_i) begin
+    if (measure.valid) begin
+      previous_half_i_o <= measure.interp[3].i;
+      previous_sign_i_o <= measure.interp[1].i[InterpWidth-1];
+      previous_sign_q_o <= measure.interp[3].q[InterpWidth-1];
     end
   end
 

@@ -109,6 +109,9 @@ module sw_demod
   logic signed [CorrectionWidth-1:0] correction;
   logic signed [CorrectionSumWidth-1:0] correction_sum;
   logic [NcoWidth-1:0] block_phase;
+  logic signed [InterpWidth-1:0] previous_half_i;
+  logic previous_sign_i;
+  logic previous_sign_q;
 
   sw_demod_interp_if filtered ();
   sw_demod_interp_if interp ();
@@ -329,6 +332,7 @@ module sw_demod
       .track_count_i (entry.ctx.carrier.uw_seen ? entry.ctx.carrier.moment_count : '0),
       .since_detect_i(FreezeCountWidth'(entry.base_count - entry.ctx.carrier.detect_count)),
       .uw_found_i    (entry.uw_found),
+      .uw_seen_i     (entry.ctx.carrier.uw_seen),
       .phase_o       (loop_phase),
       .freq_o        (loop_freq),
 
@@ -340,7 +344,14 @@ module sw_demod
       .estimate_sum_o  (estimate_sum),
       .correction_o    (correction),
       .correction_sum_o(correction_sum),
-      .block_phase_o   (block_phase)
+      .block_phase_o   (block_phase),
+
+      .previous_half_i_i(entry.ctx.carrier.previous_half_i),
+      .previous_sign_i_i(entry.ctx.carrier.previous_sign_i),
+      .previous_sign_q_i(entry.ctx.carrier.previous_sign_q),
+      .previous_half_i_o(previous_half_i),
+      .previous_sign_i_o(previous_sign_i),
+      .previous_sign_q_o(previous_sign_q)
   );
 
   sw_timing_loop u_timing_loop (
@@ -434,6 +445,9 @@ module sw_demod
         record.ctx.carrier.correction = correction;
         record.ctx.carrier.correction_sum = correction_sum;
         record.ctx.carrier.block_phase = block_phase;
+        record.ctx.carrier.previous_half_i = previous_half_i;
+        record.ctx.carrier.previous_sign_i = previous_sign_i;
+        record.ctx.carrier.previous_sign_q = previous_sign_q;
       end
       symbol.channel <= entry.channel;
       symbol.symbol  <= record;

@@ -40,7 +40,8 @@ package sw_demod_pkg;
   localparam int unsigned AmplitudeSymbols = 64;
   localparam int unsigned FreezeSamples = CarrierFreezeSymbols * SamplesPerSymbol;
   localparam int unsigned FreezeCountWidth = 16;
-  localparam int unsigned TrackGearSymbols = 32;
+  localparam int unsigned EntryGearSymbols = 32;
+  localparam int unsigned TrackGearSymbols = 96;
 
   // Preamble frequency estimate. Blocks A and B are summed, their angles are taken on the
   // symbol after each block, and the estimate is loaded on the symbol after block B. Symbol 0
@@ -66,8 +67,9 @@ package sw_demod_pkg;
   localparam int PullGearKi = 0;
   localparam int SettleGearKp = 4;
   localparam int SettleGearKi = -2;
-  localparam int EntryGearKp = 5;
-  localparam int EntryGearKi = -1;
+  localparam int EntryGearKp = 6;
+  localparam int RecoverGearKp = 6;
+  localparam int RecoverGearKi = -2;
   localparam int TrackGearKp = 3;
   localparam int TrackGearKi = -3;
   localparam int TimingKp = 5;
@@ -113,6 +115,9 @@ package sw_demod_pkg;
     logic signed [CorrectionWidth-1:0] correction;
     logic signed [CorrectionSumWidth-1:0] correction_sum;
     logic [NcoWidth-1:0] block_phase;
+    logic signed [InterpWidth-1:0] previous_half_i;
+    logic previous_sign_i;
+    logic previous_sign_q;
   } carrier_ctx_t;
 
   // Position of the leading one, 0 for a zero input

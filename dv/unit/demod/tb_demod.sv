@@ -316,17 +316,12 @@ module tb_demod #(
     if (state[channel].records == 1) state[channel].ctx.fsync.uw_found = 1'b0;
     tau = longint'(record.tau_position) - (cfg[channel].base_offset << 16);
 
-    if ($test$plusargs("trace") && channel == 3 && !state[channel].found) begin
-      longint value_freq;
-      longint value_corr;
-      longint value_csum;
-      value_freq = longint'(record.ctx.carrier.freq);
-      value_corr = longint'(record.ctx.carrier.correction);
-      value_csum = longint'(record.ctx.carrier.correction_sum);
-      $display("TRACE %0d %0d %0d %0d %0d %0d %0d %0d", record.ctx.carrier.symbol_count,
-               phase_error(channel, record, tau), value_corr, value_csum,
-               longint'(record.ctx.carrier.block_phase), value_freq,
-               longint'(record.interp[1].i), longint'(record.interp[1].q));
+    if ($test$plusargs("trace") && channel == 7 && state[channel].found) begin
+      $display("TRACE %0d %0d %0d %0d %0d %0d", state[channel].symbol,
+               phase_error(channel, record, tau),
+               tau - cfg[channel].t0 - 4 * SampleUnit * state[channel].symbol,
+               longint'(record.ctx.carrier.freq) + cfg[channel].coarse - cfg[channel].freq,
+               longint'(record.decision.i), longint'(record.decision.q));
     end
     if (!state[channel].found && int'(record.ctx.carrier.symbol_count) == LoadRecord) begin
       result[channel].hold_seen = 1'b1;
