@@ -111,12 +111,12 @@ module sw_carrier_loop
   // I rail half a symbol after tau waits a symbol for the next I decision. The first symbol
   // after the UW has no usable history, because frame sync has just turned the NCO.
   function automatic logic signed [ErrorWidth-1:0] transition_error(input cplx_t tau,
-                                                                    input cplx_t half);
+                                                                    input logic half_sign_q);
     logic signed [ErrorWidth-1:0] q_term;
     logic signed [ErrorWidth-1:0] i_term;
     q_term = '0;
     i_term = '0;
-    if (uw_seen_i && (previous_sign_q_i != half.q[InterpWidth-1])) begin
+    if (uw_seen_i && (previous_sign_q_i != half_sign_q)) begin
       q_term = tau.i[InterpWidth-1] ? -ErrorWidth'(tau.q) : ErrorWidth'(tau.q);
     end
     if (uw_seen_i && (previous_sign_i_i != tau.i[InterpWidth-1])) begin
@@ -135,7 +135,7 @@ module sw_carrier_loop
     if (measure.valid) begin
       gear[0] <= select_gear();
       if (select_gear() inside {GearEntry, GearRecover}) begin
-        error <= transition_error(tau, half);
+        error <= transition_error(tau, half.q[InterpWidth-1]);
       end else if (uw_found_i) begin
         error <= (tau.i[InterpWidth-1] ? -ErrorWidth'(tau.q) : ErrorWidth'(tau.q)) -
             (half.q[InterpWidth-1] ? -ErrorWidth'(half.i) : ErrorWidth'(half.i));

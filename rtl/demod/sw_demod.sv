@@ -112,6 +112,7 @@ module sw_demod
   logic signed [InterpWidth-1:0] previous_half_i;
   logic previous_sign_i;
   logic previous_sign_q;
+  logic [MomentSquareWidth-1:0] isi_power;
 
   sw_demod_interp_if filtered ();
   sw_demod_interp_if interp ();
@@ -241,6 +242,7 @@ module sw_demod
       .count_i (ctx.carrier.moment_count),
       .abs_i   (ctx.carrier.moment_abs),
       .square_i(ctx.carrier.moment_square),
+      .isi_i   (ctx.carrier.isi_power),
       .esn0_o  (esn0)
   );
 
@@ -392,7 +394,11 @@ module sw_demod
       .uw_seen_i (entry.ctx.carrier.uw_seen),
       .count_o   (moment_count),
       .abs_o     (moment_abs),
-      .square_o  (moment_square)
+      .square_o  (moment_square),
+
+      .coarse_freq_i(entry.ctx.carrier.coarse_freq),
+      .freq_i       (entry.ctx.carrier.freq),
+      .isi_o        (isi_power)
   );
 
   sw_soft_quantizer u_soft_quantizer (
@@ -448,6 +454,7 @@ module sw_demod
         record.ctx.carrier.previous_half_i = previous_half_i;
         record.ctx.carrier.previous_sign_i = previous_sign_i;
         record.ctx.carrier.previous_sign_q = previous_sign_q;
+        record.ctx.carrier.isi_power = isi_power;
       end
       symbol.channel <= entry.channel;
       symbol.symbol  <= record;

@@ -1,7 +1,8 @@
 // Es/N0 from the decision-directed moments, in 0.25 dB steps. With a1 the mean of
 // |I| + |Q| and a2 the mean of I^2 + Q^2, Es/N0 = a1^2 / (2 a2 - a1^2). Both terms go to
 // log2 through a leading-one detector and a 32-entry mantissa table, and the difference is
-// scaled by 4 x 10 log10(2) as 193/1024. The stages run freely on inputs held for the symbol.
+// scaled by 4 x 10 log10(2) as 193/1024. The predicted ISI power comes off a2 first. The stages
+// run freely on inputs held for the symbol.
 
 module sw_esn0
   import sw_pkg::*;
@@ -11,6 +12,7 @@ module sw_esn0
     input  logic        [ MomentCountWidth-1:0] count_i,
     input  logic        [   MomentAbsWidth-1:0] abs_i,
     input  logic        [MomentSquareWidth-1:0] square_i,
+    input  logic        [MomentSquareWidth-1:0] isi_i,
     output logic signed [        EsN0Width-1:0] esn0_o
 );
 
@@ -85,7 +87,7 @@ module sw_esn0
   );
 
   always_ff @(posedge clk_i) begin
-    square[0] <= square_i;
+    square[0] <= (square_i > isi_i) ? square_i - isi_i : '0;
     square[1] <= square[0];
     empty <= {empty[4:0], count_i == '0};
   end

@@ -118,6 +118,7 @@ package sw_demod_pkg;
     logic signed [InterpWidth-1:0] previous_half_i;
     logic previous_sign_i;
     logic previous_sign_q;
+    logic [MomentSquareWidth-1:0] isi_power;
   } carrier_ctx_t;
 
   // Position of the leading one, 0 for a zero input

@@ -316,13 +316,6 @@ module tb_demod #(
     if (state[channel].records == 1) state[channel].ctx.fsync.uw_found = 1'b0;
     tau = longint'(record.tau_position) - (cfg[channel].base_offset << 16);
 
-    if ($test$plusargs("trace") && channel == 7 && state[channel].found) begin
-      $display("TRACE %0d %0d %0d %0d %0d %0d", state[channel].symbol,
-               phase_error(channel, record, tau),
-               tau - cfg[channel].t0 - 4 * SampleUnit * state[channel].symbol,
-               longint'(record.ctx.carrier.freq) + cfg[channel].coarse - cfg[channel].freq,
-               longint'(record.decision.i), longint'(record.decision.q));
-    end
     if (!state[channel].found && int'(record.ctx.carrier.symbol_count) == LoadRecord) begin
       result[channel].hold_seen = 1'b1;
       result[channel].hold_freq_error = cfg[channel].coarse + longint'(record.ctx.carrier.freq) -
