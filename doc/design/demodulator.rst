@@ -8,7 +8,7 @@ moments and the soft quantizer. The result leaves as one symbol record for frame
 cycles after the issue, whatever the channel and whatever else is in flight. The record's
 pass-through fields (context, init, base count) wait in a four-deep flop FIFO meanwhile. Each
 entry is held from cycle 8 to cycle 37 after its issue, so four entries are enough with issues 8
-cycles apart, and the FIFO (826 bits wide in the large build) stays under the 4,096-bit limit
+cycles apart, and the FIFO (993 bits wide in the large build) stays under the 4,096-bit limit
 on inferred memories of the synthesis flow.
 
 The pipeline relies on two rules of the ingest: issues are at least 8 cycles apart, and a channel
@@ -99,18 +99,22 @@ to 1 and the starting phase is random, the loop runs in gears counted in tracked
      - symbols 48 to 95
      - 2\ :sup:`4`
      - 2\ :sup:`-2`
-   * - Load
-     - symbol 96, the first at or past D + 928 samples
-     - phase set from the preamble estimate
-     - frequency set from the preamble estimate
    * - Hold
-     - from symbol 97 until the UW is found
+     - from symbol 96 (the first at or past D + 928 samples) until the UW is found
      - none, the phase still advances
      - none
+   * - Load
+     - symbol 97, inside the hold
+     - phase set from the preamble estimate
+     - frequency set from the preamble estimate
    * - Entry
-     - the first 32 symbols after the UW
-     - 2\ :sup:`5`
-     - 2\ :sup:`-1`
+     - the first 32 symbols after the UW, transition detector
+     - 2\ :sup:`6`
+     - none
+   * - Recover
+     - symbols 32 to 95 after the UW, transition detector
+     - 2\ :sup:`6`
+     - 2\ :sup:`-2`
    * - Track
      - the rest of the burst
      - 2\ :sup:`3`
@@ -137,25 +141,31 @@ The context keeps the correction C, the NCO phase minus the phase an NCO running
 ``coarse_freq`` alone would have. Every update adds the phase step of the loop and the next
 symbol of loop frequency to C, and the quadrant turn counts as a step. C is signed and wide
 enough for two cycles, so it never wraps within a preamble. The derotated point at tau,
-(I(tau), Q(tau)), is summed over block A (symbols 0 to 31) and block B (symbols 64 to 95), and C
-is summed over the same blocks. The phase of the received carrier against the coarse NCO,
+(I(tau), Q(tau)), is summed over block A (symbols 1 to 32) and block B (symbols 65 to 96), and C
+is summed over the same blocks. Symbol 0 stays out because it is measured before the quadrant
+turn, half a cycle away from the rest, and would break the average of C. The phase of the received carrier against the coarse NCO,
 averaged over a block, is then arg(S) + mean(C). Block centres are 64 symbols apart, so
 
   f = (arg(S_B) - arg(S_A) + (sum_B C - sum_A C) / 32) / 64
 
 in cycles per symbol, which takes only shifts.
 
-The angles come from the CORDIC. On symbol 32 and on symbol 96 the sum just completed (shifted
+The angles come from the CORDIC. On symbol 33 and on symbol 97 the sum just completed (shifted
 down to the interpolant width) enters the CORDIC as a sixth item after the five interpolants, in
 vectoring mode. In that mode the quarter-turn stage picks the quarter from the signs and each
 iteration turns towards the real axis, so the angle register ends at minus arg(S). The item leaves
 one cycle after the fifth interpolant and is ready before the loop filter needs it, so the
-latency stays 38 cycles. The angle of block A is kept in the context for symbol 96.
+latency stays 38 cycles. Because the next issue can come before the Farrow filter has finished,
+the sum waits in a two-entry request FIFO from issue to its slot. The carrier phase of block A
+(angle plus mean C) is kept in the context for symbol 97.
 
-The load happens in the filter stage of symbol 96. The loop frequency is replaced by f, and the
-NCO phase is turned so the preamble point sits at 45 degrees at that tau, by
-arg(S_B) - 1/8 + mean_B(C) - C + 16.5 f cycles (block B's centre is 16.5 symbols before
-symbol 96). From there the NCO runs at ``coarse_freq`` + f without correction until the UW.
+The load happens three stages after the filter of symbol 97, which is still inside the 38
+cycles. The loop frequency is replaced by f, and the NCO phase is turned so the preamble point
+sits at 45 degrees at that tau, by arg(S_B) - 1/8 + mean_B(C) - C + 16.5 f cycles (block B's
+centre is 16.5 symbols before symbol 97). From there the NCO runs at ``coarse_freq`` + f without
+correction until the UW. As an example, a noise-free burst whose coarse estimate is 0.3 bin off
+(0.0023 cycle per symbol) leaves the load with a frequency error below 1e-5 cycle per symbol and
+a phase error below 0.1 degree in the unit test.
 
 The estimate is free of the starting error as long as the preamble point stays within a quarter
 cycle of 45 degrees through both blocks, which the loop guarantees for the FFT's residual of up to
@@ -167,14 +177,36 @@ signal, which raises that to 2.3e-4. The constant preamble picks up no phase fro
 ISI that the offset causes, because the odd part of the offset pulse sums to zero over a constant
 sequence.
 
-The UW ends at most 88 symbols after the hold (detection at the start of the preamble), which is
-104.5 symbols after the centre of block B. The phase error at the end of the UW is the block B
-phase noise (3.6 degrees) and the frequency error over 104.5 symbols (8.7 degrees), 9.4 degrees
-standard deviation together. At three standard deviations the walk between the hold and the end
+The UW ends at most 88 symbols after the hold starts (detection at the start of the preamble),
+which is 103.5 symbols after the centre of block B. The phase error at the end of the UW is the
+block B phase noise (3.6 degrees) and the frequency error over 103.5 symbols (8.6 degrees), 9.3
+degrees standard deviation together. At three standard deviations the walk between the hold and the end
 of the UW is 22 degrees, and the whole error 28 degrees, at 6 dB and the edge of the range. The UW
 correlation decides the rotation correctly up to 45 degrees and loses 1.1 dB of peak at 28 degrees.
 Frame sync then adds the residual angle of the UW correlation to the NCO, so the header starts
 with the correlation's own phase error, and the entry gear has to pull in only that.
+
+After the UW
+------------
+
+The decision-directed detector above fades between 40 and 50 degrees. There, the sample of the
+other rail half a symbol off its peak (about 1.24 A when its neighbours agree) leaks into the
+decision rail through the phase error and flips the decision. In the entry and recover gears we
+therefore use only the terms where the other rail changes sign, since its mid-symbol sample is
+then near zero and the decision holds up to 90 degrees:
+
+  e = [b(k-1) != b(k)] sign(I(tau)) Q(tau) - [a(k-1) != a(k)] b(k-1) I(tau(k-1)+2)
+
+where a and b are the I and Q decisions. The I term needs the next I decision, so it is taken
+one symbol late from the I value, and the two signs, kept in the context. Both terms are skipped on
+the first symbol after the UW because frame sync has just turned the NCO. The detector has half
+the gain of the plain one near lock, which the entry gear makes up with 2\ :sup:`6`. The plain
+detector returns in the track gear because it has the lower phase jitter near lock.
+
+The entry gear has no integrator, so a large starting error does not wind the frequency up while
+the phase comes back. The recover gear then takes out the frequency error the preamble estimate
+left. In the unit test at 6 dB a kick of 40 degrees at the UW is down to a mean of 3.5 to 6.6 degrees
+over data symbols 64 to 191.
 
 Amplitude, lock and Es/N0
 -------------------------
@@ -198,6 +230,20 @@ start as plain means and become 256-symbol running averages. Es/N0 = a1\ :sup:`2
 (2 a2 - a1\ :sup:`2`), taken through a leading-one detector and a 32-entry log2 table, and scaled
 to 0.25 dB as 193/1024 of the log2 difference in 1/64. The record carries the value from the
 moments before its own symbol. A noise moment of zero or less gives 40 dB, and no moments give 0.
+
+A carrier offset ahead of the channelizer's matched filter makes the effective pulse complex.
+Its odd imaginary part puts the other rail's symbols onto each decision sample, at
+Im p(T/2) = -1.0 f, Im p(3T/2) = 0.73 f and smaller terms further out, relative to the peak.
+The ISI power per rail is 3.6 f\ :sup:`2` A\ :sup:`2`, which caps the moments at 14.4 dB at
+f = 0.1 and 12.5 dB at the edge of the range whatever the real noise. This is the physics of the
+channel and not a fault of the test bursts, and no phase or timing adjustment removes it. We
+take the predicted ISI, 7.2 f\ :sup:`2` (a1 / 2)\ :sup:`2` for both rails, off a2 before
+forming the noise moment. The prediction is formed in the back end each symbol from the total
+frequency and a1, with sqrt(7.2) as 2 + 1/2 + 1/8 + 1/16 and two multiplies, and kept in the
+context. a1 is used rather than the preamble amplitude because the offset costs the data symbols
+0.4 dB more than the constant preamble. The realized ISI of a 256-symbol average varies by about
+4 % with the data, which is 0.0025 A\ :sup:`2` at the edge of the range, so at 20 dB and
+f = 0.125 the estimate has a spread of about 1 dB.
 
 Context
 -------
@@ -227,6 +273,16 @@ Context
      - Lock surplus, six fraction bits
    * - ``carrier.moment_count``, ``carrier.moment_abs``, ``carrier.moment_square``
      - Symbols since the UW (saturating at 256) and the Es/N0 moments
+   * - ``carrier.isi_power``
+     - Predicted ISI power of both rails, units of ``moment_square``
+   * - ``carrier.estimate_sum``
+     - Derotated preamble points of the current block
+   * - ``carrier.correction``, ``carrier.correction_sum``
+     - C, and its sum over the current block, 2\ :sup:`-24` cycle
+   * - ``carrier.block_phase``
+     - Carrier phase of block A against the coarse NCO
+   * - ``carrier.previous_half_i``, ``carrier.previous_sign_i``, ``carrier.previous_sign_q``
+     - I(tau+2) and the decisions of the last symbol, for the transition detector
 
 On a ``first`` issue the timing and carrier sections are cleared and filled from ``init``, and
 ``uw_found`` is read as clear because the frame sync section is not valid yet. A ``flush`` issue
@@ -242,8 +298,40 @@ offset, a timing offset, noise and 12-bit quantization. The testbench stands in 
 (issues at least 8 cycles apart, round robin, random context on the first issue) and for frame
 sync (UW found at the first data symbol, rotation and timing preset from the true carrier and
 instants). It runs channel 0 alone, resets with another channel's symbols in flight, and then runs
-all channels interleaved. The bound checker ``sw_demod_chk`` asserts the issue rules, the fixed
-latency, the pass-through of the frame sync section and of flush records, and the record FIFO.
+all channels interleaved. A second set of bursts follows, with the roles below, a coarse error of
+up to 0.3 bin, and random offsets up to the edge of the range and kicks up to 40 degrees on the
+other channels of the large build. The frame sync stand-in adds the kick to the NCO with the
+rotation. The bound checker ``sw_demod_chk`` asserts the issue rules, the fixed latency, the
+pass-through of the frame sync section and of flush records, the record FIFO, the block sum
+request FIFO and the slot of the block sum after the fifth interpolant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel of the second set
+     - Es/N0
+     - Offset
+     - Kick
+   * - 0, 1
+     - 6 dB
+     - +0.125, -0.125
+     - +40, -40 degrees
+   * - 2, 3
+     - 6 dB
+     - +0.125, -0.125
+     - none
+   * - 4, 5
+     - noise-free
+     - +0.125, -0.125
+     - none
+   * - 6
+     - 24 dB
+     - -0.125
+     - none
+   * - 7
+     - 6 dB
+     - +0.02
+     - -40 degrees
 
 .. list-table::
    :header-rows: 1
@@ -260,11 +348,16 @@ latency, the pass-through of the frame sync section and of flush records, and th
      - 0.002 cycle per symbol
    * - Es/N0 at the last symbol
      - 1.5 dB up to 20 dB, at least 18 dB above
+   * - Frequency at the hold (after the load)
+     - four standard deviations of the estimate at the burst's Es/N0, plus 1e-5 cycle per symbol
+   * - Phase at the hold
+     - four standard deviations, plus 0.002 cycle
+   * - Phase after a kick, mean over data symbols 64 to 191
+     - 10 degrees
    * - Channel 0 records alone and interleaved
      - identical apart from the stand-ins' own fields
 
-``make unit-demod BUILD=small SEED=11`` passes, as does the large build. At 4 dB the error count
-sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. Note
-that a carrier offset of 0.1 of the symbol rate ahead of the matched filter leaves enough ISI in
-the NumPy bursts to cap the measured Es/N0 near 15 dB, so the high-SNR channels of the test use
-small offsets.
+``make unit-demod BUILD=small SEED=11`` passes. At 4 dB the error count sits 10 to 20 % above the
+reference receiver's and the Es/N0 estimate reads about 1 dB high. In the second set the
+noise-free channels at the edge of the range read 26.5 dB and 40 dB (the ceiling) and the 24 dB
+channel reads 40 dB, where the moments read 12.3 to 12.8 dB without the ISI correction.

@@ -43,6 +43,11 @@ module sw_demod
 
   localparam int unsigned EntryWidth = $bits(entry_t);
 
+  // Wider entries would turn the FIFO into an inferred memory, which synthesis refuses
+  if (FifoDepth * EntryWidth > 4096) begin : g_fifo_limit
+    $error("record FIFO of %0d bits", FifoDepth * EntryWidth);
+  end
+
   logic captured;
   logic [ChannelIndexWidth-1:0] channel;
   logic first;
