@@ -118,6 +118,7 @@ module sw_demod
   logic previous_sign_i;
   logic previous_sign_q;
   logic [MomentSquareWidth-1:0] isi_power;
+  logic signed [MomentCrossWidth-1:0] moment_cross;
 
   sw_demod_interp_if filtered ();
   sw_demod_interp_if interp ();
@@ -401,9 +402,10 @@ module sw_demod
       .abs_o     (moment_abs),
       .square_o  (moment_square),
 
-      .coarse_freq_i(entry.ctx.carrier.coarse_freq),
-      .freq_i       (entry.ctx.carrier.freq),
-      .isi_o        (isi_power)
+      .previous_sign_q_i(entry.ctx.carrier.previous_sign_q),
+      .cross_i          (entry.ctx.carrier.moment_cross),
+      .cross_o          (moment_cross),
+      .isi_o            (isi_power)
   );
 
   sw_soft_quantizer u_soft_quantizer (
@@ -459,6 +461,7 @@ module sw_demod
         record.ctx.carrier.previous_half_i = previous_half_i;
         record.ctx.carrier.previous_sign_i = previous_sign_i;
         record.ctx.carrier.previous_sign_q = previous_sign_q;
+        record.ctx.carrier.moment_cross = moment_cross;
         record.ctx.carrier.isi_power = isi_power;
       end
       symbol.channel <= entry.channel;

@@ -1,8 +1,8 @@
 // Decision-directed moments for the Es/N0 estimate, taken over the decision rails from the
 // symbol where frame sync reports the UW. Each average starts as a plain mean (shift by the
-// leading one of the count) and becomes a running average over 256 symbols. The module also
-// predicts the cross-rail ISI power that the carrier offset leaves after the channelizer's
-// matched filter, so the estimate can take it out of the noise.
+// leading one of the count) and becomes a running average over 256 symbols. A third moment
+// measures the cross-rail ISI that a carrier offset leaves after the channelizer's matched
+// filter, so the estimate can take its power out of the noise.
 
 module sw_esn0_moments
   import sw_pkg::*;
@@ -22,8 +22,9 @@ module sw_esn0_moments
     output logic [   MomentAbsWidth-1:0] abs_o,
     output logic [MomentSquareWidth-1:0] square_o,
 
-    input  logic signed [       FreqWidth-1:0] coarse_freq_i,
-    input  logic signed [       FreqWidth-1:0] freq_i,
+    input  logic                                 previous_sign_q_i,
+    input  logic signed [MomentCrossWidth-1:0] cross_i,
+    output logic signed [MomentCrossWidth-1:0] cross_o,
     output logic        [MomentSquareWidth-1:0] isi_o
 );
 
@@ -45,34 +46,47 @@ module sw_esn0_moments
   logic signed [ProductWidth-1:0] square_i_rail;
   logic signed [ProductWidth-1:0] square_q_rail;
 
-  // The ISI power of each rail is 3.6 f^2 A^2 for an offset of f cycles per symbol ahead of the
-  // root-raised-cosine (0.35) matched filter. With G = sqrt(7.2) |f| 2^14 x 32 A, the power of
-  // both rails in the units of square_o is G^2 / 2^33. A comes from the a1 moment, not from the
-  // preamble amplitude, because the offset costs the data symbols more than the constant
-  // preamble (0.4 dB at the edge of the range).
-  localparam int unsigned OffsetShift = FreqWidth - 14;
-  localparam int unsigned OffsetWidth = FreqWidth - OffsetShift;
-  localparam int unsigned ScaledOffsetWidth = OffsetWidth + 2;
-  localparam int unsigned IsiProductWidth = ScaledOffsetWidth + 1 + LevelWidth;
-  localparam int unsigned IsiShift = 16;
-  localparam int unsigned IsiRootWidth = IsiProductWidth - IsiShift;
+  // A carrier offset ahead of the channelizer's matched filter puts c (b(k) - b(k-1)) A onto
+  // I(tau), with c near -f, and further terms whose total brings the ISI power of each rail to
+  // 3.6 c^2 A^2 for the root-raised-cosine (0.35) pulse. The cross moment is the average of
+  // (I(tau) - a(k) A) (b(k) - b(k-1)) / 2, which is c A, so the ISI power of both rails is 7.2
+  // times its square. A channel without that ISI gives a cross moment near zero.
+  localparam int unsigned CrossWidth = InterpWidth + 1 + AbsFraction;
+  localparam int unsigned ScaledCrossWidth = CrossWidth + 1;
+  localparam int unsigned IsiShift = 4;
+  localparam int unsigned IsiRootWidth = ScaledCrossWidth - IsiShift;
 
-  logic signed [FreqWidth-1:0] total_freq;
-  logic [ScaledOffsetWidth-1:0] scaled_offset;
-  logic signed [IsiProductWidth-1:0] isi_root;
+  logic signed [InterpWidth:0] rail_level;
+  logic signed [InterpWidth:0] cross_term[2];
+  logic signed [CrossWidth+1:0] cross_difference;
+  logic [ScaledCrossWidth-1:0] scaled_cross;
+  logic [IsiRootWidth-1:0] isi_root;
   logic signed [2*IsiRootWidth:0] isi_square;
-  logic [IsiRootWidth-1:0] isi_root_high;
 
   function automatic logic [InterpWidth-1:0] magnitude(input logic signed [InterpWidth-1:0] value);
     return value[InterpWidth-1] ? InterpWidth'(-value) : InterpWidth'(value);
   endfunction
 
+  // The decision comes off I(tau) first, because the symbol itself would swamp the small
+  // correlation with the Q rail in any average of a few hundred symbols
+  assign rail_level = $signed({1'b0, InterpWidth'(abs_i >> (AbsFraction + 1))});
+
   // Rails and the averaging shift
   always_ff @(posedge clk_i) begin
     logic [MomentCountWidth-1:0] previous;
     logic [5:0] msb;
+    logic signed [InterpWidth:0] residual;
     if (measure.valid) begin
       magnitude_i <= magnitude(measure.interp[1].i);
+      residual = (InterpWidth + 1)'(measure.interp[1].i) -
+          (measure.interp[1].i[InterpWidth-1] ? -rail_level : rail_level);
+      if (!uw_seen_i || (previous_sign_q_i == measure.interp[3].q[InterpWidth-1])) begin
+        cross_term[0] <= '0;
+      end else if (measure.interp[3].q[InterpWidth-1]) begin
+        cross_term[0] <= -residual;
+      end else begin
+        cross_term[0] <= residual;
+      end
       magnitude_q <= magnitude(measure.interp[3].q);
       level[0] <= RailSumWidth'(magnitude(
           measure.interp[1].i
@@ -110,6 +124,7 @@ module sw_esn0_moments
 
   always_ff @(posedge clk_i) begin
     level[1] <= level[0];
+    cross_term[1] <= cross_term[0];
     shift[1] <= shift[0];
     count[1] <= count[0];
   end
@@ -119,6 +134,8 @@ module sw_esn0_moments
     if (valid[2]) begin
       power <= SquareWidth'(square_i_rail + square_q_rail);
       abs_difference <= $signed({2'b0, level[1], AbsFraction'(0)}) - $signed({2'b0, abs_i});
+      cross_difference <= ((CrossWidth + 2)'(cross_term[1]) <<< AbsFraction) -
+          (CrossWidth + 2)'(cross_i);
     end
   end
 
@@ -129,6 +146,8 @@ module sw_esn0_moments
       abs_o <= uw_found_i ? MomentAbsWidth'($signed(
           {2'b0, abs_i}
       ) + (abs_difference >>> shift[1])) : '0;
+      cross_o <= uw_found_i ? MomentCrossWidth'((CrossWidth + 2)'(cross_i) +
+                                               (cross_difference >>> shift[1])) : '0;
     end
   end
 
@@ -139,33 +158,18 @@ module sw_esn0_moments
     end
   end
 
-  // ISI power from the total carrier offset and the amplitude
+  // ISI power, with sqrt(7.2) taken as 2 + 1/2 + 1/8 + 1/16
   always_ff @(posedge clk_i) begin
-    total_freq <= coarse_freq_i + freq_i;
-  end
-
-  // sqrt(7.2) is taken as 2 + 1/2 + 1/8 + 1/16
-  always_ff @(posedge clk_i) begin
-    logic [OffsetWidth-1:0] offset;
+    logic [CrossWidth-1:0] cross_magnitude;
     if (measure.valid) begin
-      offset = OffsetWidth'((total_freq[FreqWidth-1] ? -total_freq : total_freq) >> OffsetShift);
-      scaled_offset <= (ScaledOffsetWidth'(offset) << 1) + ScaledOffsetWidth'(offset >> 1) +
-          ScaledOffsetWidth'(offset >> 3) + ScaledOffsetWidth'(offset >> 4);
+      cross_magnitude = cross_i[MomentCrossWidth-1] ? CrossWidth'(-cross_i) : CrossWidth'(cross_i);
+      scaled_cross <= (ScaledCrossWidth'(cross_magnitude) << 1) +
+          ScaledCrossWidth'(cross_magnitude >> 1) + ScaledCrossWidth'(cross_magnitude >> 3) +
+          ScaledCrossWidth'(cross_magnitude >> 4);
     end
   end
 
-  sw_multiplier #(
-      .AWidth(ScaledOffsetWidth + 1),
-      .BWidth(LevelWidth),
-      .BSigned(1'b0)
-  ) u_isi_root (
-      .clk_i    (clk_i),
-      .a_i      ($signed({1'b0, scaled_offset})),
-      .b_i      (LevelWidth'(abs_i >> (MomentAbsWidth - LevelWidth))),
-      .product_o(isi_root)
-  );
-
-  assign isi_root_high = IsiRootWidth'(isi_root >>> IsiShift);
+  assign isi_root = IsiRootWidth'(scaled_cross >> IsiShift);
 
   sw_multiplier #(
       .AWidth(IsiRootWidth + 1),
@@ -173,14 +177,15 @@ module sw_esn0_moments
       .BSigned(1'b0)
   ) u_isi_square (
       .clk_i    (clk_i),
-      .a_i      ($signed({1'b0, isi_root_high})),
-      .b_i      (isi_root_high),
+      .a_i      ($signed({1'b0, isi_root})),
+      .b_i      (isi_root),
       .product_o(isi_square)
   );
 
+  // The cross moment has eight fraction bits and square_o five
   always_ff @(posedge clk_i) begin
     if (valid_square) begin
-      isi_o <= MomentSquareWidth'(isi_square >>> 1);
+      isi_o <= MomentSquareWidth'(isi_square >>> (2 * (AbsFraction - IsiShift) - SquareFraction));
     end
   end
 

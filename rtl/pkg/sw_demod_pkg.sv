@@ -30,6 +30,7 @@ package sw_demod_pkg;
   localparam int unsigned MomentAbsWidth = RailSumWidth + 8;
   localparam int unsigned SquareWidth = 2 * (InterpWidth - 1) + 1;
   localparam int unsigned MomentSquareWidth = SquareWidth + 5;
+  localparam int unsigned MomentCrossWidth = InterpWidth + 9;
   localparam int unsigned TimingIntegratorWidth = 24;
   localparam int unsigned SymbolCountWidth = 8;
 
@@ -118,6 +119,7 @@ package sw_demod_pkg;
     logic signed [InterpWidth-1:0] previous_half_i;
     logic previous_sign_i;
     logic previous_sign_q;
+    logic signed [MomentCrossWidth-1:0] moment_cross;
     logic [MomentSquareWidth-1:0] isi_power;
   } carrier_ctx_t;
 
