@@ -8,7 +8,7 @@ moments and the soft quantizer. The result leaves as one symbol record for frame
 cycles after the issue, whatever the channel and whatever else is in flight. The record's
 pass-through fields (context, init, base count) wait in a four-deep flop FIFO meanwhile. Each
 entry is held from cycle 8 to cycle 37 after its issue, so four entries are enough with issues 8
-cycles apart, and the FIFO (993 bits wide in the large build) stays under the 4,096-bit limit
+cycles apart, and the FIFO (1,016 bits wide in the large build) stays under the 4,096-bit limit
 on inferred memories of the synthesis flow.
 
 The pipeline relies on two rules of the ingest: issues are at least 8 cycles apart, and a channel
@@ -233,16 +233,19 @@ moments before its own symbol. A noise moment of zero or less gives 40 dB, and n
 
 A carrier offset ahead of the channelizer's matched filter makes the effective pulse complex.
 Its odd imaginary part puts the other rail's symbols onto each decision sample, at
-Im p(T/2) = -1.0 f, Im p(3T/2) = 0.73 f and smaller terms further out, relative to the peak.
-The ISI power per rail is 3.6 f\ :sup:`2` A\ :sup:`2`, which caps the moments at 14.4 dB at
+c = Im p(T/2) = -1.0 f, Im p(3T/2) = 0.73 f and smaller terms further out, relative to the peak.
+The ISI power per rail is 3.6 c\ :sup:`2` A\ :sup:`2`, which caps the moments at 14.4 dB at
 f = 0.1 and 12.5 dB at the edge of the range whatever the real noise. This is the physics of the
-channel and not a fault of the test bursts, and no phase or timing adjustment removes it. We
-take the predicted ISI, 7.2 f\ :sup:`2` (a1 / 2)\ :sup:`2` for both rails, off a2 before
-forming the noise moment. The prediction is formed in the back end each symbol from the total
-frequency and a1, with sqrt(7.2) as 2 + 1/2 + 1/8 + 1/16 and two multiplies, and kept in the
-context. a1 is used rather than the preamble amplitude because the offset costs the data symbols
-0.4 dB more than the constant preamble. The realized ISI of a 256-symbol average varies by about
-4 % with the data, which is 0.0025 A\ :sup:`2` at the edge of the range, so at 20 dB and
+channel and not a fault of the test bursts, and no phase or timing adjustment removes it.
+
+We measure c with a third moment, the running average of (I(tau) - a(k) a1/2) (b(k) - b(k-1)) / 2,
+which is c A. The decision a(k) a1/2 comes off first because the symbol itself would swamp so
+small a correlation over 256 symbols. The predicted ISI of both rails, 7.2 times the square of
+that moment, comes off a2 before the noise moment is formed. The product is formed in the back
+end (sqrt(7.2) as 2 + 1/2 + 1/8 + 1/16 and one multiply) and kept in the context for the next
+symbol. Because the moment is measured, a channel whose offset is applied after the matched filter
+gives a moment near zero and no correction. The realized ISI of a 256-symbol average varies by
+about 4 % with the data, which is 0.0025 A\ :sup:`2` at the edge of the range, so at 20 dB and
 f = 0.125 the estimate has a spread of about 1 dB.
 
 Context
@@ -273,8 +276,9 @@ Context
      - Lock surplus, six fraction bits
    * - ``carrier.moment_count``, ``carrier.moment_abs``, ``carrier.moment_square``
      - Symbols since the UW (saturating at 256) and the Es/N0 moments
-   * - ``carrier.isi_power``
-     - Predicted ISI power of both rails, units of ``moment_square``
+   * - ``carrier.moment_cross``, ``carrier.isi_power``
+     - Cross-rail moment (eight fraction bits), and the ISI power it predicts for both rails in
+       the units of ``moment_square``
    * - ``carrier.estimate_sum``
      - Derotated preamble points of the current block
    * - ``carrier.correction``, ``carrier.correction_sum``
@@ -338,8 +342,9 @@ request FIFO and the slot of the block sum after the fifth interpolant.
 
    * - Check
      - Limit
-   * - Decision errors after the UW
-     - 1.5 times those of a NumPy receiver with the true timing and carrier, plus 8
+   * - Decision errors after the UW (after the entry gear on a channel with a kick)
+     - 1.5 times those of a NumPy receiver with the true timing and carrier over the same symbols,
+       plus 8
    * - Lock
      - no drop on signal, down within 200 symbols after the carrier stops
    * - Timing RMS error from the 64th data symbol
@@ -359,5 +364,6 @@ request FIFO and the slot of the block sum after the fifth interpolant.
 
 ``make unit-demod BUILD=small SEED=11`` passes. At 4 dB the error count sits 10 to 20 % above the
 reference receiver's and the Es/N0 estimate reads about 1 dB high. In the second set the
-noise-free channels at the edge of the range read 26.5 dB and 40 dB (the ceiling) and the 24 dB
-channel reads 40 dB, where the moments read 12.3 to 12.8 dB without the ISI correction.
+noise-free channels at the edge of the range read 22.5 and 18.5 dB and the 24 dB channel reads
+22 dB, where the moments read 12.3 to 12.8 dB without the ISI correction. The 6 dB channels at
+the edge read 5.25 to 6.5 dB.

@@ -15,6 +15,7 @@ TAIL = 16
 ROLLOFF = 0.35
 SPAN = 12
 TRACK_START = 544
+ENTRY_SYMBOLS = 32
 UW_PATTERNS = [
     'ab21157a2776f66a70887c31234cdbab',
     '464fde2cc82c35abc31fc5fc440d9f44',
@@ -53,6 +54,10 @@ def lagrange(y, position):
     return x0 + mu * (c1 + mu * (c2 + mu * c3))
 
 
+def error_start(config):
+    return DATA_START + (ENTRY_SYMBOLS if config.get('kick', 0.0) != 0.0 else 0)
+
+
 def make_channel(rng, config):
     """Transmit RRC, carrier offset, noise, receive RRC, quantize to 12 bits."""
     a_uw, b_uw = uw_bits(config['uw_select'])
@@ -84,10 +89,11 @@ def make_channel(rng, config):
     y = np.convolve(tx, h / np.sqrt(np.sum(h ** 2)), 'same') * config['amplitude']
     y_int = np.clip(np.round(y.real), -2048, 2047) + 1j * np.clip(np.round(y.imag), -2048, 2047)
 
-    # Reference receiver with the true timing and carrier
+    # Reference receiver with the true timing and carrier. After a phase kick at the UW the
+    # symbols of the entry gear are left out on both sides, the pull-in is checked on its own.
     errors = 0
     last = symbols if config['drop'] < 0 else config['drop']
-    for k in range(DATA_START, last):
+    for k in range(error_start(config), last):
         instant = t0 + SPS * k
         rotate = lambda t: np.exp(-2j * np.pi * (config['freq'] * t / SPS + config['phase']))
         i_value = (lagrange(y_int, instant) * rotate(instant)).real
@@ -182,7 +188,7 @@ def write_set(rng, configs, directory, prefix):
             fields = [len(y), base_offset, base_offset + detect, base_offset + detect + TRACK_START,
                       coarse, freq_units, phase_units, t0_units, config['uw_select'], len(a),
                       DATA_START, config['drop'], config['flush'], esn0_quarter, errors, max_errors,
-                      kick_units]
+                      kick_units, error_start(config)]
             index.write(' '.join(str(value) for value in fields) + '\n')
             with open(os.path.join(directory, f'{prefix}samples_{channel}.txt'), 'w') as handle:
                 for value in y:

@@ -40,6 +40,7 @@ module tb_demod #(
     int ideal_errors;
     int max_errors;
     longint kick;
+    int error_start;
   } config_t;
 
   typedef struct {
@@ -147,7 +148,7 @@ module tb_demod #(
     for (int channel = 0; channel < NumChannels; channel++) begin
       void'($fscanf(
           handle,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           cfg[channel].samples,
           cfg[channel].base_offset,
           cfg[channel].detect,
@@ -164,7 +165,8 @@ module tb_demod #(
           cfg[channel].esn0,
           cfg[channel].ideal_errors,
           cfg[channel].max_errors,
-          cfg[channel].kick
+          cfg[channel].kick,
+          cfg[channel].error_start
       ));
     end
     $fclose(handle);
@@ -332,9 +334,11 @@ module tb_demod #(
         result[channel].pull_count++;
       end
       if (n < cfg[channel].symbols && (cfg[channel].drop < 0 || n < cfg[channel].drop)) begin
-        result[channel].errors += int'((record.decision.i < 0) != (bit_a[channel][n] != 0));
-        result[channel].errors += int'((record.decision.q < 0) != (bit_b[channel][n] != 0));
-        result[channel].bits += 2;
+        if (n >= cfg[channel].error_start) begin
+          result[channel].errors += int'((record.decision.i < 0) != (bit_a[channel][n] != 0));
+          result[channel].errors += int'((record.decision.q < 0) != (bit_b[channel][n] != 0));
+          result[channel].bits += 2;
+        end
         result[channel].soft_sum += magnitude(
             int'(record.decision.i)
         ) + magnitude(
