@@ -403,6 +403,8 @@ module sw_demod
       .square_o  (moment_square),
 
       .previous_sign_q_i(entry.ctx.carrier.previous_sign_q),
+      .coarse_freq_i    (entry.ctx.carrier.coarse_freq),
+      .freq_i           (entry.ctx.carrier.freq),
       .cross_i          (entry.ctx.carrier.moment_cross),
       .cross_o          (moment_cross),
       .isi_o            (isi_power)

@@ -1,7 +1,7 @@
 // Decision-directed moments for the Es/N0 estimate, taken over the decision rails from the
 // symbol where frame sync reports the UW. Each average starts as a plain mean (shift by the
 // leading one of the count) and becomes a running average over 256 symbols. A third moment
-// measures the cross-rail ISI that a carrier offset leaves after the channelizer's matched
+// detects the cross-rail ISI that a carrier offset leaves after the channelizer's matched
 // filter, so the estimate can take its power out of the noise.
 
 module sw_esn0_moments
@@ -23,6 +23,8 @@ module sw_esn0_moments
     output logic [MomentSquareWidth-1:0] square_o,
 
     input  logic                                 previous_sign_q_i,
+    input  logic signed [       FreqWidth-1:0] coarse_freq_i,
+    input  logic signed [       FreqWidth-1:0] freq_i,
     input  logic signed [MomentCrossWidth-1:0] cross_i,
     output logic signed [MomentCrossWidth-1:0] cross_o,
     output logic        [MomentSquareWidth-1:0] isi_o
@@ -46,20 +48,28 @@ module sw_esn0_moments
   logic signed [ProductWidth-1:0] square_i_rail;
   logic signed [ProductWidth-1:0] square_q_rail;
 
-  // A carrier offset ahead of the channelizer's matched filter puts c (b(k) - b(k-1)) A onto
-  // I(tau), with c near -f, and further terms whose total brings the ISI power of each rail to
-  // 3.6 c^2 A^2 for the root-raised-cosine (0.35) pulse. The cross moment is the average of
-  // (I(tau) - a(k) A) (b(k) - b(k-1)) / 2, which is c A, so the ISI power of both rails is 7.2
-  // times its square. A channel without that ISI gives a cross moment near zero.
+  // A carrier offset of f cycles per symbol ahead of the channelizer's matched filter puts
+  // c (b(k) - b(k-1)) A onto I(tau), with c = -f, and further terms that bring the ISI power of
+  // each rail to 3.6 f^2 A^2 for the root-raised-cosine (0.35) pulse. The cross moment, the
+  // average of (I(tau) - a(k) A) (b(k) - b(k-1)) / 2, measures c A. It is too noisy to square,
+  // so it only confirms that the ISI is there, and the power comes from f. With the offset
+  // applied after the matched filter the moment stays near zero and nothing is taken off.
   localparam int unsigned CrossWidth = InterpWidth + 1 + AbsFraction;
-  localparam int unsigned ScaledCrossWidth = CrossWidth + 1;
-  localparam int unsigned IsiShift = 4;
-  localparam int unsigned IsiRootWidth = ScaledCrossWidth - IsiShift;
+  localparam int unsigned OffsetShift = FreqWidth - 14;
+  localparam int unsigned OffsetWidth = FreqWidth - OffsetShift;
+  localparam int unsigned OffsetProductWidth = OffsetWidth + 1 + LevelWidth;
+  localparam int unsigned GateShift = 12;
+  localparam int unsigned IsiShift = 16;
+  localparam int unsigned IsiRootWidth = OffsetProductWidth - IsiShift + 2;
 
   logic signed [InterpWidth:0] rail_level;
   logic signed [InterpWidth:0] cross_term[2];
   logic signed [CrossWidth+1:0] cross_difference;
-  logic [ScaledCrossWidth-1:0] scaled_cross;
+  logic signed [FreqWidth-1:0] total_freq;
+  logic [OffsetWidth-1:0] offset;
+  logic [CrossWidth-1:0] cross_magnitude;
+  logic cross_agrees;
+  logic signed [OffsetProductWidth-1:0] offset_product;
   logic [IsiRootWidth-1:0] isi_root;
   logic signed [2*IsiRootWidth:0] isi_square;
 
@@ -158,18 +168,44 @@ module sw_esn0_moments
     end
   end
 
-  // ISI power, with sqrt(7.2) taken as 2 + 1/2 + 1/8 + 1/16
+  // ISI power from the offset, once the cross moment has the sign of c and half its size
   always_ff @(posedge clk_i) begin
-    logic [CrossWidth-1:0] cross_magnitude;
+    total_freq <= coarse_freq_i + freq_i;
+  end
+
+  always_ff @(posedge clk_i) begin
     if (measure.valid) begin
-      cross_magnitude = cross_i[MomentCrossWidth-1] ? CrossWidth'(-cross_i) : CrossWidth'(cross_i);
-      scaled_cross <= (ScaledCrossWidth'(cross_magnitude) << 1) +
-          ScaledCrossWidth'(cross_magnitude >> 1) + ScaledCrossWidth'(cross_magnitude >> 3) +
-          ScaledCrossWidth'(cross_magnitude >> 4);
+      offset <= OffsetWidth'((total_freq[FreqWidth-1] ? -total_freq : total_freq) >> OffsetShift);
+      cross_magnitude <= cross_i[MomentCrossWidth-1] ? CrossWidth'(-cross_i) : CrossWidth'(cross_i);
+      cross_agrees <= (cross_i != '0) && (cross_i[MomentCrossWidth-1] != total_freq[FreqWidth-1]);
     end
   end
 
-  assign isi_root = IsiRootWidth'(scaled_cross >> IsiShift);
+  // |f| 2^14 times 32 A, with A from the a1 moment because the offset costs the data symbols
+  // 0.4 dB more than the constant preamble
+  sw_multiplier #(
+      .AWidth(OffsetWidth + 1),
+      .BWidth(LevelWidth),
+      .BSigned(1'b0)
+  ) u_offset_level (
+      .clk_i    (clk_i),
+      .a_i      ($signed({1'b0, offset})),
+      .b_i      (LevelWidth'(abs_i >> (MomentAbsWidth - LevelWidth))),
+      .product_o(offset_product)
+  );
+
+  // sqrt(7.2) is taken as 2 + 1/2 + 1/8 + 1/16
+  always_ff @(posedge clk_i) begin
+    logic [IsiRootWidth-1:0] root;
+    if (valid[2]) begin
+      root = IsiRootWidth'(offset_product >>> IsiShift);
+      if (cross_agrees && (CrossWidth'(offset_product >>> GateShift) < cross_magnitude)) begin
+        isi_root <= (root << 1) + (root >> 1) + (root >> 3) + (root >> 4);
+      end else begin
+        isi_root <= '0;
+      end
+    end
+  end
 
   sw_multiplier #(
       .AWidth(IsiRootWidth + 1),
@@ -182,12 +218,7 @@ module sw_esn0_moments
       .product_o(isi_square)
   );
 
-  // The cross moment has eight fraction bits and square_o five
-  always_ff @(posedge clk_i) begin
-    if (valid_square) begin
-      isi_o <= MomentSquareWidth'(isi_square >>> (2 * (AbsFraction - IsiShift) - SquareFraction));
-    end
-  end
+  assign isi_o = MomentSquareWidth'(isi_square >>> 1);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
