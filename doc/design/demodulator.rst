@@ -143,8 +143,9 @@ symbol of loop frequency to C, and the quadrant turn counts as a step. C is sign
 enough for two cycles, so it never wraps within a preamble. The derotated point at tau,
 (I(tau), Q(tau)), is summed over block A (symbols 1 to 32) and block B (symbols 65 to 96), and C
 is summed over the same blocks. Symbol 0 stays out because it is measured before the quadrant
-turn, half a cycle away from the rest, and would break the average of C. The phase of the received carrier against the coarse NCO,
-averaged over a block, is then arg(S) + mean(C). Block centres are 64 symbols apart, so
+turn, which can be half a cycle, and would break the average of C. The phase of the received
+carrier against the coarse NCO, averaged over a block, is then arg(S) + mean(C). Block centres
+are 64 symbols apart, so
 
   f = (arg(S_B) - arg(S_A) + (sum_B C - sum_A C) / 32) / 64
 
@@ -180,9 +181,10 @@ sequence.
 The UW ends at most 88 symbols after the hold starts (detection at the start of the preamble),
 which is 103.5 symbols after the centre of block B. The phase error at the end of the UW is the
 block B phase noise (3.6 degrees) and the frequency error over 103.5 symbols (8.6 degrees), 9.3
-degrees standard deviation together. At three standard deviations the walk between the hold and the end
-of the UW is 22 degrees, and the whole error 28 degrees, at 6 dB and the edge of the range. The UW
-correlation decides the rotation correctly up to 45 degrees and loses 1.1 dB of peak at 28 degrees.
+degrees standard deviation together. At three standard deviations the walk between the hold and
+the end of the UW is 22 degrees, and the whole error 28 degrees, at 6 dB and the edge of the
+range. The UW correlation decides the rotation correctly up to 45 degrees and loses 1.1 dB of
+peak at 28 degrees.
 Frame sync then adds the residual angle of the UW correlation to the NCO, so the header starts
 with the correlation's own phase error, and the entry gear has to pull in only that.
 
@@ -238,15 +240,22 @@ The ISI power per rail is 3.6 c\ :sup:`2` A\ :sup:`2`, which caps the moments at
 f = 0.1 and 12.5 dB at the edge of the range whatever the real noise. This is the physics of the
 channel and not a fault of the test bursts, and no phase or timing adjustment removes it.
 
-We measure c with a third moment, the running average of (I(tau) - a(k) a1/2) (b(k) - b(k-1)) / 2,
-which is c A. The decision a(k) a1/2 comes off first because the symbol itself would swamp so
-small a correlation over 256 symbols. The predicted ISI of both rails, 7.2 times the square of
-that moment, comes off a2 before the noise moment is formed. The product is formed in the back
-end (sqrt(7.2) as 2 + 1/2 + 1/8 + 1/16 and one multiply) and kept in the context for the next
-symbol. Because the moment is measured, a channel whose offset is applied after the matched filter
-gives a moment near zero and no correction. The realized ISI of a 256-symbol average varies by
-about 4 % with the data, which is 0.0025 A\ :sup:`2` at the edge of the range, so at 20 dB and
-f = 0.125 the estimate has a spread of about 1 dB.
+We take the predicted ISI of both rails, 7.2 f\ :sup:`2` (a1/2)\ :sup:`2` with f the total
+offset, off a2 before the noise moment is formed. a1 is used rather than the preamble amplitude
+because the offset costs the data symbols 0.4 dB more than the constant preamble. The term is
+formed in the back end (one multiply for |f| a1, sqrt(7.2) as 2 + 1/2 + 1/8 + 1/16, and one for
+the square) and kept in the context for the next symbol.
+
+The correction only applies where the ISI is really there. A third moment, the running average
+of (I(tau) - a(k) a1/2) (b(k) - b(k-1)) / 2, measures c A. The decision comes off I(tau) first
+because the symbol itself would swamp so small a correlation over 256 symbols. The term is used
+when this moment has the sign of c and at least half its size, and is 0 otherwise. The moment
+itself is too noisy to square (about 14 % of c at 13 dB), which is why the power comes from f.
+A channel whose offset is applied after the matched filter keeps the moment near zero. For
+example, at f = 0.125 and 13 dB the gate sits three standard deviations of the moment above zero,
+so an ISI-free channel is corrected by mistake in about one burst in a thousand. The realized ISI
+of a 256-symbol average still varies by about 4 % with the data, which is 0.0025 A\ :sup:`2` at
+the edge of the range, so at 20 dB and f = 0.125 the estimate has a spread of about 1 dB.
 
 Context
 -------
@@ -277,8 +286,8 @@ Context
    * - ``carrier.moment_count``, ``carrier.moment_abs``, ``carrier.moment_square``
      - Symbols since the UW (saturating at 256) and the Es/N0 moments
    * - ``carrier.moment_cross``, ``carrier.isi_power``
-     - Cross-rail moment (eight fraction bits), and the ISI power it predicts for both rails in
-       the units of ``moment_square``
+     - Cross-rail moment (eight fraction bits), and the ISI power taken off a2, in the units of
+       ``moment_square``
    * - ``carrier.estimate_sum``
      - Derotated preamble points of the current block
    * - ``carrier.correction``, ``carrier.correction_sum``
@@ -364,6 +373,6 @@ request FIFO and the slot of the block sum after the fifth interpolant.
 
 ``make unit-demod BUILD=small SEED=11`` passes. At 4 dB the error count sits 10 to 20 % above the
 reference receiver's and the Es/N0 estimate reads about 1 dB high. In the second set the
-noise-free channels at the edge of the range read 22.5 and 18.5 dB and the 24 dB channel reads
-22 dB, where the moments read 12.3 to 12.8 dB without the ISI correction. The 6 dB channels at
-the edge read 5.25 to 6.5 dB.
+noise-free channels at the edge of the range read 26.25 dB and 40 dB (the ceiling) and the 24 dB
+channel reads 40 dB, where the moments read 12.3 to 12.8 dB without the ISI correction. The 6 dB
+channels at the edge read 6 to 6.75 dB.
