@@ -1,9 +1,8 @@
 // Decision-directed OQPSK Costas loop with a proportional-integral filter in power-of-two
-// gears. The error is sign(I) Q at tau minus sign(Q) I at tau + T/2, normalized by the
-// amplitude estimate. On the preamble the known symbols replace the decisions, and the first
-// symbol only turns the NCO to the quadrant of the preamble point. Two preamble blocks and the
-// loop's own corrections give a frequency estimate, which is loaded with a matching phase on the
-// first symbol of the hold. The loop then holds until frame sync finds the UW.
+// gears, on the known preamble symbols until the UW. Two preamble blocks and the loop's own
+// corrections give a frequency estimate, which is loaded with a matching phase early in the
+// hold. After the UW a detector that uses only the rail transitions pulls in large phase errors
+// before the plain one takes over.
 
 module sw_carrier_loop
   import sw_pkg::*;
