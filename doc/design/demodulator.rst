@@ -372,8 +372,8 @@ request FIFO and the slot of the block sum after the fifth interpolant.
      - identical apart from the stand-ins' own fields
 
 ``make unit-demod BUILD=small SEED=11`` passes, as does the large build. At 4 dB the error count
-sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. In the second set the
-noise-free channels at the edge of the range read 26.25 dB and 40 dB (the ceiling) and the 24 dB
-channel reads 40 dB, where the moments read 12.3 to 12.8 dB without the ISI correction. The 6 dB
-channels at the edge read 6 to 6.75 dB. In the large build the 24 random channels of the second
-set (6 to 16 dB) read between 1.25 dB below and 0.5 dB above their Es/N0.
+sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. In
+the second set the noise-free channels at the edge of the range read 26.25 dB and 40 dB (the
+ceiling) and the 24 dB channel reads 40 dB, where the moments read 12.3 to 12.8 dB without the
+ISI correction. The 6 dB channels at the edge read 6 to 6.75 dB. In the large build the 24 random
+channels of the second set (6 to 16 dB) read between 1.25 dB below and 0.5 dB above their Es/N0.
