@@ -1,8 +1,8 @@
 // Decision-directed OQPSK Costas loop with a proportional-integral filter in power-of-two
-// gears. The error is sign(I) Q at tau minus sign(Q) I at tau + T/2, normalized by the
-// amplitude estimate. On the preamble the known symbols replace the decisions, and the first
-// symbol only turns the NCO to the quadrant of the preamble point. The loop holds from the
-// freeze point until frame sync finds the UW.
+// gears, on the known preamble symbols until the UW. Two preamble blocks and the loop's own
+// corrections give a frequency estimate, which is loaded with a matching phase early in the
+// hold. After the UW a detector that uses only the rail transitions pulls in large phase errors
+// before the plain one takes over.
 
 module sw_carrier_loop
   import sw_pkg::*;
@@ -20,35 +20,78 @@ module sw_carrier_loop
     input  logic        [MomentCountWidth-1:0] track_count_i,
     input  logic        [FreezeCountWidth-1:0] since_detect_i,
     input  logic                               uw_found_i,
+    input  logic                               uw_seen_i,
     output logic        [        NcoWidth-1:0] phase_o,
-    output logic signed [       FreqWidth-1:0] freq_o
+    output logic signed [       FreqWidth-1:0] freq_o,
+
+    input  logic signed [        AngleWidth-1:0] block_angle_i,
+    input  cplx_estimate_t                       estimate_sum_i,
+    input  logic signed [   CorrectionWidth-1:0] correction_i,
+    input  logic signed [CorrectionSumWidth-1:0] correction_sum_i,
+    input  logic        [          NcoWidth-1:0] block_phase_i,
+    output cplx_estimate_t                       estimate_sum_o,
+    output logic signed [   CorrectionWidth-1:0] correction_o,
+    output logic signed [CorrectionSumWidth-1:0] correction_sum_o,
+    output logic        [          NcoWidth-1:0] block_phase_o,
+
+    input  logic signed [InterpWidth-1:0] previous_half_i_i,
+    input  logic                          previous_sign_i_i,
+    input  logic                          previous_sign_q_i,
+    output logic signed [InterpWidth-1:0] previous_half_i_o,
+    output logic                          previous_sign_i_o,
+    output logic                          previous_sign_q_o
 );
 
   localparam int unsigned ShiftedWidth = ErrorWidth + 16;
   localparam int signed NormMax = 2 ** (NormErrorWidth - 1) - 1;
   localparam logic signed [FreqWidth-1:0] FreqMax = {1'b0, {(FreqWidth - 1) {1'b1}}};
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     GearInit,
     GearPhase,
     GearPull,
     GearSettle,
+    GearLoad,
     GearHold,
     GearEntry,
+    GearRecover,
     GearTrack
   } gear_e;
 
-  logic [1:0] valid;
-  gear_e gear[2];
+  localparam int unsigned LoadStages = 5;
+  // Preamble point at 45 degrees
+  localparam logic [NcoWidth-1:0] EighthCycle = NcoWidth'(1) << (NcoWidth - 3);
+
+  logic [LoadStages-1:0] valid;
+  gear_e gear[LoadStages];
   logic signed [ErrorWidth-1:0] error;
   logic [5:0] level_msb;
   logic [1:0] quadrant[2];
   logic signed [NormErrorWidth-1:0] norm_error;
+  logic signed [NcoWidth-1:0] loop_step;
+
+  logic in_block;
+  logic block_a_end;
+  logic [NcoWidth-1:0] block_mean;
+  logic [NcoWidth-1:0] block_phase;
+  logic [NcoWidth-1:0] turn_offset;
+  logic signed [NcoWidth-1:0] lag_phase;
+  logic [NcoWidth-1:0] turn_base;
+  logic [NcoWidth-1:0] turn_partial;
+  logic [NcoWidth-1:0] turn_half;
+  logic [NcoWidth-1:0] turn;
+  logic signed [FreqWidth-1:0] estimate;
+  logic signed [CorrectionWidth-1:0] correction_partial;
 
   // Loop gear from the symbol's place in the burst
   function automatic gear_e select_gear();
     if (uw_found_i) begin
-      return (track_count_i < MomentCountWidth'(TrackGearSymbols)) ? GearEntry : GearTrack;
+      if (track_count_i < MomentCountWidth'(EntryGearSymbols)) begin
+        return GearEntry;
+      end
+      return (track_count_i < MomentCountWidth'(TrackGearSymbols)) ? GearRecover : GearTrack;
+    end else if (symbol_count_i == SymbolCountWidth'(LoadSymbol)) begin
+      return GearLoad;
     end else if (since_detect_i >= FreezeCountWidth'(FreezeSamples)) begin
       return GearHold;
     end else if (symbol_count_i == '0) begin
@@ -61,6 +104,27 @@ module sw_carrier_loop
     return GearSettle;
   endfunction
 
+  // Error from the rail transitions only. Where a rail changes sign its sample half a symbol
+  // off the peak carries no symbol of its own, so the other rail's decision stays right up to
+  // 90 degrees and the detector keeps pulling where the plain one fades near 40 degrees. The
+  // I rail half a symbol after tau waits a symbol for the next I decision. The first symbol
+  // after the UW has no usable history, because frame sync has just turned the NCO.
+  function automatic logic signed [ErrorWidth-1:0] transition_error(input cplx_t tau,
+                                                                    input logic half_sign_q);
+    logic signed [ErrorWidth-1:0] q_term;
+    logic signed [ErrorWidth-1:0] i_term;
+    q_term = '0;
+    i_term = '0;
+    if (uw_seen_i && (previous_sign_q_i != half_sign_q)) begin
+      q_term = tau.i[InterpWidth-1] ? -ErrorWidth'(tau.q) : ErrorWidth'(tau.q);
+    end
+    if (uw_seen_i && (previous_sign_i_i != tau.i[InterpWidth-1])) begin
+      i_term = previous_sign_q_i ? -ErrorWidth'(previous_half_i_i) :
+          ErrorWidth'(previous_half_i_i);
+    end
+    return q_term - i_term;
+  endfunction
+
   // Phase error
   always_ff @(posedge clk_i) begin
     cplx_t tau;
@@ -69,7 +133,9 @@ module sw_carrier_loop
     half = measure.interp[3];
     if (measure.valid) begin
       gear[0] <= select_gear();
-      if (uw_found_i) begin
+      if (select_gear() inside {GearEntry, GearRecover}) begin
+        error <= transition_error(tau, half.q[InterpWidth-1]);
+      end else if (uw_found_i) begin
         error <= (tau.i[InterpWidth-1] ? -ErrorWidth'(tau.q) : ErrorWidth'(tau.q)) -
             (half.q[InterpWidth-1] ? -ErrorWidth'(half.i) : ErrorWidth'(half.i));
       end else begin
@@ -91,8 +157,13 @@ module sw_carrier_loop
     end else begin
       norm_error <= NormErrorWidth'(shifted);
     end
-    gear[1] <= gear[0];
     quadrant[1] <= quadrant[0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int stage = 1; stage < LoadStages; stage++) begin
+      gear[stage] <= gear[stage-1];
+    end
   end
 
   // Gain by shift, left for a positive amount
@@ -116,39 +187,108 @@ module sw_carrier_loop
     return FreqWidth'(sum);
   endfunction
 
-  // Filter and NCO update
+  // Phase step of the gear
+  function automatic logic signed [NcoWidth-1:0] phase_step(input gear_e mode,
+                                                           input logic [1:0] turns);
+    unique case (mode)
+      GearInit: return {turns, (NcoWidth - 2)'(0)};
+      GearPhase: return gain(norm_error, PhaseGearKp);
+      GearPull: return gain(norm_error, PullGearKp);
+      GearSettle: return gain(norm_error, SettleGearKp);
+      GearEntry: return gain(norm_error, EntryGearKp);
+      GearRecover: return gain(norm_error, RecoverGearKp);
+      GearTrack: return gain(norm_error, TrackGearKp);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Filter and NCO update, and the estimate's phase turn three stages later
   always_ff @(posedge clk_i) begin
     if (valid[1]) begin
+      loop_step <= phase_step(gear[1], quadrant[1]);
+      phase_o <= phase_tau_i + phase_step(gear[1], quadrant[1]);
       unique case (gear[1])
-        GearInit: begin
-          phase_o <= phase_tau_i + {quadrant[1], (NcoWidth - 2)'(0)};
-          freq_o  <= freq_i;
-        end
-        GearPhase: begin
-          phase_o <= phase_tau_i + gain(norm_error, PhaseGearKp);
-          freq_o  <= freq_i;
-        end
-        GearPull: begin
-          phase_o <= phase_tau_i + gain(norm_error, PullGearKp);
-          freq_o  <= add_saturate(freq_i, gain(norm_error, PullGearKi));
-        end
-        GearSettle: begin
-          phase_o <= phase_tau_i + gain(norm_error, SettleGearKp);
-          freq_o  <= add_saturate(freq_i, gain(norm_error, SettleGearKi));
-        end
-        GearEntry: begin
-          phase_o <= phase_tau_i + gain(norm_error, EntryGearKp);
-          freq_o  <= add_saturate(freq_i, gain(norm_error, EntryGearKi));
-        end
-        GearTrack: begin
-          phase_o <= phase_tau_i + gain(norm_error, TrackGearKp);
-          freq_o  <= add_saturate(freq_i, gain(norm_error, TrackGearKi));
-        end
-        default: begin
-          phase_o <= phase_tau_i;
-          freq_o  <= freq_i;
-        end
+        GearPull: freq_o <= add_saturate(freq_i, gain(norm_error, PullGearKi));
+        GearSettle: freq_o <= add_saturate(freq_i, gain(norm_error, SettleGearKi));
+        GearRecover: freq_o <= add_saturate(freq_i, gain(norm_error, RecoverGearKi));
+        GearTrack: freq_o <= add_saturate(freq_i, gain(norm_error, TrackGearKi));
+        default: freq_o <= freq_i;
       endcase
+    end else if (valid[LoadStages-1] && gear[LoadStages-1] == GearLoad) begin
+      phase_o <= phase_tau_i + turn;
+      freq_o  <= estimate;
+    end
+  end
+
+  // Decisions kept for the next symbol
+  always_ff @(posedge clk_i) begin
+    if (measure.valid) begin
+      previous_half_i_o <= measure.interp[3].i;
+      previous_sign_i_o <= measure.interp[1].i[InterpWidth-1];
+      previous_sign_q_o <= measure.interp[3].q[InterpWidth-1];
+    end
+  end
+
+  // Block sums
+  assign in_block = (symbol_count_i >= SymbolCountWidth'(EstimateStartSymbol) &&
+                     symbol_count_i < SymbolCountWidth'(BlockEndSymbol)) ||
+      (symbol_count_i >= SymbolCountWidth'(EstimateStartSymbol + EstimateLagSymbols) &&
+       symbol_count_i < SymbolCountWidth'(LoadSymbol));
+  assign block_a_end = (symbol_count_i == SymbolCountWidth'(BlockEndSymbol));
+
+  always_ff @(posedge clk_i) begin
+    cplx_t tau;
+    tau = measure.interp[1];
+    if (measure.valid) begin
+      if (uw_found_i) begin
+        estimate_sum_o   <= estimate_sum_i;
+        correction_sum_o <= correction_sum_i;
+      end else if (in_block) begin
+        estimate_sum_o.i <= estimate_sum_i.i + EstimateSumWidth'(tau.i);
+        estimate_sum_o.q <= estimate_sum_i.q + EstimateSumWidth'(tau.q);
+        correction_sum_o <= correction_sum_i + CorrectionSumWidth'(correction_i);
+      end else if (block_a_end) begin
+        estimate_sum_o   <= '0;
+        correction_sum_o <= '0;
+      end else begin
+        estimate_sum_o   <= estimate_sum_i;
+        correction_sum_o <= correction_sum_i;
+      end
+    end
+  end
+
+  // Carrier phase of the block just measured against the coarse NCO
+  assign block_mean = NcoWidth'(correction_sum_i >>> EstimateBlockShift);
+
+  always_ff @(posedge clk_i) begin
+    if (valid[0]) begin
+      block_phase <= (NcoWidth'(block_angle_i) << AngleShift) + block_mean;
+      turn_offset <= block_mean - NcoWidth'(correction_i) - EighthCycle;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid[1]) begin
+      block_phase_o <= (!uw_found_i && block_a_end) ? block_phase : block_phase_i;
+      lag_phase <= block_phase - block_phase_i;
+      turn_base <= (NcoWidth'(block_angle_i) << AngleShift) + turn_offset;
+    end
+  end
+
+  // Estimate, and the turn to the preamble point at this tau from the centre of block B
+  always_ff @(posedge clk_i) begin
+    if (valid[2]) begin
+      estimate <= FreqWidth'(lag_phase >>> EstimateLagShift);
+      turn_partial <= turn_base + NcoWidth'(lag_phase >>> (EstimateLagShift - 4));
+      turn_half <= NcoWidth'(lag_phase >>> (EstimateLagShift + 1));
+      correction_partial <= correction_i + CorrectionWidth'(loop_step);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid[3]) begin
+      turn <= turn_partial + turn_half;
+      correction_o <= correction_partial + CorrectionWidth'(freq_o);
     end
   end
 
@@ -156,7 +296,7 @@ module sw_carrier_loop
     if (!rst_ni) begin
       valid <= '0;
     end else begin
-      valid <= {valid[0], measure.valid};
+      valid <= {valid[LoadStages-2:0], measure.valid};
     end
   end
 

@@ -1,6 +1,8 @@
 // Decision-directed moments for the Es/N0 estimate, taken over the decision rails from the
 // symbol where frame sync reports the UW. Each average starts as a plain mean (shift by the
-// leading one of the count) and becomes a running average over 256 symbols.
+// leading one of the count) and becomes a running average over 256 symbols. A third moment
+// detects the cross-rail ISI that a carrier offset leaves after the channelizer's matched
+// filter, so the estimate can take its power out of the noise.
 
 module sw_esn0_moments
   import sw_pkg::*;
@@ -18,7 +20,14 @@ module sw_esn0_moments
     input  logic                         uw_seen_i,
     output logic [ MomentCountWidth-1:0] count_o,
     output logic [   MomentAbsWidth-1:0] abs_o,
-    output logic [MomentSquareWidth-1:0] square_o
+    output logic [MomentSquareWidth-1:0] square_o,
+
+    input  logic                                 previous_sign_q_i,
+    input  logic signed [       FreqWidth-1:0] coarse_freq_i,
+    input  logic signed [       FreqWidth-1:0] freq_i,
+    input  logic signed [MomentCrossWidth-1:0] cross_i,
+    output logic signed [MomentCrossWidth-1:0] cross_o,
+    output logic        [MomentSquareWidth-1:0] isi_o
 );
 
   localparam int unsigned AbsFraction = MomentAbsWidth - RailSumWidth;
@@ -39,16 +48,55 @@ module sw_esn0_moments
   logic signed [ProductWidth-1:0] square_i_rail;
   logic signed [ProductWidth-1:0] square_q_rail;
 
+  // A carrier offset of f cycles per symbol ahead of the channelizer's matched filter puts
+  // c (b(k) - b(k-1)) A onto I(tau), with c = -f, and further terms that bring the ISI power of
+  // each rail to 3.6 f^2 A^2 for the root-raised-cosine (0.35) pulse. The cross moment, the
+  // average of (I(tau) - a(k) A) (b(k) - b(k-1)) / 2, measures c A. It is too noisy to square,
+  // so it only confirms that the ISI is there, and the power comes from f. With the offset
+  // applied after the matched filter the moment stays near zero and nothing is taken off.
+  localparam int unsigned CrossWidth = InterpWidth + 1 + AbsFraction;
+  localparam int unsigned OffsetShift = FreqWidth - 14;
+  localparam int unsigned OffsetWidth = FreqWidth - OffsetShift;
+  localparam int unsigned OffsetProductWidth = OffsetWidth + 1 + LevelWidth;
+  localparam int unsigned GateShift = 12;
+  localparam int unsigned IsiShift = 16;
+  localparam int unsigned IsiRootWidth = OffsetProductWidth - IsiShift + 2;
+
+  logic signed [InterpWidth:0] rail_level;
+  logic signed [InterpWidth:0] cross_term[2];
+  logic signed [CrossWidth+1:0] cross_difference;
+  logic signed [FreqWidth-1:0] total_freq;
+  logic [OffsetWidth-1:0] offset;
+  logic [CrossWidth-1:0] cross_magnitude;
+  logic cross_agrees;
+  logic signed [OffsetProductWidth-1:0] offset_product;
+  logic [IsiRootWidth-1:0] isi_root;
+  logic signed [2*IsiRootWidth:0] isi_square;
+
   function automatic logic [InterpWidth-1:0] magnitude(input logic signed [InterpWidth-1:0] value);
     return value[InterpWidth-1] ? InterpWidth'(-value) : InterpWidth'(value);
   endfunction
+
+  // The decision comes off I(tau) first, because the symbol itself would swamp the small
+  // correlation with the Q rail in any average of a few hundred symbols
+  assign rail_level = $signed({1'b0, InterpWidth'(abs_i >> (AbsFraction + 1))});
 
   // Rails and the averaging shift
   always_ff @(posedge clk_i) begin
     logic [MomentCountWidth-1:0] previous;
     logic [5:0] msb;
+    logic signed [InterpWidth:0] residual;
     if (measure.valid) begin
       magnitude_i <= magnitude(measure.interp[1].i);
+      residual = (InterpWidth + 1)'(measure.interp[1].i) -
+          (measure.interp[1].i[InterpWidth-1] ? -rail_level : rail_level);
+      if (!uw_seen_i || (previous_sign_q_i == measure.interp[3].q[InterpWidth-1])) begin
+        cross_term[0] <= '0;
+      end else if (measure.interp[3].q[InterpWidth-1]) begin
+        cross_term[0] <= -residual;
+      end else begin
+        cross_term[0] <= residual;
+      end
       magnitude_q <= magnitude(measure.interp[3].q);
       level[0] <= RailSumWidth'(magnitude(
           measure.interp[1].i
@@ -86,6 +134,7 @@ module sw_esn0_moments
 
   always_ff @(posedge clk_i) begin
     level[1] <= level[0];
+    cross_term[1] <= cross_term[0];
     shift[1] <= shift[0];
     count[1] <= count[0];
   end
@@ -95,6 +144,8 @@ module sw_esn0_moments
     if (valid[2]) begin
       power <= SquareWidth'(square_i_rail + square_q_rail);
       abs_difference <= $signed({2'b0, level[1], AbsFraction'(0)}) - $signed({2'b0, abs_i});
+      cross_difference <= ((CrossWidth + 2)'(cross_term[1]) <<< AbsFraction) -
+          (CrossWidth + 2)'(cross_i);
     end
   end
 
@@ -105,6 +156,8 @@ module sw_esn0_moments
       abs_o <= uw_found_i ? MomentAbsWidth'($signed(
           {2'b0, abs_i}
       ) + (abs_difference >>> shift[1])) : '0;
+      cross_o <= uw_found_i ? MomentCrossWidth'((CrossWidth + 2)'(cross_i) +
+                                               (cross_difference >>> shift[1])) : '0;
     end
   end
 
@@ -114,6 +167,58 @@ module sw_esn0_moments
           MomentSquareWidth'($signed({2'b0, square_i}) + (square_difference >>> shift[1])) : '0;
     end
   end
+
+  // ISI power from the offset, once the cross moment has the sign of c and half its size
+  always_ff @(posedge clk_i) begin
+    total_freq <= coarse_freq_i + freq_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (measure.valid) begin
+      offset <= OffsetWidth'((total_freq[FreqWidth-1] ? -total_freq : total_freq) >> OffsetShift);
+      cross_magnitude <= cross_i[MomentCrossWidth-1] ? CrossWidth'(-cross_i) : CrossWidth'(cross_i);
+      cross_agrees <= (cross_i != '0) && (cross_i[MomentCrossWidth-1] != total_freq[FreqWidth-1]);
+    end
+  end
+
+  // |f| 2^14 times 32 A, with A from the a1 moment because the offset costs the data symbols
+  // 0.4 dB more than the constant preamble
+  sw_multiplier #(
+      .AWidth(OffsetWidth + 1),
+      .BWidth(LevelWidth),
+      .BSigned(1'b0)
+  ) u_offset_level (
+      .clk_i    (clk_i),
+      .a_i      ($signed({1'b0, offset})),
+      .b_i      (LevelWidth'(abs_i >> (MomentAbsWidth - LevelWidth))),
+      .product_o(offset_product)
+  );
+
+  // sqrt(7.2) is taken as 2 + 1/2 + 1/8 + 1/16
+  always_ff @(posedge clk_i) begin
+    logic [IsiRootWidth-1:0] root;
+    if (valid[2]) begin
+      root = IsiRootWidth'(offset_product >>> IsiShift);
+      if (cross_agrees && (CrossWidth'(offset_product >>> GateShift) < cross_magnitude)) begin
+        isi_root <= (root << 1) + (root >> 1) + (root >> 3) + (root >> 4);
+      end else begin
+        isi_root <= '0;
+      end
+    end
+  end
+
+  sw_multiplier #(
+      .AWidth(IsiRootWidth + 1),
+      .BWidth(IsiRootWidth),
+      .BSigned(1'b0)
+  ) u_isi_square (
+      .clk_i    (clk_i),
+      .a_i      ($signed({1'b0, isi_root})),
+      .b_i      (isi_root),
+      .product_o(isi_square)
+  );
+
+  assign isi_o = MomentSquareWidth'(isi_square >>> 1);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
