@@ -8,8 +8,8 @@ moments and the soft quantizer. The result leaves as one symbol record for frame
 cycles after the issue, whatever the channel and whatever else is in flight. The record's
 pass-through fields (context, init, base count) wait in a four-deep flop FIFO meanwhile. Each
 entry is held from cycle 8 to cycle 37 after its issue, so four entries are enough with issues 8
-cycles apart, and the FIFO (1,016 bits wide in the large build) stays under the 4,096-bit limit
-on inferred memories of the synthesis flow.
+cycles apart. The common FIFO keeps its entries in a packed array, so synthesis builds it from
+flops whatever its width (about 1,130 bits in the large build) and never treats it as a memory.
 
 The pipeline relies on two rules of the ingest: issues are at least 8 cycles apart, and a channel
 has at most one symbol in flight. The first rule lets each front-end stage hold its result for a

@@ -18,7 +18,8 @@ module sw_fifo #(
 
   localparam int unsigned PointerWidth = (Depth > 1) ? $clog2(Depth) : 1;
 
-  logic [Width-1:0] storage[Depth];
+  // Packed, so synthesis keeps the entries in flops whatever their size
+  logic [Depth-1:0][Width-1:0] storage;
   logic [PointerWidth-1:0] head;
   logic [PointerWidth-1:0] tail;
   logic [CountWidth-1:0] count;

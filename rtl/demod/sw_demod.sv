@@ -24,7 +24,7 @@ module sw_demod
   localparam int unsigned EntryDelay = 7;
   localparam int unsigned ResultDelay = 6;
   // Entries stay from cycle 8 to cycle 37 after their issue, so with issues 8 cycles apart at
-  // most four are held. Depth 4 also keeps the FIFO under the synthesis memory limit.
+  // most four are held
   localparam int unsigned FifoDepth = 4;
   localparam logic [SymbolCountWidth-1:0] SymbolCountMax = '1;
 
@@ -42,11 +42,6 @@ module sw_demod
   } entry_t;
 
   localparam int unsigned EntryWidth = $bits(entry_t);
-
-  // Wider entries would turn the FIFO into an inferred memory, which synthesis refuses
-  if (FifoDepth * EntryWidth > 4096) begin : g_fifo_limit
-    $error("record FIFO of %0d bits", FifoDepth * EntryWidth);
-  end
 
   logic captured;
   logic [ChannelIndexWidth-1:0] channel;
