@@ -9,3 +9,6 @@ lint_off -rule TICKCOUNT -file "*rtl/chk/*"
 // Checkers take whole records and parameters and read only the fields they check
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/*"
 lint_off -rule UNUSEDPARAM -file "*rtl/chk/*"
+
+// The macro choice is read only when the synthesis build maps RAMs to macros
+lint_off -rule UNUSEDPARAM -file "*rtl/common/sw_ram_1r1w.sv" -match "*AlwaysMacro*"

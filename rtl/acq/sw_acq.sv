@@ -19,6 +19,7 @@ module sw_acq #(
 
   localparam int unsigned ChannelIndexWidth = $clog2(NumChannels);
   localparam int unsigned BufferAddrWidth = ChannelIndexWidth + BinWidth;
+  localparam int unsigned PairAddrWidth = BufferAddrWidth - 1;
   localparam int unsigned HalfCountWidth = CountWidth / 2;
   localparam int unsigned LastOffset = AcquireSamples - 1;
   localparam int unsigned Stages = 8;
@@ -507,8 +508,9 @@ module sw_acq #(
         next_state.offset = current.state.offset + 1'b1;
         if (current.state.offset >= OffsetWidth'(SkipSamples)) begin
           if (current.state.offset[1:0] == 2'd3) begin
-            decide_buffer_write  = 1'b1;
+            decide_buffer_write  = current.state.offset[2];
             next_state.decimated = '0;
+            next_state.even_bin  = current.decimated;
           end else begin
             next_state.decimated = current.decimated;
           end
@@ -550,8 +552,8 @@ module sw_acq #(
   logic discard_push;
   logic [ChannelIndexWidth-1:0] event_channel;
   logic buffer_write;
-  logic [BufferAddrWidth-1:0] buffer_write_address;
-  fft_input_t buffer_wdata;
+  logic [PairAddrWidth-1:0] buffer_write_address;
+  fft_pair_t buffer_wdata;
   logic fft_push;
   logic [RequestWidth-1:0] fft_push_data;
   logic [SettleCycles:0] release_valid;
@@ -595,9 +597,10 @@ module sw_acq #(
     state_wdata <= next_state;
     buffer_write_address <= {
       current.channel,
-      BinWidth'(current.state.offset[OffsetWidth-1:2] - (SkipSamples / SamplesPerSymbol))
+      (BinWidth - 1)'(current.state.offset[OffsetWidth-1:3] - (SkipSamples / SamplesPerSymbol / 2))
     };
-    buffer_wdata <= current.decimated;
+    buffer_wdata.odd <= current.decimated;
+    buffer_wdata.even <= current.state.even_bin;
     fft_push_data <= {current.channel, current.state.acq_range};
     release_channel[0] <= current.channel;
     for (int index = 1; index <= SettleCycles; index++) begin
@@ -708,6 +711,10 @@ module sw_acq #(
   logic buffer_read;
   logic [BufferAddrWidth-1:0] buffer_read_address;
   fft_input_t buffer_rdata;
+  logic pair_read;
+  fft_pair_t pair_rdata;
+  logic odd_phase;
+  fft_input_t odd_held;
 
   sw_fifo #(
       .Width(RequestWidth),
@@ -724,18 +731,31 @@ module sw_acq #(
       .count_o    (fft_request_count)
   );
 
+  // FFT input buffer, one word per pair of bins
+  assign pair_read = buffer_read && !buffer_read_address[0];
+
   sw_ram_1r1w #(
-      .Depth(NumChannels * FftPoints),
-      .Width(FftInputBits)
+      .Depth(NumChannels * FftPoints / 2),
+      .Width(FftPairBits)
   ) u_fft_buffer (
       .clk_i          (clk_i),
-      .read_i         (buffer_read),
-      .read_address_i (buffer_read_address),
-      .rdata_o        (buffer_rdata),
+      .read_i         (pair_read),
+      .read_address_i (buffer_read_address[BufferAddrWidth-1:1]),
+      .rdata_o        (pair_rdata),
       .write_i        (buffer_write),
       .write_address_i(buffer_write_address),
       .wdata_i        (buffer_wdata)
   );
+
+  // Frames read bins in order from bin 0, so an odd bin always follows its pair's read
+  always_ff @(posedge clk_i) begin
+    odd_phase <= buffer_read_address[0];
+    if (!odd_phase) begin
+      odd_held <= pair_rdata.odd;
+    end
+  end
+
+  assign buffer_rdata = odd_phase ? odd_held : pair_rdata.even;
 
   sw_acq_spectrum #(
       .NumChannels(NumChannels)

@@ -43,6 +43,14 @@ package sw_acq_pkg;
 
   localparam int unsigned FftInputBits = $bits(fft_input_t);
 
+  // Two FFT inputs per buffer word, the even bin in the lower half
+  typedef struct packed {
+    fft_input_t odd;
+    fft_input_t even;
+  } fft_pair_t;
+
+  localparam int unsigned FftPairBits = 2 * FftInputBits;
+
   // Per-channel state kept in the state RAM between steps
   typedef struct packed {
     logic [1:0] group_position;
@@ -56,6 +64,7 @@ package sw_acq_pkg;
     logic [LongWidth-1:0] long_average;
     logic [OffsetWidth-1:0] offset;
     fft_input_t decimated;
+    fft_input_t even_bin;
     logic [CountWidth-1:0] detect_count;
     logic [SymRateWidth-1:0] sym_rate;
     logic [1:0] uw_select;

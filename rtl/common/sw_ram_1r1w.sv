@@ -3,6 +3,7 @@
 module sw_ram_1r1w #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 32,
+    parameter bit AlwaysMacro = 1'b0,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic                 clk_i,
@@ -14,8 +15,9 @@ module sw_ram_1r1w #(
     input  logic [    Width-1:0] wdata_i
 );
 
+  // Arrays of 4,096 bits or less stay in flops unless AlwaysMacro is set
 `ifdef SW_MACROS
-  localparam bit UseMacro = (Depth * Width > 4096);
+  localparam bit UseMacro = AlwaysMacro || (Depth * Width > 4096);
 `else
   localparam bit UseMacro = 1'b0;
 `endif
