@@ -48,11 +48,18 @@ lint:
 
 # Structural check
 
+# Every unit is also checked as its own top, which is how unit-by-unit synthesis reads it
+ELAB_UNITS := sw_ingest sw_acq sw_demod sw_frame_sync sw_viterbi sw_rs_decoder sw_control
+
 elab:
 	mkdir -p $(OUT)
-	yosys -q -l $(OUT)/elab.log -p "read_slang -f rtl/sw_bdm.f -G NumChannels=$(CHANNELS) -G MaxDepth=$(DEPTH) --top sw_bdm_top; \
-	  hierarchy -top sw_bdm_top; proc; flatten; opt_clean; check -assert -noinit; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+	status=0; \
+	for top in sw_bdm_top $(ELAB_UNITS); do \
+	  yosys -q -l $(OUT)/elab_$$top.log -p "read_slang -f $(RTL_F) --top $$top --allow-toplevel-iface-ports; \
+	    hierarchy -top $$top; proc; flatten; opt_clean; check -assert -noinit; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" || { echo "FAIL elab $$top"; status=1; }; \
+	done; \
+	test $$status -eq 0
 
 # Proofs
 

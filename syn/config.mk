@@ -5,7 +5,7 @@ export DESIGN_NAME = $(SW_TOP)
 export DESIGN_NICKNAME = $(SW_TOP)_$(BUILD)
 
 export VERILOG_FILES = $(SW_VERILOG_FILES)
-export VERILOG_DEFINES = -D SW_MACROS
+export VERILOG_DEFINES = -D SW_MACROS -D SW_NUM_CHANNELS=$(SW_CHANNELS)
 export VERILOG_TOP_PARAMS = NumChannels $(SW_CHANNELS) MaxDepth $(SW_DEPTH)
 export SDC_FILE = $(SW_ROOT)/syn/constraints.sdc
 

@@ -1,7 +1,7 @@
 // Search and acquisition access to the channel table and sample rings
 
 interface sw_acq_if #(
-    parameter int unsigned NumChannels = 32
+    parameter int unsigned NumChannels = sw_pkg::BuildChannels
 );
   import sw_pkg::*;
 

@@ -1,7 +1,7 @@
 // Decoded bytes and burst markers from the Viterbi decoder to the RS decoder
 
 interface sw_byte_if #(
-    parameter int unsigned NumChannels = 32
+    parameter int unsigned NumChannels = sw_pkg::BuildChannels
 );
   import sw_pkg::*;
 

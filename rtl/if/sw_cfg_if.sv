@@ -1,7 +1,7 @@
 // Channel configuration, windows and channel status between registers and the datapath
 
 interface sw_cfg_if #(
-    parameter int unsigned NumChannels = 32
+    parameter int unsigned NumChannels = sw_pkg::BuildChannels
 );
   import sw_pkg::*;
 

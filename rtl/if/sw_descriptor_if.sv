@@ -1,7 +1,7 @@
 // Per-burst descriptor slots, two per channel, taken in turn
 
 interface sw_descriptor_if #(
-    parameter int unsigned NumChannels = 32
+    parameter int unsigned NumChannels = sw_pkg::BuildChannels
 );
   import sw_pkg::*;
 

@@ -1,7 +1,7 @@
 // Per-channel counter events from one unit
 
 interface sw_event_if #(
-    parameter int unsigned NumChannels = 32
+    parameter int unsigned NumChannels = sw_pkg::BuildChannels
 );
   import sw_pkg::*;
 

@@ -1,7 +1,7 @@
 // Decoded header bits held per channel until frame sync takes them
 
 interface sw_header_if #(
-    parameter int unsigned NumChannels = 32
+    parameter int unsigned NumChannels = sw_pkg::BuildChannels
 );
   import sw_pkg::*;
 

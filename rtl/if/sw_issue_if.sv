@@ -1,7 +1,7 @@
 // One symbol of one tracked channel into the demodulator pipeline
 
 interface sw_issue_if #(
-    parameter int unsigned NumChannels = 32
+    parameter int unsigned NumChannels = sw_pkg::BuildChannels
 );
   import sw_pkg::*;
   import sw_ctx_pkg::*;

@@ -2,7 +2,7 @@
 // written before it or in the same cycle.
 
 interface sw_post_if #(
-    parameter int unsigned NumChannels = 32
+    parameter int unsigned NumChannels = sw_pkg::BuildChannels
 );
   import sw_pkg::*;
 

@@ -1,7 +1,7 @@
 // Finished bursts from the RS decoder, and the formatter's access to payload slots
 
 interface sw_report_if #(
-    parameter int unsigned NumChannels = 32
+    parameter int unsigned NumChannels = sw_pkg::BuildChannels
 );
   import sw_pkg::*;
 

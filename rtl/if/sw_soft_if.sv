@@ -1,7 +1,7 @@
 // Soft symbols into the per-channel soft rings, and the room left in them
 
 interface sw_soft_if #(
-    parameter int unsigned NumChannels = 32
+    parameter int unsigned NumChannels = sw_pkg::BuildChannels
 );
   import sw_pkg::*;
 

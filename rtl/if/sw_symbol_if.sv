@@ -1,7 +1,7 @@
 // Demodulated symbol from carrier recovery to frame sync
 
 interface sw_symbol_if #(
-    parameter int unsigned NumChannels = 32
+    parameter int unsigned NumChannels = sw_pkg::BuildChannels
 );
   import sw_ctx_pkg::*;
 

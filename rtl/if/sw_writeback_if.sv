@@ -1,7 +1,7 @@
 // Retirement of one symbol: the channel's context and its next fetch
 
 interface sw_writeback_if #(
-    parameter int unsigned NumChannels = 32
+    parameter int unsigned NumChannels = sw_pkg::BuildChannels
 );
   import sw_pkg::*;
   import sw_ctx_pkg::*;

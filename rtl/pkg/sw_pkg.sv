@@ -1,9 +1,16 @@
 // Spreadwing-BDM widths, constants and shared records
 
+// The build file lists define the channel count, so that a unit elaborated as its own top gets
+// interfaces of its build rather than of the largest one
+`ifndef SW_NUM_CHANNELS
+`define SW_NUM_CHANNELS 32
+`endif
+
 package sw_pkg;
 
   // Build limits
   localparam int unsigned MaxChannels = 32;
+  localparam int unsigned BuildChannels = `SW_NUM_CHANNELS;
   localparam int unsigned ChannelWidth = 5;
   localparam int unsigned MaxDepth = 8;
   localparam int unsigned DepthWidth = 3;
