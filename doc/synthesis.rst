@@ -16,8 +16,9 @@ Running it
    make synth BUILD=large SYN_TOP=sw_demod
 
 ``SYN_TOP`` names the module to synthesize, ``sw_bdm_top`` by default. A unit synthesized alone
-keeps its interface ports, which only works with the build whose channel count matches the
-interfaces' defaults (the large build). Results go to ``build/<build>/syn`` unless ``SYN_WORK``
+keeps its interface ports. The interfaces take their channel count from the define
+``SW_NUM_CHANNELS``, which the build file lists and ``config.mk`` set to the build's count, so every
+unit elaborates alone in both builds. ``make elab`` checks this for each unit. Results go to ``build/<build>/syn`` unless ``SYN_WORK``
 says otherwise, and ``NUM_CORES`` (4 by default) and ``FLOW_HOME`` (``/opt/orfs/flow``) can be set
 on the command line. The files in ``syn`` are:
 
@@ -58,7 +59,9 @@ Memories
 --------
 
 Arrays over 4,096 bits map to macros as below in the large build. The wrapper picks the macro by
-depth and tiles it in rows and columns, so unused bits of a macro word are wasted.
+depth and tiles it in rows and columns, so unused bits of a macro word are wasted. A smaller
+one-read-one-write array can ask for a macro with ``AlwaysMacro``, which only the FFT delay lines
+do.
 
 .. list-table::
    :header-rows: 1
@@ -73,11 +76,14 @@ depth and tiles it in rows and columns, so unused bits of a macro word are waste
      - 32 x 576
      - 13 ``fakeregfile_32x46``
    * - Acquisition FFT input buffer
-     - 4,096 x 28
-     - 32 ``fakeregfile_128x64``
+     - 2,048 x 56
+     - 16 ``fakeregfile_128x64``
    * - Acquisition channel state
-     - 32 x 267
-     - 6 ``fakeregfile_32x46``
+     - 32 x 295
+     - 7 ``fakeregfile_32x46``
+   * - Acquisition FFT delay lines
+     - 64 x 32 and 32 x 34
+     - 1 ``fakeregfile_64x64`` and 1 ``fakeregfile_32x46``
    * - UW windows (four phases)
      - 4 x 128 x 128
      - 8 ``fakeram7_128x64``
@@ -99,6 +105,12 @@ depth and tiles it in rows and columns, so unused bits of a macro word are waste
    * - Report descriptors
      - 64 x 137
      - 3 ``fakeregfile_64x64``
+
+The FFT input buffer keeps two bins per word, which halves its macros. The RS payload slots stay
+on 64 register files. Their words are full, and ``fakeregfile_128x64`` has the least area per bit
+of the list (0.034 um\ :sup:`2`, against 0.043 um\ :sup:`2` for ``fakeram7_256x256`` and
+``fakeram_256x128``). Fewer, larger macros would be single-port, and the correction write-back and
+the formatter would then share one access per cycle instead of one read and one write.
 
 Results
 -------

@@ -11,7 +11,7 @@ We step all channels through one pipeline and allow at most one step per channel
 step is a pulled sample, a result from the spectrum engine, or a control step for a channel with
 ``fresh``, ``overflow`` or ``disable_request`` set, which needs no sample. Because a channel never
 has two steps in flight, its detector, decimator and detection snapshot can live in a small state
-RAM (one ``sw_ram_1r1w`` word of 267 bits per channel) that is read at stage 2 and written after
+RAM (one ``sw_ram_1r1w`` word of 295 bits per channel) that is read at stage 2 and written after
 stage 7 without any bypass. A channel stays busy for two cycles after its decision so that the
 ingest table shows the new mode and flags before the channel is picked again. Reset clears the
 scheduler, the pipeline, the queues and the spectrum engine. The state RAM is not reset, because a
@@ -75,8 +75,12 @@ Acquisition
 -----------
 
 Sample D is the first acquire sample. Samples D to D + 31 only feed the energy detector. From
-D + 32 every group of four is summed into 14-bit I and Q and written to buffer address
-``{channel, m}`` for m = 0 to 127. After sample D + 543 the channel is queued for the FFT and takes
+D + 32 every group of four is summed into 14-bit I and Q, giving the FFT input for bin slot m = 0
+to 127. The buffer holds two slots per 56-bit word, at address ``{channel, m/2}`` with the even slot
+in the lower half. The sum for an even slot waits in the channel state (``even_bin``) and is written
+together with the next odd one, so the buffer needs no write mask. The spectrum engine still reads
+one slot per cycle. It reads a word on the even slot and keeps the odd half for the next cycle.
+After sample D + 543 the channel is queued for the FFT and takes
 no more steps until its result is back. The result step then applies, in this order, a pending
 disable (mode idle), an overflow (search with flush and hold-off), a pass (track, with the result
 record) or a failure (``EventPeakFail`` and search, detector state kept).
@@ -88,7 +92,15 @@ Frames start on 128-cycle slot boundaries, one channel per frame, taken from the
 order. Each of the seven stages holds the first half of every block in a delay line of 64, 32 down
 to 1 entries and meets it with the second half in a butterfly. The differences are turned by
 twiddles round(16384 cos) and round(16384 sin) through four two-stage multipliers, and the product
-bits below the last two are dropped before the final rounding add. Widths grow by one bit per stage
+bits below the last two are dropped before the final rounding add. In the sixth stage the twiddles
+are 1 and -j, which that rounding leaves exact, so the stage swaps and negates instead and keeps
+the same three-cycle latency.
+
+The lines of 64 and 32 entries are ``sw_ram_1r1w`` instances with a rolling address, set to map to
+a register-file macro although they are below the usual size for one. Every cycle the line writes
+at the pointer and reads at the pointer plus one, and the word read shows on the next cycle, so the
+delay is exactly that of a shift register. The valid flags of these lines stay in flops because
+they are reset. The shorter lines stay as shift registers. Widths grow by one bit per stage
 from 15 to 22 bits, which holds the largest input without overflow. Bins leave in bit-reversed
 order, and bin k (taken as k - 128 for k >= 64) is k/128 cycles per symbol.
 
