@@ -243,10 +243,13 @@ module sw_acq_peak #(
     end
   end
 
+  // Each bank is just under the macro size, but in flops its write decode and read mux cost
+  // far more area than a register file
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     sw_ram_1r1w #(
-        .Depth(FftPoints),
-        .Width(StoredWidth)
+        .Depth      (FftPoints),
+        .Width      (StoredWidth),
+        .AlwaysMacro(1'b1)
     ) u_bank (
         .clk_i          (clk_i),
         .read_i         (post_read && (post_bank == bank[0])),
