@@ -60,8 +60,8 @@ Memories
 
 Arrays over 4,096 bits map to macros as below in the large build. The wrapper picks the macro by
 depth and tiles it in rows and columns, so unused bits of a macro word are wasted. A smaller
-one-read-one-write array can ask for a macro with ``AlwaysMacro``, which only the FFT delay lines
-do.
+one-read-one-write array can ask for a macro with ``AlwaysMacro``, which the FFT delay lines and
+the peak search banks do.
 
 .. list-table::
    :header-rows: 1
@@ -84,6 +84,9 @@ do.
    * - Acquisition FFT delay lines
      - 64 x 32 and 32 x 34
      - 1 ``fakeregfile_64x64`` and 1 ``fakeregfile_32x46``
+   * - Acquisition peak search banks
+     - 2 x 128 x 30
+     - 2 ``fakeregfile_128x64``
    * - UW windows (four phases)
      - 4 x 128 x 128
      - 8 ``fakeram7_128x64``

@@ -112,7 +112,9 @@ Peak search
 We search on power. Each bin's components are rounded to 16 bits (divided by 64), squared and
 summed to a 32-bit power P. The strongest bin with \|k\| <= ``ACQ_RANGE`` is the peak, and on equal
 powers the lowest signed bin wins. Its neighbours are read back from a bank that holds the whole
-frame, so a neighbour outside the range is read as well. Two banks alternate between frames.
+frame, so a neighbour outside the range is read as well. Two banks alternate between frames. Each
+bank (128 x 30 bits) is set to map to a register-file macro, because in flops its write decode and
+read mux would cost several times the area of the macro.
 
 With P\ :sub:`-`, P\ :sub:`0` and P\ :sub:`+` taken as P/4, the offset is
 
