@@ -147,8 +147,9 @@ Measured results
        80,000 cycles with a pull latency of 3 and a quarter of the pulls refused
    * - Whole-unit scenarios
      - Detection points, updates, events and window pops identical to the model
-   * - Synthesis of the unit alone, large build
-     - 140,336 cells and 38 macros, 259 ps of setup slack at the slow corner before placement
+   * - Synthesis of the unit alone, large build (``make synth BUILD=large SYN_TOP=sw_acq``)
+     - 88,170 cells, 17,887 um\ :sup:`2` and 27 macros, 272 ps of setup slack at the slow corner
+       before placement
 
 Verification
 ------------
