@@ -54,6 +54,32 @@ foreach unit [lsort [array names cells]] {
 }
 puts $report [format "%-16s %8d %12.1f %7d\n" total $total_cells $total_area $total_macros]
 
+# Blocks of over 5,000 cells one and two levels below a unit, with generate scopes folded into
+# the instance that holds them
+array set block_cells {}
+foreach inst [$block getInsts] {
+  set path [lrange [split [$inst getName] /] 0 end-1]
+  for {set level 2} {$level <= min(3, [llength $path])} {incr level} {
+    set scope {}
+    foreach part [lrange $path 0 [expr {$level - 1}]] {
+      lappend scope [lindex [split $part .] 0]
+    }
+    set scope [join $scope /]
+    if {![info exists block_cells($scope)]} {
+      set block_cells($scope) 0
+    }
+    incr block_cells($scope)
+  }
+}
+
+puts $report [format "%-40s %8s" block cells]
+foreach scope [lsort [array names block_cells]] {
+  if {$block_cells($scope) > 5000} {
+    puts $report [format "%-40s %8d" $scope $block_cells($scope)]
+  }
+}
+puts $report ""
+
 # Worst setup path into every unit at the slow corner
 proc clock_port {pin} {
   return [expr {[get_property $pin is_port] && [get_full_name $pin] eq "clk_i"}]
