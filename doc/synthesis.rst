@@ -60,8 +60,8 @@ Memories
 
 Arrays over 4,096 bits map to macros as below in the large build. The wrapper picks the macro by
 depth and tiles it in rows and columns, so unused bits of a macro word are wasted. A smaller
-one-read-one-write array can ask for a macro with ``AlwaysMacro``, which the FFT delay lines and
-the peak search banks do.
+one-read-one-write array can ask for a macro with ``AlwaysMacro``, which the FFT delay lines, the
+peak search banks and the RS fix buffer do.
 
 .. list-table::
    :header-rows: 1
@@ -102,6 +102,9 @@ the peak search banks do.
    * - RS syndromes and staging
      - 256 x 320
      - 10 ``fakeregfile_128x64``
+   * - RS fix buffer
+     - 32 x 69
+     - 2 ``fakeregfile_32x46``
    * - RS payload slots
      - 8,192 x 64
      - 64 ``fakeregfile_128x64``

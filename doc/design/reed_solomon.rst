@@ -130,7 +130,7 @@ Memories
    * - Fix buffer
      - 32 x 69
      - 32 x 69
-     - flops
+     - 2 ``fakeregfile_32x46``
 
 We keep both large RAMs one-read-one-write. A single-port bank per channel would suit the slot RAM,
 because a channel's slot is written, corrected and read out in separate phases, but the correction
@@ -139,6 +139,10 @@ macros are also larger here: 32 ``fakeram_256x64`` take about 22,000 um\ :sup:`2
 17,600 um\ :sup:`2` for the 64 register files. The syndrome RAM is read and written in every cycle
 of a run of bytes, so a single-port version would halve the input rate for a saving of about
 140 um\ :sup:`2`, and only in the small build.
+
+The fix buffer holds only 2,208 bits, under the size at which the wrapper picks a macro, but in
+flops its write decode and read mux came to about 12,000 cells in ``make synth BUILD=large``. It
+is therefore set to map to register files with ``AlwaysMacro``.
 
 Reports and slots
 -----------------

@@ -230,9 +230,11 @@ module sw_rs_decoder
   logic [FixAddressWidth-1:0] fix_read_address;
   logic [FixWidth-1:0] fix_read_data;
 
+  // Below the macro size, but in flops the write decode and read mux take far more area
   sw_ram_1r1w #(
-      .Depth(FixDepth),
-      .Width(FixWidth)
+      .Depth      (FixDepth),
+      .Width      (FixWidth),
+      .AlwaysMacro(1'b1)
   ) u_fix_ram (
       .clk_i          (clk_i),
       .read_i         (fix_read),
