@@ -121,10 +121,11 @@ the formatter would then share one access per cycle instead of one read and one 
 Results
 -------
 
-These are the results for the whole block in the large build, with the units kept as separate
-modules. Synthesis takes about 45 minutes, nearly all of it in ABC on one core. Area is the sum of cell and macro areas.
-Slack is the worst setup slack at the slow corner over the paths that end in the unit, and depth
-counts the cells between the launching register or port and the capturing one.
+These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
+separate modules. The run takes about 50 minutes with ``NUM_CORES=4``, most of it in ABC. Area is
+the sum of cell and macro areas. Slack is the worst setup slack at the slow corner over the paths
+that end in the unit, and depth counts the cells between the launching register or port and the
+capturing one.
 
 .. list-table::
    :header-rows: 1
@@ -144,63 +145,72 @@ counts the cells between the launching register or port and the capturing one.
      - 16
      - ``s_axis_tuser_i`` to a 48-bit sample counter
    * - ``sw_acq``
-     - 140,064
-     - 29,159
-     - 38
-     - 259
-     - 28
-     - FFT stage 3 twiddle address to the first stage of the twiddle multiply
+     - 88,509
+     - 17,923
+     - 27
+     - 255
+     - 29
+     - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 80,680
-     - 10,814
+     - 81,326
+     - 10,891
      - 0
-     - 392
-     - 26
-     - Record FIFO to the lock detector energy
+     - 82
+     - 33
+     - ``flush`` to the first stage of the Es/N0 square
    * - ``sw_frame_sync``
-     - 53,216
-     - 9,763
+     - 53,147
+     - 9,750
      - 8
-     - 147
-     - 31
-     - UW correlator tree word to an I-rail half-symbol sum
+     - 172
+     - 28
+     - UW correlator tree word to an I-rail sum
    * - ``sw_viterbi``
-     - 85,240
-     - 23,335
+     - 85,294
+     - 23,351
      - 44
-     - 296
-     - 31
+     - 301
+     - 32
      - Channel write pointer to the scheduler's grant register
    * - ``sw_rs_decoder``
-     - 80,615
-     - 31,746
+     - 80,584
+     - 31,740
      - 74
      - 344
      - 2
      - Syndrome slot write address to the payload slot macros
    * - ``sw_control``
-     - 158,312
-     - 21,335
-     - 3
-     - 783
-     - 17
-     - Counter update channel to a per-channel event counter
+     - 109,588
+     - 15,999
+     - 10
+     - 604
+     - 18
+     - Counter RAM macro to the counter read data
    * - Whole block
-     - 656,805
-     - 148,905
-     - 184
-     - 147
+     - 557,126
+     - 132,406
+     - 180
+     - 82
      -
      -
 
-No path fails. The paths to the output ports have 864 ps of slack. The hold slack with ideal
-clocks is -52 ps at worst, which is left to the hold repair after clock tree synthesis. Before
-buffering, the worst setup slack was -672 ps, on high-fanout nets that placement will buffer. Every unit was also synthesized alone as its own top while the design was being
-written, and none failed there either.
+No path fails. The five worst paths all run from ``flush`` in ``sw_demod`` into the first stage of
+the Es/N0 square, with 82 to 144 ps of slack. The paths to the output ports have 864 ps. The hold
+slack with ideal clocks is -52 ps at worst, which is left to the hold repair after clock tree
+synthesis. Before buffering, the worst setup slack was -672 ps, on high-fanout nets that placement
+will buffer.
 
-Most of the logic is in three places: the per-channel counters and window registers in
-``sw_control`` (about 63,000 and 48,000 cells), the FFT in ``sw_acq`` (about 114,000 cells) and
-the job scheduler in ``sw_viterbi`` (about 50,000 cells).
+The RS fix buffer was moved to register files after this run. Synthesized alone
+(``make synth BUILD=large SYN_TOP=sw_rs_decoder``), the RS decoder then has 68,147 cells,
+30,289 um\ :sup:`2` and 76 macros, with 67 ps of slack on paths from its input ports to the
+payload slot macros. In the whole-block run the worst path into the RS decoder has 344 ps. The
+acquisition unit alone (``make synth BUILD=large SYN_TOP=sw_acq``) has 88,170 cells and 27 macros.
+Both units elaborate and synthesize as their own top in the large build, and ``make elab`` checks
+every unit alone in both builds.
+
+The timing report also lists the blocks inside each unit. The largest are the window registers
+in ``sw_control`` (48,037 cells), the FFT in ``sw_acq`` (51,548 cells, most of them in the twenty
+twiddle multipliers) and the job scheduler in ``sw_viterbi`` (49,737 cells).
 
 Layout
 ------
