@@ -25,10 +25,13 @@ OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 CCACHE_DIR ?= $(CURDIR)/build/ccache
 export OBJCACHE CCACHE_DIR
 
+# Every simulation is built with line and user coverage and leaves a coverage.dat in its own
+# folder, so make coverage reports from what make test left
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) \
-  --x-assign unique --x-initial unique \
+  --x-assign unique --x-initial unique --coverage-line --coverage-user \
   -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-MULTITOP
-SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
+SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
+  +verilator+coverage+file+coverage.dat
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
@@ -138,24 +141,31 @@ top-rs:
 
 # Coverage
 
-# Every unit and top-level test is rerun with line and user coverage into its own tree. The units
-# run beside the top-level tests, and a failing test does not stop the run because the report
-# names it and fails on it.
-COV_OUT := build/coverage/$(BUILD)
-COV_SIM_ARGS := $(SIM_ARGS) +verilator+coverage+file+coverage.dat
-COV_MAKE = $(MAKE) --no-print-directory -k OUT=$(COV_OUT) \
-  VERILATOR_FLAGS="$(VERILATOR_FLAGS) --coverage-line --coverage-user" SIM_ARGS="$(COV_SIM_ARGS)"
+# A test's coverage data is current when no source of its simulation is newer. Only the units and
+# top-level tests without current data run again, the units beside the top-level tests, and a
+# failing test does not stop the run because the report names it and fails on it.
+STALE = test ! -f $(1)/coverage.dat || test -n "$$(find $(2) -newer $(1)/coverage.dat -print -quit)"
 
 .PHONY: coverage
 
 coverage:
-	mkdir -p $(COV_OUT)
-	rm -f $(COV_OUT)/unit/*/coverage.dat $(COV_OUT)/unit/*/sim.log $(COV_OUT)/tests/*/coverage.dat $(COV_OUT)/tests/*/sim.log
-	$(COV_MAKE) unit > $(COV_OUT)/unit.log 2>&1 & \
-	  $(COV_MAKE) $(COV_OUT)/tb/obj/tb_top > $(COV_OUT)/top.log 2>&1; \
-	  printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} $(COV_MAKE) run-top-{} >> $(COV_OUT)/top.log 2>&1; \
+	mkdir -p $(OUT)
+	units=; \
+	  for unit in $(UNITS); do \
+	    if $(call STALE,$(OUT)/unit/$$unit,rtl dv/unit/$$unit); then units="$$units unit-$$unit"; fi; \
+	  done; \
+	  tests=; \
+	  for test in $(TOP_TESTS); do \
+	    if $(call STALE,$(OUT)/tests/$$test,rtl dv/tb); then tests="$$tests $$test"; fi; \
+	  done; \
+	  echo "Rerun for coverage:$${units:- no unit}$${tests:-, no top-level test}"; \
+	  if [ -n "$$units" ]; then $(MAKE) --no-print-directory -k $$units > $(OUT)/coverage_units.log 2>&1 & fi; \
+	  if [ -n "$$tests" ]; then \
+	    $(MAKE) --no-print-directory $(OUT)/tb/obj/tb_top > $(OUT)/coverage_top.log 2>&1; \
+	    printf '%s\n' $$tests | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory run-top-{} >> $(OUT)/coverage_top.log 2>&1; \
+	  fi; \
 	  wait
-	$(PYTHON) dv/coverage/report.py --out $(COV_OUT) --exclusions dv/coverage/exclusions --depth $(DEPTH) \
+	$(PYTHON) dv/coverage/report.py --out $(OUT) --exclusions dv/coverage/exclusions --depth $(DEPTH) \
 	  --units $(UNITS) --tests $(TOP_TESTS)
 
 # Synthesis and layout on ASAP7 with the OpenROAD flow (SYN_TOP may name one unit instead)

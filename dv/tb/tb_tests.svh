@@ -38,6 +38,7 @@ class tb_tests;
       "multichannel": multichannel();
       "same_cycle": same_cycle();
       "windows": windows();
+      "window_close": window_close();
       "pps": pps();
       "disable": disable_channel();
       "toa_rms": toa_rms();
@@ -151,7 +152,8 @@ class tb_tests;
     if (value != 1) tb_log::error($sformatf("CH_OK after the good burst is %0d", value));
   endtask
 
-  // Every inner rate, RS code and depth on clean bursts
+  // Every inner rate, RS code and depth on clean bursts. The ten bursts step through the depths
+  // in turn, because random depths miss some of the large build's eight.
   task codes();
     int channel = pick_channel();
     tb_burst b;
@@ -162,6 +164,7 @@ class tb_tests;
         if (!b.randomize() with {
               rate == inner;
               rs_code == code;
+              depth == 1 + (2 * inner + code) % env.max_depth;
               kprime <= 48;
               noise_free == 1;
               amplitude inside {[400 : 500]};
@@ -436,6 +439,59 @@ class tb_tests;
     if (detections != 2) tb_log::error($sformatf("CH_DETECT %0d after two bursts in windows", detections));
     env.regs.read_channel(channel, tb_register_bfm::ChWinDiscard, detections);
     if (detections != 0) tb_log::error($sformatf("CH_WIN_DISCARD %0d", detections));
+  endtask
+
+  // No detection after the last window has closed or after CANCEL, then a free-running window
+  // shows that the same channel still detects
+  task window_close();
+    int channel = pick_channel();
+    tb_burst b[4];
+    longint start;
+    bit [31:0] value;
+    env.random_channel(channel);
+    for (int k = 0; k < 4; k++) begin
+      b[k] = env.new_burst(channel);
+      if (!b[k].randomize() with {
+            rate == 0;
+            rs_code == 0;
+            depth == 1;
+            kprime <= 24;
+            noise_free == 1;
+            amplitude inside {[400 : 480]};
+          }) begin
+        env.fail_now("burst randomize failed");
+      end
+      env.plan_burst(b[k], channel);
+    end
+    b[0].guard_symbols = 40;
+    env.configure(channel, 0);
+    env.plan[channel].delete();
+
+    // Burst 0 inside a scheduled window, burst 1 after its close
+    start = env.driver.queued[channel];
+    env.regs.sw_window(channel, start, b[0].lead_symbols + 40);
+    void'(env.send(b[0]));
+    void'(env.send(b[1], 0));
+    env.send_gap(channel, 48);
+    env.wait_done();
+    env.regs.read_channel(channel, tb_register_bfm::ChDetect, value);
+    if (value != 1) tb_log::error($sformatf("CH_DETECT %0d after the window closed", value));
+
+    // A free-running window armed and cancelled
+    env.regs.sw_window(channel, tb_register_bfm::FreeRun);
+    env.regs.write_ok(tb_register_bfm::channel_address(channel, tb_register_bfm::ChWinCmd), 32'h2);
+    void'(env.send(b[2], 0));
+    env.send_gap(channel, 48);
+    env.wait_done();
+    env.regs.read_channel(channel, tb_register_bfm::ChDetect, value);
+    if (value != 1) tb_log::error($sformatf("CH_DETECT %0d after CANCEL", value));
+
+    env.regs.sw_window(channel, tb_register_bfm::FreeRun);
+    void'(env.send(b[3]));
+    env.send_gap(channel, 48);
+    env.wait_done();
+    env.regs.read_channel(channel, tb_register_bfm::ChDetect, value);
+    if (value != 2) tb_log::error($sformatf("CH_DETECT %0d after a burst in a free-running window", value));
   endtask
 
   // PPS edges land in the latch as the count of samples at E + 1

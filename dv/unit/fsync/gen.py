@@ -141,10 +141,10 @@ def synthesize(rng, scenario, halves, taps):
 def plan(rng, channels, max_depth):
     scenarios = []
 
-    def add(channel, outcome, esn0=None, event=NONE, where=AT_NONE, bad_field=0, twin=-1):
+    def add(channel, outcome, esn0=None, event=NONE, where=AT_NONE, bad_field=0, twin=-1, freq=None):
         s = Scenario()
-        s.channel, s.outcome, s.esn0, s.event, s.where, s.bad_field, s.twin = (
-            channel, outcome, esn0, event, where, bad_field, twin)
+        s.channel, s.outcome, s.esn0, s.event, s.where, s.bad_field, s.twin, s.fixed_freq = (
+            channel, outcome, esn0, event, where, bad_field, twin, freq)
         scenarios.append(s)
 
     # Identical twins first on channels 0 and 1
@@ -169,6 +169,10 @@ def plan(rng, channels, max_depth):
     for esn0 in (10.0, 6.0):
         for index in range(64):
             add(index % channels, OK, esn0=esn0)
+
+    # Coarse frequency at both ends of the widest range, 32 bins plus the parabola's half bin
+    for index, sign in enumerate((1, -1)):
+        add(index % channels, OK, freq=sign * 32.4 / 128)
     return scenarios
 
 
@@ -204,6 +208,8 @@ def main():
             s.residual = float(rng.uniform(-0.01, 0.01))
             s.detect_offset = int(rng.integers(4, 20))
             s.sym_rate = int(rng.integers(64000, 512001))
+            if s.fixed_freq is not None:
+                s.freq = s.fixed_freq
         if s.twin in twin_cache:
             template = twin_cache[s.twin]
             for name in ('header40', 'symbols', 'header_signs', 'payload_signs'):

@@ -1,0 +1,1 @@
+dv/unit/cordic/tb_cordic.sv

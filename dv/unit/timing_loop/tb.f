@@ -1,0 +1,1 @@
+dv/unit/timing_loop/tb_timing_loop.sv
