@@ -145,7 +145,8 @@ random, and so are the symbol rate, UW select and ``ACQ_RANGE`` of every channel
      - five bursts at the minimum guard of 8 symbols, 10 dB
      - sample count
    * - ``codes``
-     - every inner rate with both RS codes, noise-free, and one burst at I = ``MaxDepth``
+     - every inner rate with both RS codes, noise-free, the ten bursts stepping through I = 1 to
+       ``MaxDepth`` in turn, the last one at I = ``MaxDepth``
      -
    * - ``rs_errors``
      - byte errors injected before the inner code, up to t, exactly t and t + 1 to t + 4 per
@@ -176,6 +177,11 @@ random, and so are the symbol rate, UW select and ``ACQ_RANGE`` of every channel
    * - ``windows``
      - a burst before any window, one in a scheduled window and one in the queued next window
      - no report for the first, ``CH_DETECT`` = 2, ``CH_WIN_DISCARD`` = 0
+   * - ``window_close``
+     - a burst in a scheduled window and one after that window has closed, a free-running
+       window armed and cancelled before a third burst, then a fourth burst in a new
+       free-running window
+     - no report for the second and third, ``CH_DETECT`` = 1 after each of them and 2 at the end
    * - ``pps``
      - three PPS edges inside a burst
      - every latch against the driver's count at E + 1, ``PPS_COUNT``
@@ -206,6 +212,32 @@ I = 8, too long to simulate in real time), disables at random points including t
 ``hdr_fail`` burst run alone and under load with a bit-identical report for the next burst, and
 the packet error rate comparison against the NumPy model.
 
+Block tests
+-----------
+
+Two small benches in ``dv/unit`` drive a single demodulator block, because the unit test of the
+demodulator never reaches the corners they check. Both run in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Stimulus
+     - Checks
+   * - ``cordic``
+     - ``sw_cordic`` with 20,036 interpolants up to 4,900 LSB at random phases, with random gaps,
+       after 36 directed axis and quadrant-boundary cases
+     - each output within 2 LSB plus 1.7e-4 of the magnitude of the exact rotation times the
+       gain of 14 iterations (NumPy), mean error of each rail within 0.1 LSB, order and count
+   * - ``timing_loop``
+     - ``sw_timing_loop`` with a zero early-late error and 4,000 integrator values over the whole
+       24-bit range, one in eight before the UW
+     - tau moves by the integrator (2\ :sup:`-24` sample per symbol), clamped to half a sample,
+       within 2\ :sup:`-16` sample, and by nothing before the UW, integrator unchanged
+
+Rounding to nearest leaves the CORDIC without bias, so the 0.1 LSB limit catches an output that
+is rounded down, which moves every result by half an LSB and passes every other tolerance.
+
 Cover points
 ------------
 
@@ -226,9 +258,12 @@ Cover points
 Coverage
 --------
 
-``make coverage BUILD=small`` (or ``BUILD=large``) reruns the unit tests and every test of
-``top_tests.txt`` with Verilator's line and user coverage, in ``build/coverage/<build>``.
-``dv/coverage/report.py`` then merges the databases with ``verilator_coverage`` and prints the
+Every simulation of ``make test`` is built with Verilator's line and user coverage, and each unit
+and top-level test leaves a ``coverage.dat`` in its folder under ``build/<build>``. ``make coverage
+BUILD=small`` (or ``BUILD=large``) reports from that data. It first reruns the units and top-level
+tests whose data is missing or older than a source of their simulation, so right after ``make
+test`` it only merges and reports, and on a fresh tree it runs every test itself.
+``dv/coverage/report.py`` merges the databases with ``verilator_coverage`` and prints the
 figures per unit, a unit being a folder under ``rtl/``. The bound checkers in ``rtl/chk`` and the
 testbench are not counted. The ASAP7 macros are not simulated, so the RAM wrappers are measured
 with their flop arrays.
@@ -354,6 +389,65 @@ than an exclusion.
 - The step clamp of the timing loop (``sw_timing_loop``).
 - A sample with a channel number past the last channel (``STRAY_COUNT`` in ``sw_counters``).
 - Lock loss or a flush on the final symbol of a burst (``sw_frame_sync``).
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, which are bugs planted to test the
+tests and are never applied to the design itself. ``dv/mutants/draw.py`` drew their lines once with
+``shuf`` across the units, half in control logic, and took each fault from a fixed list of
+operators. Each row names the file, the line, the old and new text and the test that must catch
+the fault. ``make mutants`` runs ``dv/mutants/run.sh``, which applies every fault to its own copy
+of the tree and runs the row's test there (``MUTANT_JOBS`` copies at a time, ``MUTANT_IDS`` to run
+some rows only). The line number is a hint, because the RTL keeps moving, so the runner looks the
+old text up again when the line no longer matches.
+
+A fault is killed when its test fails, by a check, an assertion or the testbench's cycle
+watchdog. A build error or a wall-clock time-out is no kill. A row leaves the table only when it no
+longer builds or its line is gone, and a later draw only adds rows. The target fails on any fault
+that is not killed, apart from waived rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+   * - Killed
+     - 29
+   * - Waived
+     - 1 (M03, an extra loop iteration that only writes past the end of an array)
+
+Six faults first survived their tests, and each got a test of its own. The two reset values are
+caught by assertions in the bound checkers, because a stage that leaves reset holding a valid
+entry is a fault even when no output shows it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Killed by
+   * - M09
+     - first stage of the peak search valid out of reset
+     - ``unit-acq``, assertion ``stage_from_input`` in ``sw_acq_peak_chk``
+   * - M11
+     - ``CANCEL`` leaves the active window valid
+     - ``top-window_close``
+   * - M13
+     - ACS soft capture armed out of reset
+     - ``unit-vit``, assertion ``capture_after_read`` in ``sw_vit_acs_chk``
+   * - M19
+     - timing correction cut to 1/8 sample per symbol
+     - ``unit-timing_loop``
+   * - M21
+     - coarse frequency cut to 0.25 cycle per symbol in the frequency report
+     - ``unit-fsync``, two bursts at a coarse frequency of plus and minus 32.4 bins
+   * - M28
+     - CORDIC output rounded down
+     - ``unit-cordic``, the bias check
+
+The widest ``ACQ_RANGE`` is 32 bins, and the parabola can move the estimate up to half a bin
+further out, so frame sync must handle coarse frequencies up to 32.5/128 of the symbol rate.
 
 Testbench checks
 ----------------

@@ -54,6 +54,7 @@ The specification is in `doc/`: `burst_format.rst` (the burst and its codes) and
 
 ```
 make test BUILD=small SEED=11     # unit tests and top-level tests
+make coverage BUILD=small         # line, branch and cover point report from the tests' data
 make lint BUILD=small             # Verilator -Wall and slang, RTL with its bound checkers
 make elab BUILD=small             # Yosys structural check
 make formal                       # SymbiYosys proofs
@@ -63,7 +64,9 @@ make synth BUILD=large            # ASAP7 synthesis and slow-corner timing
 
 The tests need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, ccache, and Python 3
 with numpy, galois and reedsolo. `.ci/run` installs the Python packages in a virtual environment
-and runs lint and elab on both builds, the small build's tests, the proofs and the mutants. The
+and runs lint and elab on both builds, the small build's tests, the coverage report from those
+tests, the proofs and the mutants. The tests are built with coverage, so `make coverage` after
+`make test` only merges and reports. `full_load` is too long for CI and runs by name. The
 register header for firmware is `sw/include/sw_bdm_regs.h`.
 
 ## Measured results
@@ -77,7 +80,7 @@ register header for firmware is `sw/include/sw_bdm_regs.h`.
 | TOA RMS error at 10 dB, 64 bursts | 1.394/64 symbol against 1.430/64 (1.5 x MCRB) | `make top-toa_rms BUILD=small SEED=11` (fails, see below) |
 | Line and branch coverage of the RTL, unit and top-level tests merged | 99.3 % lines, 98.5 % branches, every unit above 90 %, small build | `make coverage BUILD=small SEED=11` |
 | Proofs | 6 proofs pass, one bounded at 28 cycles | `make formal` |
-| Mutants, 30 deliberate one-line faults | 23 killed, 1 waived, 6 survive | `make mutants` |
+| Mutants, 30 deliberate one-line faults | 29 killed, 1 waived | `make mutants` |
 | Large build size before placement | 656,805 cells, 148,905 um2, 184 macros | `make synth BUILD=large` (see below) |
 | Worst setup slack, slow corner, before placement | +147 ps at 575 MHz | `make synth BUILD=large` (see below) |
 
@@ -107,12 +110,6 @@ on the final RTL. Layout (`make pnr`) has not been run.
 - `make coverage BUILD=large` fails on one test-plan cover point: no report with interleave
   depth 5 came out of the tests with seed 11 (lines and branches were 99.3 % and 98.6 %). CI does
   not run coverage yet, because it takes about 16 minutes in the small build.
-- Six mutants survive their tests (`dv/mutants/mutants.tsv`, marked known survivor). Two are
-  reset values that no test observes (acquisition peak search, Viterbi ACS capture), one shows that
-  no test checks detection after the last window has closed, and three change values only outside
-  the tested range or below the tests' tolerances (timing correction width, frequency width, CORDIC
-  rounding). Each still needs a test or an equivalence proof. `make mutants` reports them without
-  failing.
 - `make pnr` has not been run. Hold slack is -52 ps with ideal clocks before clock-tree synthesis.
   `sw_viterbi` and `sw_control` do not elaborate as their own top in the small build, because
   their interface ports take the large build's default channel count.
