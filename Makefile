@@ -26,8 +26,10 @@ CCACHE_DIR ?= $(CURDIR)/build/ccache
 export OBJCACHE CCACHE_DIR
 
 # Every simulation is built with line and user coverage and leaves a coverage.dat in its own
-# folder, so make coverage reports from what make test left
-VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) \
+# folder, so make coverage reports from what make test left. Verilator's .cpp grouping is off
+# because the groups follow the job count and the file sizes, so one changed line in a mutant
+# copy would change every group and defeat the compiler cache.
+VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) --output-groups 0 \
   --x-assign unique --x-initial unique --coverage-line --coverage-user \
   -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-MULTITOP
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
