@@ -486,6 +486,7 @@ class tb_tests;
     env.regs.read_channel(channel, tb_register_bfm::ChDetect, value);
     if (value != 1) tb_log::error($sformatf("CH_DETECT %0d after CANCEL", value));
 
+    // A new free-running window
     env.regs.sw_window(channel, tb_register_bfm::FreeRun);
     void'(env.send(b[3]));
     env.send_gap(channel, 48);

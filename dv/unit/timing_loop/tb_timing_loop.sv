@@ -61,7 +61,7 @@ module tb_timing_loop #(
     if (failures < 20) $display("ERROR at cycle %0d: %s", cycle, message);
   endfunction
 
-  // Integrators spread over the whole range, with more near the clamp and near 1/8 sample
+  // Integrators spread over the whole range, with more near its ends and near 1/8 sample
   function automatic longint pick_integrator(int index);
     longint value;
     case (index % 4)
@@ -94,19 +94,34 @@ module tb_timing_loop #(
     rst_n = 1'b1;
 
     // With all interpolants at zero the early-late error is zero, so only the integrator moves
-    // tau, by integrator / 2^24 samples per symbol and at most half a sample
+    // tau, by integrator / 2^24 samples per symbol and at most half a sample. Every eighth case
+    // instead adds an early-late error far above a small amplitude, in the direction of an
+    // integrator beyond 3/8 sample, so the move must stop at exactly half a sample.
     for (int index = 0; index < Cases; index++) begin
+      bit push;
       @(negedge clk);
+      push = (index % 8 == 3);
       uw_found = (index % 8 != 7);
-      integrator = TimingIntegratorWidth'(pick_integrator(index));
       mu = MuWidth'($urandom);
-      amplitude = LevelWidth'($urandom_range(16383, 2048));
+      measure.interp = '0;
+      if (push) begin
+        integrator = TimingIntegratorWidth'(6_400_000 + $urandom_range(1_900_000, 0));
+        if ($urandom_range(1, 0) != 0) integrator = -integrator;
+        amplitude = LevelWidth'(64);
+        measure.interp[1].i = InterpWidth'(4000);
+        measure.interp[0].i = InterpWidth'((integrator < 0) ? 4000 : -4000);
+        measure.interp[2].i = InterpWidth'((integrator < 0) ? -4000 : 4000);
+      end else begin
+        integrator = TimingIntegratorWidth'(pick_integrator(index));
+        amplitude = LevelWidth'($urandom_range(16383, 2048));
+      end
       measure.valid = 1'b1;
       @(negedge clk);
       measure.valid = 1'b0;
       repeat (7) @(negedge clk);
 
       step = uw_found ? (longint'(integrator) >>> (TimingIntegratorWidth - MuWidth)) : 0;
+      if (push) step = (integrator < 0) ? -CorrectionMax : CorrectionMax;
       if (step > CorrectionMax) step = CorrectionMax;
       if (step < -CorrectionMax) step = -CorrectionMax;
       expected = 4 * SampleUnit + longint'(mu) + step;
@@ -115,7 +130,7 @@ module tb_timing_loop #(
         fail($sformatf("integrator %0d, mu %0d, UW %0d: tau moved %0d/65536 samples, expected %0d",
                        integrator, mu, uw_found, position - longint'(mu), expected - longint'(mu)));
       end
-      if (integrator_out != integrator) begin
+      if (!push && integrator_out != integrator) begin
         fail($sformatf("integrator %0d came back as %0d with no error", integrator, integrator_out));
       end
       tracked += int'(uw_found);
