@@ -230,10 +230,12 @@ demodulator never reaches the corners they check. Both run in ``make test``.
      - each output within 2 LSB plus 1.7e-4 of the magnitude of the exact rotation times the
        gain of 14 iterations (NumPy), mean error of each rail within 0.1 LSB, order and count
    * - ``timing_loop``
-     - ``sw_timing_loop`` with a zero early-late error and 4,000 integrator values over the whole
-       24-bit range, one in eight before the UW
-     - tau moves by the integrator (2\ :sup:`-24` sample per symbol), clamped to half a sample,
-       within 2\ :sup:`-16` sample, and by nothing before the UW, integrator unchanged
+     - ``sw_timing_loop`` with 4,000 integrator values over the whole 24-bit range and a zero
+       early-late error, one in eight before the UW, and one in eight with a saturating error
+       that pushes an integrator beyond 3/8 sample further out
+     - tau moves by the integrator (2\ :sup:`-24` sample per symbol) within 2\ :sup:`-16`
+       sample with the integrator unchanged, by nothing before the UW, and by exactly half a
+       sample with the saturating error
 
 Rounding to nearest leaves the CORDIC without bias, so the 0.1 LSB limit catches an output that
 is rounded down, which moves every result by half an LSB and passes every other tolerance.
