@@ -320,8 +320,11 @@ Results
 Measured with ``make coverage BUILD=small SEED=11`` and ``make coverage BUILD=large SEED=11``.
 Every unit and top-level test passed on both builds and every cover property was hit. Both builds
 meet 90 % in every unit. The small build passed the target. The large build failed it on one test
-plan cover point, because no report at interleave depth 5 came out of the tests at this seed
-(depths 3 to 7 appear only in the random draws of ``codes`` and ``multichannel``).
+plan cover point, because no report at interleave depth 5 came out of the tests at this seed,
+when depths 3 to 7 came only from the random draws of ``codes`` and ``multichannel``. ``codes``
+now steps through every depth, and ``make top-codes BUILD=large SEED=11`` reports depths 1 to 8,
+but the large coverage run has not been repeated since. The table below is from before the block
+tests and ``window_close`` were added.
 
 .. list-table::
    :header-rows: 1

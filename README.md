@@ -107,9 +107,9 @@ on the final RTL. Layout (`make pnr`) has not been run.
   cases for dropped samples, stopped samples and descriptor exhaustion.
 - The floating-point receiver in `dv/model` takes the header fields as known and models neither
   energy detection nor the timing loop.
-- `make coverage BUILD=large` fails on one test-plan cover point: no report with interleave
-  depth 5 came out of the tests with seed 11 (lines and branches were 99.3 % and 98.6 %). CI does
-  not run coverage yet, because it takes about 16 minutes in the small build.
+- `make coverage BUILD=large` has not been rerun since `codes` was made to step through every
+  interleave depth. Its last run failed only on the depth 5 cover point. `make top-codes
+  BUILD=large SEED=11` now reports depths 1 to 8 and passes.
 - `make pnr` has not been run. Hold slack is -52 ps with ideal clocks before clock-tree synthesis.
   `sw_viterbi` and `sw_control` do not elaborate as their own top in the small build, because
   their interface ports take the large build's default channel count.
