@@ -93,7 +93,7 @@ $(addprefix unit-,$(UNITS)): unit-%:
 
 # Top tests run side by side, then the RS cross-check reads every test's codewords
 top: tbcheck $(OUT)/tb/obj/tb_top
-	printf '%s\n' $(TOP_TESTS) $(KNOWN_TESTS) | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory run-top-{} > /dev/null; \
+	printf '%s\n' $(TOP_TESTS) $(KNOWN_TESTS) | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory run-top-{} SHORT=1 > /dev/null; \
 	  status=0; \
 	  for test in $(TOP_TESTS); do \
 	    grep -h -E "^(PASS|FAIL)" $(OUT)/tests/$$test/sim.log || echo "FAIL $$test: no verdict"; \
@@ -118,10 +118,13 @@ LONG_TESTS := $(shell grep -v '^\#' dv/tests/long_tests.txt 2>/dev/null)
 $(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/obj/tb_top
 	$(MAKE) --no-print-directory run-top-$*
 
+# A statistical test runs shorter in make test and in full by name (make top-<name>)
+SHORT_ARGS_toa_rms := +bursts=16
+
 # Runs a test on the binary as it is, so that parallel runs never rebuild it
 run-top-%:
 	mkdir -p $(OUT)/tests/$*
-	cd $(OUT)/tests/$* && $(CURDIR)/$(OUT)/tb/obj/tb_top $(SIM_ARGS) +test=$* > sim.log 2>&1; tail -3 sim.log
+	cd $(OUT)/tests/$* && $(CURDIR)/$(OUT)/tb/obj/tb_top $(SIM_ARGS) $(if $(SHORT),$(SHORT_ARGS_$*)) +test=$* > sim.log 2>&1; tail -3 sim.log
 	grep -q "^PASS" $(OUT)/tests/$*/sim.log
 
 # Testbench models against the NumPy model, before any RTL is involved

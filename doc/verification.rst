@@ -207,6 +207,9 @@ Two tests are too long for CI and run by name (``make top-<name>``).
      - 64 short bursts each at 6 and 10 dB (``+bursts=N`` changes the count), RMS TOA error
        against 1.5 times the bound. With 64 bursts the measured RMS itself scatters by about 9 %
 
+``make test`` runs a short ``toa_rms`` with 16 bursts per Es/N0, which is listed as a known issue
+like the full run, so its verdict is printed but does not decide the target.
+
 Still planned are the worst-case latency test (every channel ending together at 64 ksym/s with
 I = 8, too long to simulate in real time), disables at random points including the FFT wait, a
 ``hdr_fail`` burst run alone and under load with a bit-identical report for the next burst, and

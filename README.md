@@ -66,7 +66,8 @@ The tests need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, ccac
 with numpy, galois and reedsolo. `.ci/run` installs the Python packages in a virtual environment
 and runs lint and elab on both builds, the small build's tests, the coverage report from those
 tests, the proofs and the mutants. The tests are built with coverage, so `make coverage` after
-`make test` only merges and reports. `full_load` is too long for CI and runs by name. The
+`make test` only merges and reports. `full_load` is too long for CI and runs by name only.
+`toa_rms` runs 16 bursts per Es/N0 in `make test` and the full 64 with `make top-toa_rms`. The
 register header for firmware is `sw/include/sw_bdm_regs.h`.
 
 ## Measured results
@@ -97,7 +98,7 @@ on the final RTL. Layout (`make pnr`) has not been run.
   header or payload (`hdr_fail` or `rs_fail`). It was seen in about 2 bursts in 450 at 6 dB in a
   demodulator and frame sync harness, and in one of 64 clean 10 dB bursts in `toa_rms`.
 - `toa_rms` fails because of that burst, and its 10 dB TOA spread sits just inside the limit over
-  64 bursts (above it over 24). The test runs in `make test` as a known issue
+  64 bursts (above it over 24). Its short version runs in `make test` as a known issue
   (`dv/tests/known_issues.txt`) and does not decide the target.
 - At large frequency offsets (0.1 of the symbol rate) the Es/N0 estimate saturates near 15 dB,
   below the specification's 18 dB for bursts above 20 dB.
