@@ -320,14 +320,14 @@ around it.
 Results
 ~~~~~~~
 
-Measured with ``make coverage BUILD=small SEED=11`` and ``make coverage BUILD=large SEED=11``.
-Every unit and top-level test passed on both builds and every cover property was hit. Both builds
-meet 90 % in every unit. The small build passed the target. The large build failed it on one test
-plan cover point, because no report at interleave depth 5 came out of the tests at this seed,
-when depths 3 to 7 came only from the random draws of ``codes`` and ``multichannel``. ``codes``
-now steps through every depth, and ``make top-codes BUILD=large SEED=11`` reports depths 1 to 8,
-but the large coverage run has not been repeated since. The table below is from before the block
-tests and ``window_close`` were added.
+The small build's figures come from ``make coverage BUILD=small SEED=11`` right after ``make
+test`` in the CI run described below, with every unit and top-level test passing, every cover
+property hit, every unit above 90 % and the target passed. The large build's figures are from an
+earlier ``make coverage BUILD=large SEED=11``, which still reran every test with coverage. It met
+90 % in every unit but failed on one test plan cover point, because no report at interleave depth
+5 came out of the tests at this seed when depths 3 to 7 came only from the random draws of
+``codes`` and ``multichannel``. ``codes`` now steps through every depth, and ``make top-codes
+BUILD=large SEED=11`` reports depths 1 to 8, but the large coverage run has not been repeated.
 
 .. list-table::
    :header-rows: 1
@@ -343,17 +343,17 @@ tests and ``window_close`` were added.
      - 294 / 294 (100.0 %)
      - 91 / 91 (100.0 %)
    * - ``acq``
-     - 497 / 503 (98.8 %)
+     - 493 / 499 (98.8 %)
      - 167 / 169 (98.8 %)
      - 497 / 503 (98.8 %)
      - 167 / 169 (98.8 %)
    * - ``demod``
-     - 540 / 544 (99.3 %)
-     - 152 / 155 (98.1 %)
+     - 538 / 540 (99.6 %)
+     - 153 / 155 (98.7 %)
      - 540 / 544 (99.3 %)
      - 152 / 155 (98.1 %)
    * - ``fsync``
-     - 613 / 615 (99.7 %)
+     - 608 / 610 (99.7 %)
      - 201 / 202 (99.5 %)
      - 613 / 615 (99.7 %)
      - 201 / 202 (99.5 %)
@@ -373,18 +373,18 @@ tests and ``window_close`` were added.
      - 503 / 516 (97.5 %)
      - 210 / 221 (95.0 %)
    * - ``common``
-     - 52 / 52 (100.0 %)
-     - 29 / 29 (100.0 %)
+     - 59 / 59 (100.0 %)
+     - 31 / 31 (100.0 %)
      - 52 / 52 (100.0 %)
      - 29 / 29 (100.0 %)
    * - Total
-     - 3445 / 3470 (99.3 %)
-     - 1236 / 1255 (98.5 %)
+     - 3441 / 3464 (99.3 %)
+     - 1239 / 1257 (98.6 %)
      - 3506 / 3531 (99.3 %)
      - 1302 / 1321 (98.6 %)
 
 The large build has more ``vit`` lines because some of its generate branches depend on the channel
-count. The small run took 16 minutes and the large run 38 minutes on a shared eight-core machine.
+count. The large run took 38 minutes on the shared eight-core machine.
 
 These are the regions no test reaches yet on either build, largest first. Each wants a test rather
 than an exclusion.
@@ -394,7 +394,9 @@ than an exclusion.
 - A register read of the window registers, ``CH_SYM_RATE`` and ``IRQ_ENABLE``, a write of
   ``IRQ_ENABLE`` and the clear of ``IRQ_STATUS`` (``sw_window_regs``, ``sw_channel_regs``,
   ``sw_axil_regs``). No test enables or clears the interrupt.
-- The step clamp of the timing loop (``sw_timing_loop``).
+- The negative step clamp of the timing loop (``sw_timing_loop``) in the run above. The
+  ``timing_loop`` bench now reaches both clamps, as its own coverage data from
+  ``make unit-timing_loop`` shows.
 - A sample with a channel number past the last channel (``STRAY_COUNT`` in ``sw_counters``).
 - Lock loss or a flush on the final symbol of a burst (``sw_frame_sync``).
 
@@ -456,6 +458,40 @@ entry is a fault even when no output shows it.
 
 The widest ``ACQ_RANGE`` is 32 bins, and the parabola can move the estimate up to half a bin
 further out, so frame sync must handle coarse frequencies up to 32.5/128 of the symbol rate.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what is missing, puts numpy, galois and reedsolo in a virtual environment and
+runs the steps below on a clean clone. It passes with an empty ``HOME``, and each step prints its
+own time. The times below come from one run of this revision's clone on the shared eight-core
+machine while other builds kept its load near 20, with ``JOBS=2`` and ``MUTANT_JOBS=2`` set in
+the environment. They are not the figure of a dedicated CI machine with the default job counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+   * - ``make lint BUILD=small``
+     - 181 s
+   * - ``make lint BUILD=large``
+     - 185 s
+   * - ``make elab BUILD=small``
+     - 60 s
+   * - ``make elab BUILD=large``
+     - 69 s
+   * - ``make test BUILD=small SEED=11``
+     - 3,604 s
+   * - ``make coverage BUILD=small SEED=11``
+     - 2 s
+   * - ``make formal``
+     - 82 s
+
+Within ``make test`` the unit tests took 16 minutes and the build of the top-level testbench 20
+minutes. That run still simulated the full 64-burst ``toa_rms``, which finished last after 733 s
+of its own. The 16-burst run that replaces it took 3 minutes. ``make coverage`` only merged and
+reported, because every test had left current data.
 
 Testbench checks
 ----------------

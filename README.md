@@ -79,7 +79,7 @@ register header for firmware is `sw/include/sw_bdm_regs.h`.
 | Full load, every channel at 512 ksym/s in real time | no sample dropped, worst report latency 1,003 cycles, small build | `make top-full_load BUILD=small SEED=11` |
 | Report latency | worst 499 cycles in `clean`, every burst checked against 23,000 | `make top-clean BUILD=small SEED=11` |
 | TOA RMS error at 10 dB, 64 bursts | 1.394/64 symbol against 1.430/64 (1.5 x MCRB) | `make top-toa_rms BUILD=small SEED=11` (fails, see below) |
-| Line and branch coverage of the RTL, unit and top-level tests merged | 99.3 % lines, 98.5 % branches, every unit above 90 %, small build | `make coverage BUILD=small SEED=11` |
+| Line and branch coverage of the RTL, unit and top-level tests merged | 99.3 % lines, 98.6 % branches, every unit above 90 %, small build, from the data of `make test` | `make coverage BUILD=small SEED=11` |
 | Proofs | 6 proofs pass, one bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, 1 waived | `make mutants` |
 | Large build size before placement | 656,805 cells, 148,905 um2, 184 macros | `make synth BUILD=large` (see below) |
