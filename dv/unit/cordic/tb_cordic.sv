@@ -14,9 +14,9 @@ module tb_cordic #(
   localparam real ErrorSlope = 1.7e-4;
 
   typedef struct {
-    int i;
-    int q;
-    int phase;
+    int  i;
+    int  q;
+    int  phase;
     real expected_i;
     real expected_q;
   } vector_t;
@@ -78,8 +78,15 @@ module tb_cordic #(
     if (handle == 0) $fatal(1, "no vectors.txt in %s", directory);
     void'($fscanf(handle, "%d", count));
     for (int index = 0; index < count; index++) begin
-      void'($fscanf(handle, "%d %d %d %f %f", vector.i, vector.q, vector.phase, vector.expected_i,
-                    vector.expected_q));
+      void'($fscanf(
+          handle,
+          "%d %d %d %f %f",
+          vector.i,
+          vector.q,
+          vector.phase,
+          vector.expected_i,
+          vector.expected_q
+      ));
       vectors.push_back(vector);
     end
     $fclose(handle);
@@ -95,15 +102,24 @@ module tb_cordic #(
         real error_i;
         real error_q;
         real limit;
-        vector = pending.pop_front();
+        vector  = pending.pop_front();
         error_i = real'(rotated.value.i) - vector.expected_i;
         error_q = real'(rotated.value.q) - vector.expected_q;
-        limit = ErrorFloor + ErrorSlope * $sqrt(vector.expected_i ** 2 + vector.expected_q ** 2);
-        if (rotated.index != 3'(compared)) fail($sformatf("vector %0d index %0d", compared, rotated.index));
+        limit   = ErrorFloor + ErrorSlope * $sqrt(vector.expected_i ** 2 + vector.expected_q ** 2);
+        if (rotated.index != 3'(compared))
+          fail($sformatf("vector %0d index %0d", compared, rotated.index));
         if (magnitude(error_i) > limit || magnitude(error_q) > limit) begin
-          fail($sformatf("vector %0d (%0d, %0d) phase %0d gave (%0d, %0d), expected (%.2f, %.2f)",
-                         compared, vector.i, vector.q, vector.phase, rotated.value.i,
-                         rotated.value.q, vector.expected_i, vector.expected_q));
+          fail($sformatf(
+               "vector %0d (%0d, %0d) phase %0d gave (%0d, %0d), expected (%.2f, %.2f)",
+               compared,
+               vector.i,
+               vector.q,
+               vector.phase,
+               rotated.value.i,
+               rotated.value.q,
+               vector.expected_i,
+               vector.expected_q
+               ));
         end
         if (magnitude(error_i) > worst_error) worst_error = magnitude(error_i);
         if (magnitude(error_q) > worst_error) worst_error = magnitude(error_q);
@@ -117,7 +133,7 @@ module tb_cordic #(
   initial begin
     real bias_i;
     real bias_q;
-    int sent;
+    int  sent;
     failures = 0;
     cycle = 0;
     compared = 0;
@@ -154,7 +170,8 @@ module tb_cordic #(
     interp.valid = 1'b0;
     repeat (40) @(negedge clk);
 
-    if (compared != vectors.size()) fail($sformatf("%0d outputs for %0d inputs", compared, vectors.size()));
+    if (compared != vectors.size())
+      fail($sformatf("%0d outputs for %0d inputs", compared, vectors.size()));
     bias_i = error_sum_i / compared;
     bias_q = error_sum_q / compared;
     $display("cordic: %0d vectors, bias %.4f %.4f LSB, worst error %.3f LSB", compared, bias_i,

@@ -71,7 +71,8 @@ module tb_timing_loop #(
       default: value = 64'sd1 << (TimingIntegratorWidth - 4);
     endcase
     value = value + longint'($urandom_range(4096, 0)) - 2048;
-    if (value > (64'sd1 << (TimingIntegratorWidth - 1)) - 1) value = (64'sd1 << (TimingIntegratorWidth - 1)) - 1;
+    if (value > (64'sd1 << (TimingIntegratorWidth - 1)) - 1)
+      value = (64'sd1 << (TimingIntegratorWidth - 1)) - 1;
     return ($urandom_range(1, 0) != 0) ? value : -value;
   endfunction
 
@@ -113,7 +114,7 @@ module tb_timing_loop #(
         measure.interp[2].i = InterpWidth'((integrator < 0) ? -4000 : 4000);
       end else begin
         integrator = TimingIntegratorWidth'(pick_integrator(index));
-        amplitude = LevelWidth'($urandom_range(16383, 2048));
+        amplitude  = LevelWidth'($urandom_range(16383, 2048));
       end
       measure.valid = 1'b1;
       @(negedge clk);
@@ -127,11 +128,18 @@ module tb_timing_loop #(
       expected = 4 * SampleUnit + longint'(mu) + step;
       position = longint'(advance) * SampleUnit + longint'(mu_out);
       if (position - expected > 1 || expected - position > 1) begin
-        fail($sformatf("integrator %0d, mu %0d, UW %0d: tau moved %0d/65536 samples, expected %0d",
-                       integrator, mu, uw_found, position - longint'(mu), expected - longint'(mu)));
+        fail($sformatf(
+             "integrator %0d, mu %0d, UW %0d: tau moved %0d/65536 samples, expected %0d",
+             integrator,
+             mu,
+             uw_found,
+             position - longint'(mu),
+             expected - longint'(mu)
+             ));
       end
       if (!push && integrator_out != integrator) begin
-        fail($sformatf("integrator %0d came back as %0d with no error", integrator, integrator_out));
+        fail($sformatf("integrator %0d came back as %0d with no error", integrator, integrator_out
+             ));
       end
       tracked += int'(uw_found);
     end
