@@ -487,11 +487,17 @@ the environment. They are not the figure of a dedicated CI machine with the defa
      - 2 s
    * - ``make formal``
      - 82 s
+   * - ``make mutants``
+     - 1,057 s
+   * - Whole run
+     - 5,339 s
 
 Within ``make test`` the unit tests took 16 minutes and the build of the top-level testbench 20
 minutes. That run still simulated the full 64-burst ``toa_rms``, which finished last after 733 s
 of its own. The 16-burst run that replaces it took 3 minutes. ``make coverage`` only merged and
-reported, because every test had left current data.
+reported, because every test had left current data. In ``make mutants`` the three copies of the
+top-level testbench took about 2.5 minutes each, build and test, because ccache served nearly
+every object of the unchanged RTL. Every run step passed, with 29 faults killed and M03 waived.
 
 Testbench checks
 ----------------

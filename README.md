@@ -82,6 +82,7 @@ register header for firmware is `sw/include/sw_bdm_regs.h`.
 | Line and branch coverage of the RTL, unit and top-level tests merged | 99.3 % lines, 98.6 % branches, every unit above 90 %, small build, from the data of `make test` | `make coverage BUILD=small SEED=11` |
 | Proofs | 6 proofs pass, one bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, 1 waived | `make mutants` |
+| CI on a clean clone, empty `HOME`, `JOBS=2`, `MUTANT_JOBS=2`, machine shared with other builds | pass in 89 minutes, 60 of them `make test` with the full `toa_rms` | `.ci/run` |
 | Large build size before placement | 656,805 cells, 148,905 um2, 184 macros | `make synth BUILD=large` (see below) |
 | Worst setup slack, slow corner, before placement | +147 ps at 575 MHz | `make synth BUILD=large` (see below) |
 
