@@ -154,7 +154,8 @@ random, and so are the symbol rate, UW select and ``ACQ_RANGE`` of every channel
      - five bursts at the minimum guard of 8 symbols, 10 dB
      - sample count
    * - ``codes``
-     - every inner rate with both RS codes, noise-free, and one burst at I = ``MaxDepth``
+     - every inner rate with both RS codes, noise-free, the ten bursts stepping through I = 1 to
+       ``MaxDepth`` in turn, the last one at I = ``MaxDepth``
      -
    * - ``rs_errors``
      - byte errors injected before the inner code, up to t, exactly t and t + 1 to t + 4 per
@@ -185,6 +186,11 @@ random, and so are the symbol rate, UW select and ``ACQ_RANGE`` of every channel
    * - ``windows``
      - a burst before any window, one in a scheduled window and one in the queued next window
      - no report for the first, ``CH_DETECT`` = 2, ``CH_WIN_DISCARD`` = 0
+   * - ``window_close``
+     - a burst in a scheduled window and one after that window has closed, a free-running
+       window armed and cancelled before a third burst, then a fourth burst in a new
+       free-running window
+     - no report for the second and third, ``CH_DETECT`` = 1 after each of them and 2 at the end
    * - ``pps``
      - three PPS edges inside a burst
      - every latch against the driver's count at E + 1, ``PPS_COUNT``
@@ -306,6 +312,9 @@ Three tests are too long for CI and run by name (``make top-<name>``).
        same round of the input. The samples come faster than real time (one every 4
        ``NumChannels`` cycles per channel) up to the last 32 symbols and at 64 ksym/s (one every
        2,246 cycles) from there. Every report is held to 23,000 cycles
+
+``make test`` runs a short ``toa_rms`` with 16 bursts per Es/N0, which is listed as a known issue
+like the full run, so its verdict is printed but does not decide the target.
 
 Long runs
 ~~~~~~~~~
@@ -431,6 +440,34 @@ bursts each, seed 11). The block failed one burst of 80 at rate 1/2 and 7 dB, at
 grid the fits give 6.55, 5.09 and 5.48 dB for the block, 3.24, 1.04 and 0.56 dB above the model.
 A floor of one failure in 80 up to 8 dB is no logistic tail, so these crossings are only a guide.
 
+Block tests
+-----------
+
+Two small benches in ``dv/unit`` drive a single demodulator block, because the unit test of the
+demodulator never reaches the corners they check. Both run in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Stimulus
+     - Checks
+   * - ``cordic``
+     - ``sw_cordic`` with 20,036 interpolants up to 4,900 LSB at random phases, with random gaps,
+       after 36 directed axis and quadrant-boundary cases
+     - each output within 2 LSB plus 1.7e-4 of the magnitude of the exact rotation times the
+       gain of 14 iterations (NumPy), mean error of each rail within 0.1 LSB, order and count
+   * - ``timing_loop``
+     - ``sw_timing_loop`` with 4,000 integrator values over the whole 24-bit range and a zero
+       early-late error, one in eight before the UW, and one in eight with a saturating error
+       that pushes an integrator beyond 3/8 sample further out
+     - tau moves by the integrator (2\ :sup:`-24` sample per symbol) within 2\ :sup:`-16`
+       sample with the integrator unchanged, by nothing before the UW, and by exactly half a
+       sample with the saturating error
+
+Rounding to nearest leaves the CORDIC without bias, so the 0.1 LSB limit catches an output that
+is rounded down, which moves every result by half an LSB and passes every other tolerance.
+
 Cover points
 ------------
 
@@ -453,9 +490,12 @@ Cover points
 Coverage
 --------
 
-``make coverage BUILD=small`` (or ``BUILD=large``) reruns the unit tests and every test of
-``top_tests.txt`` with Verilator's line and user coverage, in ``build/coverage/<build>``.
-``dv/coverage/report.py`` then merges the databases with ``verilator_coverage`` and prints the
+Every simulation of ``make test`` is built with Verilator's line and user coverage, and each unit
+and top-level test leaves a ``coverage.dat`` in its folder under ``build/<build>``. ``make coverage
+BUILD=small`` (or ``BUILD=large``) reports from that data. It first reruns the units and top-level
+tests whose data is missing or older than a source of their simulation, so right after ``make
+test`` it only merges and reports, and on a fresh tree it runs every test itself.
+``dv/coverage/report.py`` merges the databases with ``verilator_coverage`` and prints the
 figures per unit, a unit being a folder under ``rtl/``. The bound checkers in ``rtl/chk`` and the
 testbench are not counted. The ASAP7 macros are not simulated, so the RAM wrappers are measured
 with their flop arrays.
@@ -507,11 +547,14 @@ around it.
 Results
 ~~~~~~~
 
-Measured with ``make coverage BUILD=small SEED=11`` and ``make coverage BUILD=large SEED=11``.
-Every unit and top-level test passed on both builds and every cover property was hit. Both builds
-meet 90 % in every unit. The small build passed the target. The large build failed it on one test
-plan cover point, because no report at interleave depth 5 came out of the tests at this seed
-(depths 3 to 7 appear only in the random draws of ``codes`` and ``multichannel``).
+The small build's figures come from ``make coverage BUILD=small SEED=11`` right after ``make
+test`` in the CI run described below, with every unit and top-level test passing, every cover
+property hit, every unit above 90 % and the target passed. The large build's figures are from an
+earlier ``make coverage BUILD=large SEED=11``, which still reran every test with coverage. It met
+90 % in every unit but failed on one test plan cover point, because no report at interleave depth
+5 came out of the tests at this seed when depths 3 to 7 came only from the random draws of
+``codes`` and ``multichannel``. ``codes`` now steps through every depth, and ``make top-codes
+BUILD=large SEED=11`` reports depths 1 to 8, but the large coverage run has not been repeated.
 
 .. list-table::
    :header-rows: 1
@@ -527,17 +570,17 @@ plan cover point, because no report at interleave depth 5 came out of the tests 
      - 294 / 294 (100.0 %)
      - 91 / 91 (100.0 %)
    * - ``acq``
-     - 497 / 503 (98.8 %)
+     - 493 / 499 (98.8 %)
      - 167 / 169 (98.8 %)
      - 497 / 503 (98.8 %)
      - 167 / 169 (98.8 %)
    * - ``demod``
-     - 540 / 544 (99.3 %)
-     - 152 / 155 (98.1 %)
+     - 538 / 540 (99.6 %)
+     - 153 / 155 (98.7 %)
      - 540 / 544 (99.3 %)
      - 152 / 155 (98.1 %)
    * - ``fsync``
-     - 613 / 615 (99.7 %)
+     - 608 / 610 (99.7 %)
      - 201 / 202 (99.5 %)
      - 613 / 615 (99.7 %)
      - 201 / 202 (99.5 %)
@@ -557,18 +600,18 @@ plan cover point, because no report at interleave depth 5 came out of the tests 
      - 503 / 516 (97.5 %)
      - 210 / 221 (95.0 %)
    * - ``common``
-     - 52 / 52 (100.0 %)
-     - 29 / 29 (100.0 %)
+     - 59 / 59 (100.0 %)
+     - 31 / 31 (100.0 %)
      - 52 / 52 (100.0 %)
      - 29 / 29 (100.0 %)
    * - Total
-     - 3445 / 3470 (99.3 %)
-     - 1236 / 1255 (98.5 %)
+     - 3441 / 3464 (99.3 %)
+     - 1239 / 1257 (98.6 %)
      - 3506 / 3531 (99.3 %)
      - 1302 / 1321 (98.6 %)
 
 The large build has more ``vit`` lines because some of its generate branches depend on the channel
-count. The small run took 16 minutes and the large run 38 minutes on a shared eight-core machine.
+count. The large run took 38 minutes on the shared eight-core machine.
 
 These are the regions no test reaches yet on either build, largest first. Each wants a test rather
 than an exclusion.
@@ -578,9 +621,110 @@ than an exclusion.
 - A register read of the window registers, ``CH_SYM_RATE`` and ``IRQ_ENABLE``, a write of
   ``IRQ_ENABLE`` and the clear of ``IRQ_STATUS`` (``sw_window_regs``, ``sw_channel_regs``,
   ``sw_axil_regs``). No test enables or clears the interrupt.
-- The step clamp of the timing loop (``sw_timing_loop``).
+- The negative step clamp of the timing loop (``sw_timing_loop``) in the run above. The
+  ``timing_loop`` bench now reaches both clamps, as its own coverage data from
+  ``make unit-timing_loop`` shows.
 - A sample with a channel number past the last channel (``STRAY_COUNT`` in ``sw_counters``).
 - Lock loss or a flush on the final symbol of a burst (``sw_frame_sync``).
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, which are bugs planted to test the
+tests and are never applied to the design itself. ``dv/mutants/draw.py`` drew their lines once with
+``shuf`` across the units, half in control logic, and took each fault from a fixed list of
+operators. Each row names the file, the line, the old and new text and the test that must catch
+the fault. ``make mutants`` runs ``dv/mutants/run.sh``, which applies every fault to its own copy
+of the tree and runs the row's test there (``MUTANT_JOBS`` copies at a time, ``MUTANT_IDS`` to run
+some rows only). The line number is a hint, because the RTL keeps moving, so the runner looks the
+old text up again when the line no longer matches.
+
+A fault is killed when its test fails, by a check, an assertion or the testbench's cycle
+watchdog. A build error or a wall-clock time-out is no kill. A row leaves the table only when it no
+longer builds or its line is gone, and a later draw only adds rows. The target fails on any fault
+that is not killed, apart from waived rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+   * - Killed
+     - 29
+   * - Waived
+     - 1 (M03, an extra loop iteration that only writes past the end of an array)
+
+Six faults first survived their tests, and each got a test of its own. The two reset values are
+caught by assertions in the bound checkers, because a stage that leaves reset holding a valid
+entry is a fault even when no output shows it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Killed by
+   * - M09
+     - first stage of the peak search valid out of reset
+     - ``unit-acq``, assertion ``stage_from_input`` in ``sw_acq_peak_chk``
+   * - M11
+     - ``CANCEL`` leaves the active window valid
+     - ``top-window_close``
+   * - M13
+     - ACS soft capture armed out of reset
+     - ``unit-vit``, assertion ``capture_after_read`` in ``sw_vit_acs_chk``
+   * - M19
+     - timing correction cut to 1/8 sample per symbol
+     - ``unit-timing_loop``
+   * - M21
+     - coarse frequency cut to 0.25 cycle per symbol in the frequency report
+     - ``unit-fsync``, two bursts at a coarse frequency of plus and minus 32.4 bins
+   * - M28
+     - CORDIC output rounded down
+     - ``unit-cordic``, the bias check
+
+The widest ``ACQ_RANGE`` is 32 bins, and the parabola can move the estimate up to half a bin
+further out, so frame sync must handle coarse frequencies up to 32.5/128 of the symbol rate.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what is missing, puts numpy, galois and reedsolo in a virtual environment and
+runs the steps below on a clean clone. It passes with an empty ``HOME``, and each step prints its
+own time. The times below come from one run of this revision's clone on the shared eight-core
+machine while other builds kept its load near 20, with ``JOBS=2`` and ``MUTANT_JOBS=2`` set in
+the environment. They are not the figure of a dedicated CI machine with the default job counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+   * - ``make lint BUILD=small``
+     - 181 s
+   * - ``make lint BUILD=large``
+     - 185 s
+   * - ``make elab BUILD=small``
+     - 60 s
+   * - ``make elab BUILD=large``
+     - 69 s
+   * - ``make test BUILD=small SEED=11``
+     - 3,604 s
+   * - ``make coverage BUILD=small SEED=11``
+     - 2 s
+   * - ``make formal``
+     - 82 s
+   * - ``make mutants``
+     - 1,057 s
+   * - Whole run
+     - 5,339 s
+
+Within ``make test`` the unit tests took 16 minutes and the build of the top-level testbench 20
+minutes. That run still simulated the full 64-burst ``toa_rms``, which finished last after 733 s
+of its own. The 16-burst run that replaces it took 3 minutes. ``make coverage`` only merged and
+reported, because every test had left current data. In ``make mutants`` the three copies of the
+top-level testbench took about 2.5 minutes each, build and test, because ccache served nearly
+every object of the unchanged RTL. Every run step passed, with 29 faults killed and M03 waived.
 
 Testbench checks
 ----------------

@@ -165,11 +165,11 @@ def plan(rng, channels, max_depth):
     scenarios = []
 
     def add(channel, outcome, esn0=None, event=NONE, where=AT_NONE, bad_field=0, twin=-1,
-            kind=PLAIN, eps=None, angle=None):
+            kind=PLAIN, eps=None, angle=None, freq=None):
         s = Scenario()
         s.channel, s.outcome, s.esn0, s.event, s.where, s.bad_field, s.twin = (
             channel, outcome, esn0, event, where, bad_field, twin)
-        s.kind, s.sweep_eps, s.angle = kind, eps, angle
+        s.kind, s.sweep_eps, s.angle, s.fixed_freq = kind, eps, angle, freq
         scenarios.append(s)
 
     # Identical twins first on channels 0 and 1
@@ -201,6 +201,10 @@ def plan(rng, channels, max_depth):
         for index, degrees in enumerate(ANGLE_DEGREES):
             add((repeat * len(ANGLE_DEGREES) + index) % channels, OK, esn0=ANGLE_ESN0, kind=ANGLE,
                 angle=degrees)
+
+    # Coarse frequency at both ends of the widest range, 32 bins plus the parabola's half bin
+    for index, sign in enumerate((1, -1)):
+        add(index % channels, OK, freq=sign * 32.4 / 128)
     return scenarios
 
 
@@ -242,6 +246,8 @@ def main():
                 s.rotation = int(round(s.eps * SWEEP_STEPS)) // 4 % 4
             elif s.kind == ANGLE:
                 s.residual = s.angle / 360.0
+            if s.fixed_freq is not None:
+                s.freq = s.fixed_freq
         if s.twin in twin_cache:
             template = twin_cache[s.twin]
             for name in ('header40', 'symbols', 'header_signs', 'payload_signs'):

@@ -54,6 +54,7 @@ The specification is in `doc/`: `burst_format.rst` (the burst and its codes) and
 
 ```
 make test BUILD=small SEED=11     # unit tests and top-level tests
+make coverage BUILD=small         # line, branch and cover point report from the tests' data
 make lint BUILD=small             # Verilator -Wall and slang, RTL with its bound checkers
 make elab BUILD=small             # Yosys structural check
 make formal                       # SymbiYosys proofs
@@ -63,10 +64,13 @@ make synth BUILD=large            # ASAP7 synthesis and slow-corner timing
 
 The tests need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, ccache, and Python 3
 with numpy, galois and reedsolo. `.ci/run` installs the Python packages in a virtual environment
-and runs lint and elab on both builds, the small build's tests, the proofs and the mutants. The
-register header for firmware is `sw/include/sw_bdm_regs.h`. The firmware calls written against it
-(`sw/include/sw_bdm_fw.h`, `sw/src/sw_bdm_fw.c`) are plain C99 and are what every top-level test
-calls, through DPI-C, to configure channels, arm windows and read the PPS latch.
+and runs lint and elab on both builds, the small build's tests, the coverage report from those
+tests, the proofs and the mutants. The tests are built with coverage, so `make coverage` after
+`make test` only merges and reports. `full_load` is too long for CI and runs by name only.
+`toa_rms` runs 16 bursts per Es/N0 in `make test` and the full 64 with `make top-toa_rms`. The
+register header for firmware is `sw/include/sw_bdm_regs.h`.
+The firmware calls written against it (`sw/include/sw_bdm_fw.h`, `sw/src/sw_bdm_fw.c`) are plain C99
+and are what every top-level test calls, through DPI-C.
 
 ## Measured results
 
@@ -82,9 +86,10 @@ calls, through DPI-C, to configure channels, arm windows and read the PPS latch.
 | Directed tests for bit identity under load and backpressure, drops, disables, windows and queued bursts, 8 tests | pass, small and large builds | `make top BUILD=small SEED=11`, `make top-<test> BUILD=large SEED=11` |
 | TOA RMS error at 10 dB, 64 bursts | 1.394/64 symbol against 1.430/64 (1.5 x MCRB) | `make top-toa_rms BUILD=small SEED=11` (fails, see below) |
 | PER 1 % crossing, block against the floating-point receiver on the same bursts | within 0.18 dB at rate 5/6 and 0.28 dB at 7/8, not reached by 5 or 6 dB in the block at rates 1/2 to 3/4 | `make per BUILD=small SEED=11 PER_BURSTS=80 PER_JOBS=2` (fails, see below) |
-| Line and branch coverage of the RTL, unit and top-level tests merged | 99.3 % lines, 98.5 % branches, every unit above 90 %, small build | `make coverage BUILD=small SEED=11` |
+| Line and branch coverage of the RTL, unit and top-level tests merged | 99.3 % lines, 98.6 % branches, every unit above 90 %, small build, from the data of `make test` | `make coverage BUILD=small SEED=11` |
 | Proofs | 6 proofs pass, one bounded at 28 cycles | `make formal` |
-| Mutants, 30 deliberate one-line faults | 23 killed, 1 waived, 6 survive | `make mutants` |
+| Mutants, 30 deliberate one-line faults | 29 killed, 1 waived | `make mutants` |
+| CI on a clean clone, empty `HOME`, `JOBS=2`, `MUTANT_JOBS=2`, machine shared with other builds | pass in 89 minutes, 60 of them `make test` with the full `toa_rms` | `.ci/run` |
 | Large build size before placement | 656,805 cells, 148,905 um2, 184 macros | `make synth BUILD=large` (see below) |
 | Worst setup slack, slow corner, before placement | +147 ps at 575 MHz | `make synth BUILD=large` (see below) |
 
@@ -106,7 +111,7 @@ on the final RTL. Layout (`make pnr`) has not been run.
   (Verification, section Packet error rate). The offset sweep `sweep` fails on one 10 dB burst
   reported as `hdr_fail` and runs in `make test` as a known issue.
 - `toa_rms` fails because of that burst, and its 10 dB TOA spread sits just inside the limit over
-  64 bursts (above it over 24). The test runs in `make test` as a known issue
+  64 bursts (above it over 24). Its short version runs in `make test` as a known issue
   (`dv/tests/known_issues.txt`) and does not decide the target.
 - At large frequency offsets (0.1 of the symbol rate) the Es/N0 estimate saturates near 15 dB,
   below the specification's 18 dB for bursts above 20 dB.
@@ -117,15 +122,9 @@ on the final RTL. Layout (`make pnr`) has not been run.
 - After samples are dropped inside a burst, the channel detects again in the rest of that burst
   instead of holding detection off (`drop_holdoff`, a known issue). At seed 11 the next burst is
   still found.
-- `make coverage BUILD=large` fails on one test-plan cover point: no report with interleave
-  depth 5 came out of the tests with seed 11 (lines and branches were 99.3 % and 98.6 %). CI does
-  not run coverage yet, because it takes about 16 minutes in the small build.
-- Six mutants survive their tests (`dv/mutants/mutants.tsv`, marked known survivor). Two are
-  reset values that no test observes (acquisition peak search, Viterbi ACS capture), one shows that
-  no test checks detection after the last window has closed, and three change values only outside
-  the tested range or below the tests' tolerances (timing correction width, frequency width, CORDIC
-  rounding). Each still needs a test or an equivalence proof. `make mutants` reports them without
-  failing.
+- `make coverage BUILD=large` has not been rerun since `codes` was made to step through every
+  interleave depth. Its last run failed only on the depth 5 cover point. `make top-codes
+  BUILD=large SEED=11` now reports depths 1 to 8 and passes.
 - `make pnr` has not been run. Hold slack is -52 ps with ideal clocks before clock-tree synthesis.
   `sw_viterbi` and `sw_control` do not elaborate as their own top in the small build, because
   their interface ports take the large build's default channel count.
