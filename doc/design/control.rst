@@ -87,10 +87,25 @@ from one set to the other. With 32 channels the RAM is 64 words of 97 bits and m
 Acquisition sees the windows through two signals. ``cfg.window_valid`` holds the active valid bit of
 every channel in every cycle. For the counts, acquisition drives ``cfg.window_read_channel`` with
 the channel of the step entering its pipeline, and ``cfg.window_view`` returns that channel's active
-set in the next cycle, when the step reaches the second stage of the acquisition pipeline. A command
-or a retirement in the cycle of the request is not seen by that step. We read the RAM only
-when the active set is valid, and the view shows zero counts otherwise, so no word is read before an
-``ARM`` has written it and the RAM needs no clear after reset.
+set in the next cycle, when the step reaches the second stage of the acquisition pipeline. The view
+shows the sets as they stand after the request cycle, so a command or a retirement in that cycle is
+seen by the step. When a command writes the very word being read, we take the view from the last
+stage of the command pipeline and leave the RAM idle, because the macros do not define a read and
+a write of one word in the same cycle. That stage holds its command until the next one, which
+applies at least four cycles later. We read the RAM only when the active set is valid, and the view
+shows zero counts otherwise, so no word is read before an ``ARM`` has written it and the RAM needs
+no clear after reset.
+
+A step keeps its view until its decision seven cycles later, and a command can change the active
+set in that time. For example, the active window W1 closes at n + 1 and the step for sample n reads
+it. A few cycles later ``ARM`` with ``CANCEL`` writes W2 into the same word. The step still holds
+W1, finds its close reached and retires the active set, which is now W2, so W2 would never catch
+its burst. To avoid this, each channel has a 2-bit window tag that counts the commands that write
+the active word or cancel a live active set. The view carries the tag (``cfg.window_view_tag``),
+the step returns it with its retirement (``cfg.window_pop_tag``), and a retirement whose tag no
+longer matches is dropped. A dropped retirement counts no discard and raises no interrupt. Commands
+apply at least four cycles apart, so at most two changes fall inside one step and the tag cannot
+wrap before the step returns.
 
 The staging registers (81 bits per channel) and the channel configuration (64 bits per channel)
 stay in flops. With 32 channels they hold 2,592 and 2,048 bits, below the 4,096 bits at which the
@@ -131,9 +146,9 @@ is visited at least once every 2 ``NumChannels`` cycles and a pending count stay
 ``NumChannels``, which its width covers. A RAM word counts as zero until the scanner has first
 written it after reset, so the RAM needs no clearing.
 
-``CH_WIN_DISCARD`` counts window retirements with ``cfg.window_pop_discarded`` set. The acquisition
-unit also reports these as ``EventWindowDiscard``, and we ignore that event to avoid counting the
-same discard twice. The report counters count the status of each report when its last beat leaves.
+``CH_WIN_DISCARD`` counts accepted window retirements with ``cfg.window_pop_discarded`` set. The
+acquisition unit also reports these as ``EventWindowDiscard``, and we ignore that event to avoid
+counting the same discard twice. The report counters count the status of each report when its last beat leaves.
 
 .. list-table::
    :header-rows: 1
@@ -143,7 +158,7 @@ same discard twice. The report counters count the status of each report when its
    * - ``REPORT``
      - the last beat of a report accepted on the stream
    * - ``WINDOW``
-     - ``cfg.window_pop`` with ``cfg.window_pop_discarded``
+     - an accepted ``cfg.window_pop`` with ``cfg.window_pop_discarded``
    * - ``DROP``
      - an ``EventDropped`` event
    * - ``PPS``
@@ -196,5 +211,6 @@ Checkers
 Bound checkers cover the AXI4-Lite and AXI4-Stream rules (including quiet outputs in reset and
 readiness right after it), the report queue bound, slot allocation (never a slot in use, release in
 allocation order, writes only to allocated slots), payload reads within the credits, one release
-per payload report, window retirement of a live window only, and pending counter counts that
+per payload report, window retirement of a live window only, window commands at least four cycles
+apart, no window RAM read of a word in the cycle it is written, and pending counter counts that
 never wrap.

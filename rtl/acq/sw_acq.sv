@@ -43,6 +43,7 @@ module sw_acq #(
     logic overflow;
     logic [ThresholdWidth-1:0] threshold;
     logic window_valid;
+    logic [WindowTagWidth-1:0] window_tag;
     logic window_free_run;
     logic [CountWidth-1:0] open_at;
     logic [CountWidth-1:0] close_at;
@@ -328,6 +329,7 @@ module sw_acq #(
     // The window view arrives from the window RAM one cycle after the request at stage 0
     stage[2] <= stage[1];
     stage[2].view.window_valid <= cfg.window_view.valid;
+    stage[2].view.window_tag <= cfg.window_view_tag;
     stage[2].view.window_free_run <= cfg.window_view.free_run;
     stage[2].view.open_at <= cfg.window_view.open_at;
     stage[2].view.close_at <= cfg.window_view.close_at;
@@ -545,6 +547,7 @@ module sw_acq #(
   acq_result_t update_result;
   logic pop_valid;
   logic [ChannelIndexWidth-1:0] pop_channel;
+  logic [WindowTagWidth-1:0] pop_tag;
   logic pop_discarded;
   logic outcome_push;
   event_e outcome_kind;
@@ -589,6 +592,7 @@ module sw_acq #(
     update_result.uw_select <= current.state.uw_select;
     update_result.sym_rate <= current.state.sym_rate;
     pop_channel <= current.channel;
+    pop_tag <= current.view.window_tag;
     pop_discarded <= decide_discarded;
     outcome_kind <= decide_detect ? EventDetect : EventPeakFail;
     event_channel <= current.channel;
@@ -614,6 +618,7 @@ module sw_acq #(
   assign cfg.window_read_channel = stage[0].channel;
   assign cfg.window_pop = pop_valid;
   assign cfg.window_pop_channel = pop_channel;
+  assign cfg.window_pop_tag = pop_tag;
   assign cfg.window_pop_discarded = pop_discarded;
 
   // Channel flags. A channel stays busy for a few cycles after its decision so that the mode,

@@ -1,5 +1,5 @@
-// Window sets: retirement of a live window only, commands answered in a fixed time, no read of
-// a window RAM word before its first write
+// Window sets: retirement of a live window only, commands answered in a fixed time and spaced,
+// no read of a window RAM word before its first write or while it is written
 
 module sw_ctrl_window_chk #(
     parameter int unsigned NumChannels = 32,
@@ -9,7 +9,7 @@ module sw_ctrl_window_chk #(
     input logic                         rst_ni,
     input logic                         command,
     input logic                         command_done,
-    input logic                         pop,
+    input logic                         pop_accepted,
     input logic [ChannelIndexWidth-1:0] pop_channel,
     input logic [      NumChannels-1:0] active,
     input logic [      NumChannels-1:0] next,
@@ -31,13 +31,19 @@ module sw_ctrl_window_chk #(
   end
 
   a_pop_live_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> active[pop_channel]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_accepted |-> active[pop_channel]);
   a_command_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) command |-> ##3 command_done);
+  a_commands_spaced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      command_done |=> !command_done ##1 !command_done ##1 !command_done);
   a_next_behind_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (next & ~active) == '0);
   a_read_after_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_read |-> written[ram_read_address]);
+  a_no_read_of_written_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ram_read && ram_write |-> ram_read_address != ram_write_address);
 
 endmodule
 
@@ -49,12 +55,12 @@ bind sw_window_regs sw_ctrl_window_chk #(
     .rst_ni           (rst_ni),
     .command          (write_i && !write_global_i && (write_index_i == sw_ctrl_pkg::ChWinCmd)),
     .command_done     (command_done_o),
-    .pop              (window_pop_i),
+    .pop_accepted     (window_pop_accepted_o),
     .pop_channel      (window_pop_channel_i),
     .active           (active_window_o),
     .next             (next_window_o),
     .ram_read         (view_read),
     .ram_read_address (view_address),
     .ram_write        (|fill),
-    .ram_write_address({apply_channel, fill_slot[apply_channel]})
+    .ram_write_address(fill_address)
 );

@@ -88,6 +88,7 @@ module sw_control #(
   logic [DataWidth-1:0] pps_read_data;
   logic [DataWidth-1:0] counter_read_data;
   logic [NumIrq-1:0] irq_set;
+  logic window_pop_accepted;
   logic pps_edge;
   logic drop;
   logic report_done;
@@ -137,7 +138,7 @@ module sw_control #(
   always_comb begin
     irq_set = '0;
     irq_set[IrqReport] = report_done;
-    irq_set[IrqWindow] = cfg.window_pop && cfg.window_pop_discarded;
+    irq_set[IrqWindow] = window_pop_accepted && cfg.window_pop_discarded;
     irq_set[IrqDrop] = drop;
     irq_set[IrqPps] = pps_edge;
   end
@@ -200,8 +201,11 @@ module sw_control #(
       .window_view_free_run_o(window_view_free_run),
       .window_view_open_at_o (window_view_open_at),
       .window_view_close_at_o(window_view_close_at),
+      .window_view_tag_o     (cfg.window_view_tag),
       .window_pop_i          (cfg.window_pop),
       .window_pop_channel_i  (cfg.window_pop_channel),
+      .window_pop_tag_i      (cfg.window_pop_tag),
+      .window_pop_accepted_o (window_pop_accepted),
       .active_window_o       (active_window),
       .next_window_o         (next_window)
   );
@@ -241,7 +245,7 @@ module sw_control #(
       .fsync_valid_i    (fsync_event.valid),
       .fsync_channel_i  (fsync_event.channel),
       .fsync_kind_i     (fsync_event.kind),
-      .discard_valid_i  (cfg.window_pop && cfg.window_pop_discarded),
+      .discard_valid_i  (window_pop_accepted && cfg.window_pop_discarded),
       .discard_channel_i(cfg.window_pop_channel),
       .stray_i          (cfg.stray_sample),
       .report_valid_i   (report_done),

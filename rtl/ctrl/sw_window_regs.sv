@@ -2,7 +2,8 @@
 // CH_WIN_CMD runs through a short pipeline that forms close_at = open_at + 4 len_sym in two
 // halves and then updates the sets in one step, taking a window retirement of the same cycle
 // into account. The command is answered only after that step, so no other write overlaps it.
-// The counts of both sets live in a RAM that acquisition reads for one channel per cycle.
+// The counts of both sets live in a RAM that acquisition reads for one channel per cycle, and a
+// small tag per channel lets a retirement that was decided on a replaced window be dropped.
 
 module sw_window_regs #(
     parameter int unsigned NumChannels = 32,
@@ -26,14 +27,17 @@ module sw_window_regs #(
     output logic [    sw_ctrl_pkg::DataWidth-1:0] read_data_o,
 
     // Active window to the datapath, its view for one channel, and its retirement
-    output logic [       NumChannels-1:0] window_valid_o,
-    input  logic [ ChannelIndexWidth-1:0] window_read_channel_i,
-    output logic                          window_view_valid_o,
-    output logic                          window_view_free_run_o,
-    output logic [sw_pkg::CountWidth-1:0] window_view_open_at_o,
-    output logic [sw_pkg::CountWidth-1:0] window_view_close_at_o,
-    input  logic                          window_pop_i,
-    input  logic [ ChannelIndexWidth-1:0] window_pop_channel_i,
+    output logic [           NumChannels-1:0] window_valid_o,
+    input  logic [     ChannelIndexWidth-1:0] window_read_channel_i,
+    output logic                              window_view_valid_o,
+    output logic                              window_view_free_run_o,
+    output logic [    sw_pkg::CountWidth-1:0] window_view_open_at_o,
+    output logic [    sw_pkg::CountWidth-1:0] window_view_close_at_o,
+    output logic [sw_pkg::WindowTagWidth-1:0] window_view_tag_o,
+    input  logic                              window_pop_i,
+    input  logic [     ChannelIndexWidth-1:0] window_pop_channel_i,
+    input  logic [sw_pkg::WindowTagWidth-1:0] window_pop_tag_i,
+    output logic                              window_pop_accepted_o,
 
     // Set occupancy for CH_STATUS
     output logic [NumChannels-1:0] active_window_o,
@@ -118,6 +122,8 @@ module sw_window_regs #(
     end
   end
 
+  // The apply stage holds its command until the next one, so the view can bypass the RAM in the
+  // cycle after a write
   always_ff @(posedge clk_i) begin
     capture_channel <= write_channel_i;
     capture_arm <= write_data_i[WinCmdArmBit];
@@ -135,20 +141,27 @@ module sw_window_regs #(
     low_sum          <= {1'b0, capture_open_at[DataWidth-1:0]} +
                         {1'b0, capture_length[DataWidth-3:0], 2'b00};
 
-    apply_channel <= low_channel;
-    apply_arm <= low_arm;
-    apply_cancel <= low_cancel;
-    apply_window.free_run <= low_free_run;
-    apply_window.open_at <= low_open_at;
-    apply_window.close_at <= {
-      low_open_at[CountWidth-1:DataWidth] + HighWidth'(low_length_high) + HighWidth'(low_sum[DataWidth]),
-      low_sum[DataWidth-1:0]
-    };
+    if (low_valid) begin
+      apply_channel <= low_channel;
+      apply_arm <= low_arm;
+      apply_cancel <= low_cancel;
+      apply_window.free_run <= low_free_run;
+      apply_window.open_at <= low_open_at;
+      apply_window.close_at <= {
+        low_open_at[CountWidth-1:DataWidth] + HighWidth'(low_length_high) + HighWidth'(low_sum[DataWidth]),
+        low_sum[DataWidth-1:0]
+      };
+    end
   end
 
   // Window sets. Each channel owns two words of the window RAM and a flop that says which word is
   // active, so retiring a window flips the flop and the counts never move. Valid bits stay in
   // flops because acquisition looks at every channel's active flag in every cycle.
+  //
+  // The tag counts the commands that change a live active set or write the active word. A step
+  // whose view was replaced or cancelled while it was in flight returns a stale tag with its
+  // retirement, which is dropped here. Commands apply at least four cycles apart, so at most two
+  // changes fall inside one step and two bits never wrap.
   localparam int unsigned SetAddrWidth = ChannelIndexWidth + 1;
   localparam int unsigned SetWidth = 1 + 2 * CountWidth;
 
@@ -157,6 +170,10 @@ module sw_window_regs #(
   logic [NumChannels-1:0] fill;
   logic [NumChannels-1:0] fill_slot;
   logic [NumChannels-1:0] reject;
+  logic [WindowTagWidth-1:0] tag[NumChannels];
+  logic [NumChannels-1:0] slot_next;
+  logic [NumChannels-1:0] active_next;
+  logic [WindowTagWidth-1:0] tag_next[NumChannels];
 
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_sets
     logic pop;
@@ -165,7 +182,8 @@ module sw_window_regs #(
     logic active_new;
     logic next_new;
 
-    assign pop = window_pop_i && (window_pop_channel_i == ChannelIndexWidth'(ch));
+    assign pop = window_pop_i && (window_pop_channel_i == ChannelIndexWidth'(ch))
+        && (window_pop_tag_i == tag[ch]);
     assign command = apply_valid && (apply_channel == ChannelIndexWidth'(ch));
 
     // Retire first, then cancel, then arm, all in one step. CANCEL and ARM written together
@@ -202,14 +220,21 @@ module sw_window_regs #(
       end
     end
 
+    assign slot_next[ch] = slot_new;
+    assign active_next[ch] = active_new;
+    assign tag_next[ch] = tag[ch] + WindowTagWidth'((fill[ch] && (fill_slot[ch] == slot_new))
+        || (command && apply_cancel && !fill[ch] && slot_valid[ch][slot_new]));
+
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         active_slot[ch] <= 1'b0;
         slot_valid[ch]  <= '0;
+        tag[ch]         <= '0;
       end else begin
         active_slot[ch] <= slot_new;
         slot_valid[ch][slot_new] <= active_new;
         slot_valid[ch][!slot_new] <= next_new;
+        tag[ch] <= tag_next[ch];
       end
     end
 
@@ -218,14 +243,23 @@ module sw_window_regs #(
     assign next_window_o[ch]   = slot_valid[ch][!active_slot[ch]];
   end
 
-  // Window RAM, written by ARM and read for one channel per cycle by acquisition
+  // Window RAM, written by ARM and read for one channel per cycle by acquisition. The view shows
+  // the sets as they stand after this cycle's update. A write to the word being read bypasses
+  // the RAM, whose result for a read and write of one word is not defined for the macros.
   logic view_read;
+  logic view_hit;
   logic [SetAddrWidth-1:0] view_address;
+  logic [SetAddrWidth-1:0] fill_address;
   logic view_valid;
+  logic view_bypass;
+  logic [WindowTagWidth-1:0] view_tag;
   logic [SetWidth-1:0] view_word;
+  logic [SetWidth-1:0] ram_word;
 
-  assign view_read = window_valid_o[window_read_channel_i];
-  assign view_address = {window_read_channel_i, active_slot[window_read_channel_i]};
+  assign view_address = {window_read_channel_i, slot_next[window_read_channel_i]};
+  assign fill_address = {apply_channel, fill_slot[apply_channel]};
+  assign view_hit = |fill && (fill_address == view_address);
+  assign view_read = slot_valid[window_read_channel_i][slot_next[window_read_channel_i]] && !view_hit;
 
   sw_ram_1r1w #(
       .Depth(2 * NumChannels),
@@ -234,24 +268,33 @@ module sw_window_regs #(
       .clk_i          (clk_i),
       .read_i         (view_read),
       .read_address_i (view_address),
-      .rdata_o        (view_word),
+      .rdata_o        (ram_word),
       .write_i        (|fill),
-      .write_address_i({apply_channel, fill_slot[apply_channel]}),
+      .write_address_i(fill_address),
       .wdata_i        ({apply_window.free_run, apply_window.open_at, apply_window.close_at})
   );
 
   // Only words of a live window are read, so the view is masked until the read has been made
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      view_valid <= 1'b0;
+      view_valid  <= 1'b0;
+      view_bypass <= 1'b0;
+      view_tag    <= '0;
     end else begin
-      view_valid <= view_read;
+      view_valid  <= active_next[window_read_channel_i];
+      view_bypass <= view_hit;
+      view_tag    <= tag_next[window_read_channel_i];
     end
   end
 
+  assign view_word = view_bypass
+      ? {apply_window.free_run, apply_window.open_at, apply_window.close_at} : ram_word;
   assign window_view_valid_o = view_valid;
+  assign window_view_tag_o = view_tag;
   assign {window_view_free_run_o, window_view_open_at_o, window_view_close_at_o} =
       view_valid ? view_word : '0;
+
+  assign window_pop_accepted_o = window_pop_i && (window_pop_tag_i == tag[window_pop_channel_i]);
 
   assign command_done_o = apply_valid;
   assign command_error_o = |reject;

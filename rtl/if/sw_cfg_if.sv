@@ -23,8 +23,10 @@ interface sw_cfg_if #(
   logic [NumChannels-1:0] window_valid;
   logic [$clog2(NumChannels)-1:0] window_read_channel;
   window_t window_view;
+  logic [WindowTagWidth-1:0] window_view_tag;
   logic window_pop;
   logic [$clog2(NumChannels)-1:0] window_pop_channel;
+  logic [WindowTagWidth-1:0] window_pop_tag;
   logic window_pop_discarded;
 
   // Channel status
@@ -41,8 +43,10 @@ interface sw_cfg_if #(
       output window_valid,
       input window_read_channel,
       output window_view,
+      output window_view_tag,
       input window_pop,
       input window_pop_channel,
+      input window_pop_tag,
       input window_pop_discarded,
       input mode,
       input sample_count,
@@ -60,8 +64,10 @@ interface sw_cfg_if #(
       input window_valid,
       output window_read_channel,
       input window_view,
+      input window_view_tag,
       output window_pop,
       output window_pop_channel,
+      output window_pop_tag,
       output window_pop_discarded
   );
 

@@ -19,6 +19,7 @@ package sw_pkg;
   localparam int unsigned RingAddrWidth = 8;
   localparam int unsigned IssueSamples = 8;
   localparam int unsigned StepWidth = 4;
+  localparam int unsigned WindowTagWidth = 2;
 
   typedef struct packed {
     logic signed [SampleWidth-1:0] q;
