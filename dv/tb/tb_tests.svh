@@ -38,6 +38,7 @@ class tb_tests;
       "multichannel": multichannel();
       "same_cycle": same_cycle();
       "windows": windows();
+      "window_race": window_race();
       "pps": pps();
       "disable": disable_channel();
       "toa_rms": toa_rms();
@@ -437,6 +438,8 @@ class tb_tests;
     env.regs.read_channel(channel, tb_register_bfm::ChWinDiscard, detections);
     if (detections != 0) tb_log::error($sformatf("CH_WIN_DISCARD %0d", detections));
   endtask
+
+  `include "tb_tests_window_race.svh"
 
   // PPS edges land in the latch as the count of samples at E + 1
   task pps();
