@@ -485,6 +485,8 @@ Requests that meet
      - Both sets are emptied, then the staged window becomes the active one
    * - ``ARM`` or ``CANCEL`` while the channel tracks a burst
      - Acts at once on the window sets, the burst continues
+   * - ``CANCEL`` within a few cycles of the sample at which the active window closes
+     - Both sets are empty afterwards, whichever cycle the command lands on
    * - ``ARM`` with ``CANCEL`` within a few cycles of the sample at which the active window closes
      - The staged window becomes the active one and stays until its own close, whichever cycle the
        command lands on. A burst detected at a sample that was processed before the command took

@@ -105,7 +105,9 @@ the active word or cancel a live active set. The view carries the tag (``cfg.win
 the step returns it with its retirement (``cfg.window_pop_tag``), and a retirement whose tag no
 longer matches is dropped. A dropped retirement counts no discard and raises no interrupt. Commands
 apply at least four cycles apart, so at most two changes fall inside one step and the tag cannot
-wrap before the step returns.
+wrap before the step returns. Acquisition also holds back a retirement when the channel's active
+set is no longer valid in the cycle it is sent, which happens after a ``CANCEL`` in the last two
+cycles of the step.
 
 The staging registers (81 bits per channel) and the channel configuration (64 bits per channel)
 stay in flops. With 32 channels they hold 2,592 and 2,048 bits, below the 4,096 bits at which the

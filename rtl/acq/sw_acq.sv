@@ -616,7 +616,8 @@ module sw_acq #(
   assign acq.update_flush = update_flush;
   assign acq.update_result = update_result;
   assign cfg.window_read_channel = stage[0].channel;
-  assign cfg.window_pop = pop_valid;
+  // A CANCEL in the last two cycles before the pop leaves no live window to retire
+  assign cfg.window_pop = pop_valid && cfg.window_valid[pop_channel];
   assign cfg.window_pop_channel = pop_channel;
   assign cfg.window_pop_tag = pop_tag;
   assign cfg.window_pop_discarded = pop_discarded;
