@@ -43,6 +43,7 @@ class tb_tests;
       "same_cycle": same_cycle();
       "windows": windows();
       "window_close": window_close();
+      "window_race": window_race();
       "pps": pps();
       "disable": disable_channel();
       "toa_rms": toa_rms();
@@ -510,6 +511,7 @@ class tb_tests;
     env.regs.read_channel(channel, tb_register_bfm::ChDetect, value);
     if (value != 2) tb_log::error($sformatf("CH_DETECT %0d after a burst in a free-running window", value));
   endtask
+  `include "tb_tests_window_race.svh"
 
   // PPS edges land in the latch as the count of samples at E + 1
   task pps();
