@@ -142,6 +142,8 @@ module tb_cordic #(
     worst_error = 0.0;
     rst_n = 1'b0;
     interp.valid = 1'b0;
+    // Rotation mode only, the vectoring items are checked by the demodulator test
+    interp.vector = 1'b0;
     load_vectors();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
