@@ -61,6 +61,33 @@ With ``rearm_wait`` latched on a fresh step, no group arms detection until at le
 have been seen since search began and the short sum is below the threshold. E\ :sub:`L` is then
 set to zero. An overflow always restarts with detection held off.
 
+Note that the hold-off can end while the abandoned burst is still on air, because S is not steady
+over an offset-QPSK payload. Where both rails alternate their symbols, the raised-cosine pulses turn
+into a sine on one rail and a cosine on the other, so the envelope is flat at the symbol amplitude
+and the signal power is half that of the preamble. With the threshold midway between the noise power
+and the preamble power, as in the top-level tests, such a stretch sits right at the threshold, and S
+falls below it whenever the noise runs slightly low there. We logged the input samples of channel 2
+and the pipeline's sums in ``make top-drop_holdoff BUILD=small SEED=11``, and S recomputed from the
+samples matched the pipeline at every group. Channel 10 in the large build gave the same figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Samples
+     - Detector
+   * - 4971
+     - The cursor restarts after the flush, with detection held off
+   * - 4986 to 5034
+     - S lies between 448,090 and 733,138 LSB\ :sup:`2` at the 13 group ends that may end the
+       hold-off, above the ``CH_THRESHOLD`` of 311,749
+   * - 5038
+     - S is 297,315, so detection is armed and E\ :sub:`L` restarts from zero
+   * - 5095
+     - E\ :sub:`L` has passed the threshold again (328,821), detection point D
+
+The detector follows the rule here, and the later detections in the same burst are the immediate
+re-detections after failed peak tests.
+
 Windows
 -------
 
