@@ -153,10 +153,14 @@ to search at the sample after the burst's last sample, with both averages at zer
 Tracking
 ~~~~~~~~
 
-The carrier loop runs from the start of tracking and holds its frequency and stops updating at
-sample D + 928, so the UW search cannot pull it towards a false phase. The UW must end within
-400 symbols of D. Otherwise the burst is counted in ``CH_UW_MISS``, gives no report, and the
-channel returns to search with detection held off as above.
+The carrier loop runs from the start of tracking and stops updating at sample D + 928, so the UW
+search cannot pull it towards a false phase. One symbol later the frequency and phase are
+replaced by an estimate from two 32-symbol blocks of the preamble, the second of which ends at
+D + 928. The estimate is loaded only when the second block is clean preamble (detection up to
+about 32 symbols into the preamble) and the UW has not been found yet. Otherwise the loop
+keeps the frequency it held. The UW must end within 400 symbols of D. Otherwise the burst is
+counted in ``CH_UW_MISS``, gives no report, and the channel returns to search with detection held
+off as above.
 
 The UW is found at any of the four carrier phase rotations. The header follows it. A header with a
 CRC error or an invalid field gives a ``hdr_fail`` report without bytes. Otherwise the payload is

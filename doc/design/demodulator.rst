@@ -76,6 +76,16 @@ symbols (I = Q = +1) instead of the decisions. That leaves one lock point instea
 decision errors at 4 dB, and it widens the pull-in range fourfold. Since the amplitude varies by 8
 to 1 and the starting phase is random, the loop runs in gears counted in tracked symbols.
 
+A detection late in the preamble runs the loop into the UW before the hold, and there the known
+symbols are wrong and pull the frequency off. From symbol 16 on we therefore keep a data score
+(``carrier.data_score``). A symbol with either decision away from the preamble point adds 2 and
+any other symbol takes 1 off, with the score held between 0 and 15. Once it reaches 8,
+``carrier.data_seen`` is set and the loop uses its decisions until the UW. On the preamble only
+noise moves a decision (in about one symbol in nine at 4 dB), so the score stays near zero. UW chips leave the
+preamble point in three symbols out of four, so the score reaches 8 within about 7 UW symbols. A
+false switch on the preamble does little harm, because both detectors give the same error
+wherever the decisions are right.
+
 .. list-table::
    :header-rows: 1
 
@@ -170,21 +180,65 @@ a phase error below 0.1 degree in the unit test.
 
 The estimate is free of the starting error as long as the preamble point stays within a quarter
 cycle of 45 degrees through both blocks, which the loop guarantees for the FFT's residual of up to
-0.3 bin (0.0023 cycle per symbol). At Es/N0 = 6 dB one 32-symbol block sum has a phase
-standard deviation of 1/sqrt(2 x 32 x 4) = 0.0625 rad, so f has a standard deviation of
-sqrt(2) x 0.0625 / (2 pi x 64) = 2.2e-4 cycle per symbol (0.028 bin). At the edge of the
-acquisition range (0.125 of the symbol rate) the channelizer's matched filter loses 0.42 dB of
-signal, which raises that to 2.3e-4. The constant preamble picks up no phase from the cross-rail
-ISI that the offset causes, because the odd part of the offset pulse sums to zero over a constant
-sequence.
+0.3 bin (0.0023 cycle per symbol). One 32-symbol block sum has a phase standard deviation of
+1/sqrt(2 x 32 x Es/N0). We budget at the specification's lowest Es/N0 of 4 dB and at the edge of
+the acquisition range (0.125 of the symbol rate), where the channelizer's matched filter loses
+0.42 dB of signal. That gives 0.0828 rad (4.7 degrees) per block, and f = (e_B - e_A) / 64 has
+a standard deviation of sqrt(2) x 0.0828 / (2 pi x 64) = 2.9e-4 cycle per symbol (0.037 bin).
+The constant preamble picks up no phase from the cross-rail ISI that the offset causes, because
+the odd part of the offset pulse sums to zero over a constant sequence.
 
-The UW ends at most 88 symbols after the hold starts (detection at the start of the preamble),
-which is 103.5 symbols after the centre of block B. The phase error at the end of the UW is the
-block B phase noise (3.6 degrees) and the frequency error over 103.5 symbols (8.6 degrees), 9.3
-degrees standard deviation together. At three standard deviations the walk between the hold and
-the end of the UW is 22 degrees, and the whole error 28 degrees, at 6 dB and the edge of the
-range. The UW correlation decides the rotation correctly up to 45 degrees and loses 1.1 dB of
-peak at 28 degrees.
+After the load the NCO runs open, so the phase error t symbols past the centre of block B is
+e_B (1 + t/64) - e_A t/64. The two terms share e_B, so they must not be added as independent
+errors. Its standard deviation is sqrt((1 + t/64)\ :sup:`2` + (t/64)\ :sup:`2`) times that of
+one block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point (detection at the preamble start)
+     - t
+     - Factor
+     - Standard deviation
+     - Three standard deviations
+   * - Centre of the UW, which decides the rotation
+     - 71
+     - 2.38
+     - 11.3 degrees
+     - 34 degrees
+   * - End of the UW
+     - 103.5
+     - 3.08
+     - 14.6 degrees
+     - 44 degrees
+
+Later detection moves the UW closer to block B and only shortens t. The UW correlation decides
+the rotation correctly up to 45 degrees, which the centre of the UW exceeds with a probability of
+7e-5 at 4 dB. At the end of the UW the error is beyond 45 degrees in 2e-3 of the bursts at 4 dB
+and in 1e-4 at 6 dB (3.8 degrees per block, 11.6 degrees at the end of the UW). The transition
+detector of the entry gear still pulls such an error in, because it holds up to 90 degrees.
+
+Block B only lies on the preamble when detection comes at most 24 symbols after the preamble
+start. Tracking starts 136 symbols after detection, so block B covers symbols 201 to 232 after
+it. A scheduled window can open later in the preamble (60 symbols in, for example), and then
+block B is UW symbols 5 to 36. Its sum is then a small sum of UW chips at an arbitrary angle, and
+loading it could put f a whole FFT bin off. We therefore load only when block B is clean:
+
+* The CORDIC returns the magnitude of the block B mean with the angle. The load goes ahead only
+  when that magnitude is at least 3/4 of a clean preamble block, which is sqrt(2)/32 x 1.647
+  times the amplitude (1/16 - 1/128 of it in the RTL). The amplitude is used rather than block
+  A because it is already in the context. A UW fragment gives about 7 against 45.
+* The load is skipped once ``uw_found`` is set. With detection 88 or more symbols into the
+  preamble the UW is found before symbol 97, and then neither block angle is requested nor the
+  NCO touched, so the rotation and residual angle from frame sync stay as they are.
+
+When the load is skipped the loop keeps the frequency its integrator reached in the settle gear
+and holds it from D + 928 like any other hold. Late detection also shortens the walk from the
+hold to the end of the UW. A block B that runs only a few symbols into the UW can still pass the
+test. Over the four UW patterns the worst noise-free angle error of a block that passes is 8.7
+degrees (pattern 0 with 6 or 7 UW symbols in the block), which puts f 3.8e-4 cycle per symbol
+(0.05 bin) off.
+
 Frame sync then adds the residual angle of the UW correlation to the NCO, so the header starts
 with the correlation's own phase error, and the entry gear has to pull in only that.
 
@@ -257,6 +311,53 @@ so an ISI-free channel is corrected by mistake in about one burst in a thousand.
 of a 256-symbol average still varies by about 4 % with the data, which is 0.0025 A\ :sup:`2` at
 the edge of the range, so at 20 dB and f = 0.125 the estimate has a spread of about 1 dB.
 
+The measured spread at the edge of the range is larger than that, and the estimate misses the
+specification's tolerance from 16 dB up. We measured it with an Es/N0 sweep in the unit test
+(``make unit-demod BUILD=small SEED=11 SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11
++seed=11 +esn0_sweep"``), which runs 128 bursts
+of 400 data symbols at 0.125 of the symbol rate, half of them at each sign, with the other
+settings of the second set. The table gives the reading at the last symbol minus the true Es/N0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - Bursts
+     - Mean
+     - Standard deviation
+     - Range
+     - Outside the tolerance
+   * - 12 dB
+     - 32
+     - -0.72 dB
+     - 0.55 dB
+     - -1.75 to +0.5 dB
+     - 1
+   * - 16 dB
+     - 32
+     - -0.43 dB
+     - 1.09 dB
+     - -2.5 to +1.75 dB
+     - 5
+   * - 20 dB
+     - 32
+     - -0.02 dB
+     - 4.14 dB
+     - -5.5 to +20 dB
+     - 17
+   * - 24 dB
+     - 32
+     - +3.14 dB
+     - 9.24 dB
+     - -8.25 to +16 dB
+     - 3 below 18 dB
+
+The tolerance is 1.5 dB up to 20 dB and a reading of at least 18 dB above. Below 16 dB the gate
+works as intended. At 20 dB the corrected noise moment is a small difference of two large
+numbers, and a few percent of error in the predicted ISI either leaves several dB of ISI in the
+reading or takes the noise moment to zero (the 40 dB ceiling). The miss at 16 dB and above is a
+known issue.
+
 Context
 -------
 
@@ -296,6 +397,8 @@ Context
      - Carrier phase of block A against the coarse NCO
    * - ``carrier.previous_half_i``, ``carrier.previous_sign_i``, ``carrier.previous_sign_q``
      - I(tau+2) and the decisions of the last symbol, for the transition detector
+   * - ``carrier.data_score``, ``carrier.data_seen``
+     - Evidence that the preamble has ended before the UW, and the switch to decisions
 
 On a ``first`` issue the timing and carrier sections are cleared and filled from ``init``, and
 ``uw_found`` is read as clear because the frame sync section is not valid yet. A ``flush`` issue
@@ -346,6 +449,36 @@ request FIFO and the slot of the block sum after the fifth interpolant.
      - +0.02
      - -40 degrees
 
+A third set moves the detection point late into the preamble, at 6 dB and the edge of the range.
+Here the frame sync stand-in turns the NCO by the mean phase error over the UW, as frame sync
+does with the rotation and residual angle of its correlation.
+On the other channels of the large build the detection point is random between the preamble
+start and 110 symbols into it, at 6 to 12 dB and offsets of 0.1 to 0.125 of the symbol rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel of the third set
+     - Detection, symbols after the preamble start
+     - Offset
+     - Block B
+   * - 0, 1
+     - 0
+     - +0.125, -0.125
+     - preamble
+   * - 2, 3
+     - 30
+     - +0.125, -0.125
+     - 7 UW symbols at its end
+   * - 4, 5
+     - 60
+     - +0.125, -0.125
+     - UW symbols 5 to 36
+   * - 6, 7
+     - 100
+     - +0.125, -0.125
+     - none, the UW is found at symbol 84
+
 .. list-table::
    :header-rows: 1
 
@@ -362,14 +495,18 @@ request FIFO and the slot of the block sum after the fifth interpolant.
      - 0.002 cycle per symbol
    * - Es/N0 at the last symbol
      - 1.5 dB up to 20 dB, at least 18 dB above
-   * - Frequency at the hold (after the load)
+   * - Frequency at the hold (after the load, only where block B lies on the preamble)
      - four standard deviations of the estimate at the burst's Es/N0, plus 1e-5 cycle per symbol
    * - Phase at the hold
      - four standard deviations, plus 0.002 cycle
-   * - Phase after a kick, mean over data symbols 64 to 191
+   * - Phase after a kick or after a UW found before symbol 97, mean over data symbols 64 to 191
      - 10 degrees
    * - Channel 0 records alone and interleaved
      - identical apart from the stand-ins' own fields
+   * - Frequency at the UW (third set)
+     - 0.5 % of the symbol rate
+   * - Phase at the UW (third set), from the nearest quarter cycle
+     - 45 degrees
 
 ``make unit-demod BUILD=small SEED=11`` passes, as does the large build. At 4 dB the error count
 sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. In

@@ -21,10 +21,15 @@ module sw_carrier_loop
     input  logic        [FreezeCountWidth-1:0] since_detect_i,
     input  logic                               uw_found_i,
     input  logic                               uw_seen_i,
+    input  logic        [  DataScoreWidth-1:0] data_score_i,
+    input  logic                               data_seen_i,
+    output logic        [  DataScoreWidth-1:0] data_score_o,
+    output logic                               data_seen_o,
     output logic        [        NcoWidth-1:0] phase_o,
     output logic signed [       FreqWidth-1:0] freq_o,
 
     input  logic signed [        AngleWidth-1:0] block_angle_i,
+    input  logic signed [       InterpWidth-1:0] block_level_i,
     input  cplx_estimate_t                       estimate_sum_i,
     input  logic signed [   CorrectionWidth-1:0] correction_i,
     input  logic signed [CorrectionSumWidth-1:0] correction_sum_i,
@@ -82,6 +87,8 @@ module sw_carrier_loop
   logic [NcoWidth-1:0] turn;
   logic signed [FreqWidth-1:0] estimate;
   logic signed [CorrectionWidth-1:0] correction_partial;
+  logic [LevelWidth-1:0] clean_level;
+  logic block_clean;
 
   // Loop gear from the symbol's place in the burst
   function automatic gear_e select_gear();
@@ -135,7 +142,7 @@ module sw_carrier_loop
       gear[0] <= select_gear();
       if (select_gear() inside {GearEntry, GearRecover}) begin
         error <= transition_error(tau, half.q[InterpWidth-1]);
-      end else if (uw_found_i) begin
+      end else if (uw_found_i || data_seen_i) begin
         error <= (tau.i[InterpWidth-1] ? -ErrorWidth'(tau.q) : ErrorWidth'(tau.q)) -
             (half.q[InterpWidth-1] ? -ErrorWidth'(half.i) : ErrorWidth'(half.i));
       end else begin
@@ -214,9 +221,33 @@ module sw_carrier_loop
         GearTrack: freq_o <= add_saturate(freq_i, gain(norm_error, TrackGearKi));
         default: freq_o <= freq_i;
       endcase
-    end else if (valid[LoadStages-1] && gear[LoadStages-1] == GearLoad) begin
+    end else if (valid[LoadStages-1] && gear[LoadStages-1] == GearLoad && block_clean) begin
       phase_o <= phase_tau_i + turn;
       freq_o  <= estimate;
+    end
+  end
+
+  // Data score. A late detection runs the loop into the UW before the hold, where the known
+  // preamble symbols would pull it off, so we switch to decisions once the score says the
+  // preamble has ended. A false switch on the preamble is harmless because the two detectors
+  // agree there wherever the decisions are right.
+  always_ff @(posedge clk_i) begin
+    cplx_t tau;
+    cplx_t half;
+    logic off_preamble;
+    tau = measure.interp[1];
+    half = measure.interp[3];
+    off_preamble = tau.i[InterpWidth-1] || half.q[InterpWidth-1];
+    if (measure.valid) begin
+      if (uw_found_i || symbol_count_i < SymbolCountWidth'(PhaseGearSymbols)) begin
+        data_score_o <= data_score_i;
+      end else if (off_preamble) begin
+        data_score_o <= (data_score_i > DataScoreWidth'(2 ** DataScoreWidth - 1 - DataScoreUp)) ?
+            '1 : data_score_i + DataScoreWidth'(DataScoreUp);
+      end else begin
+        data_score_o <= (data_score_i == '0) ? '0 : data_score_i - 1'b1;
+      end
+      data_seen_o <= data_seen_i || (!uw_found_i && data_score_i >= DataScoreWidth'(DataScoreLimit));
     end
   end
 
@@ -272,6 +303,19 @@ module sw_carrier_loop
       block_phase_o <= (!uw_found_i && block_a_end) ? block_phase : block_phase_i;
       lag_phase <= block_phase - block_phase_i;
       turn_base <= (NcoWidth'(block_angle_i) << AngleShift) + turn_offset;
+    end
+  end
+
+  // Block B is clean preamble when its magnitude is at least 3/4 of the nominal one. Both come
+  // out of the CORDIC with its gain, so the nominal block mean is sqrt(2)/32 x 1.647 times the
+  // amplitude, and 3/4 of that is 1/16 - 1/128 of it. A block that runs into the UW falls far
+  // below and the load is skipped.
+  assign clean_level = (amplitude_i >> 4) - (amplitude_i >> 7);
+
+  always_ff @(posedge clk_i) begin
+    if (valid[0]) begin
+      block_clean <= !block_level_i[InterpWidth-1] &&
+          (LevelWidth'(block_level_i) >= clean_level);
     end
   end
 

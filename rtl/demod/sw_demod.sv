@@ -105,6 +105,7 @@ module sw_demod
   logic inject;
   cplx_estimate_t inject_sum;
   logic signed [AngleWidth-1:0] block_angle;
+  logic signed [InterpWidth-1:0] block_level;
   cplx_estimate_t estimate_sum;
   logic signed [CorrectionWidth-1:0] correction;
   logic signed [CorrectionSumWidth-1:0] correction_sum;
@@ -114,6 +115,8 @@ module sw_demod
   logic previous_sign_q;
   logic [MomentSquareWidth-1:0] isi_power;
   logic signed [MomentCrossWidth-1:0] moment_cross;
+  logic [DataScoreWidth-1:0] data_score;
+  logic data_seen;
 
   sw_demod_interp_if filtered ();
   sw_demod_interp_if interp ();
@@ -304,6 +307,7 @@ module sw_demod
   always_ff @(posedge clk_i) begin
     if (rotated.valid && (rotated.index == 3'(VectorIndex))) begin
       block_angle <= rotated.angle;
+      block_level <= rotated.value.i;
     end
   end
 
@@ -336,10 +340,15 @@ module sw_demod
       .since_detect_i(FreezeCountWidth'(entry.base_count - entry.ctx.carrier.detect_count)),
       .uw_found_i    (entry.uw_found),
       .uw_seen_i     (entry.ctx.carrier.uw_seen),
+      .data_score_i  (entry.ctx.carrier.data_score),
+      .data_seen_i   (entry.ctx.carrier.data_seen),
+      .data_score_o  (data_score),
+      .data_seen_o   (data_seen),
       .phase_o       (loop_phase),
       .freq_o        (loop_freq),
 
       .block_angle_i   (block_angle),
+      .block_level_i   (block_level),
       .estimate_sum_i  (entry.ctx.carrier.estimate_sum),
       .correction_i    (entry.ctx.carrier.correction),
       .correction_sum_i(entry.ctx.carrier.correction_sum),
@@ -460,6 +469,8 @@ module sw_demod
         record.ctx.carrier.previous_sign_q = previous_sign_q;
         record.ctx.carrier.moment_cross = moment_cross;
         record.ctx.carrier.isi_power = isi_power;
+        record.ctx.carrier.data_score = data_score;
+        record.ctx.carrier.data_seen = data_seen;
       end
       symbol.channel <= entry.channel;
       symbol.symbol  <= record;

@@ -44,6 +44,12 @@ package sw_demod_pkg;
   localparam int unsigned EntryGearSymbols = 32;
   localparam int unsigned TrackGearSymbols = 96;
 
+  // Data evidence before the UW. A symbol whose decisions leave the preamble point adds
+  // DataScoreUp, any other takes 1 off, and the loop turns decision-directed at DataScoreLimit.
+  localparam int unsigned DataScoreWidth = 4;
+  localparam int unsigned DataScoreUp = 2;
+  localparam int unsigned DataScoreLimit = 8;
+
   // Preamble frequency estimate. Blocks A and B are summed, their angles are taken on the
   // symbol after each block, and the estimate is loaded on the symbol after block B. Symbol 0
   // stays out because the quadrant turn after it breaks the phase average.
@@ -121,6 +127,8 @@ package sw_demod_pkg;
     logic previous_sign_q;
     logic signed [MomentCrossWidth-1:0] moment_cross;
     logic [MomentSquareWidth-1:0] isi_power;
+    logic [DataScoreWidth-1:0] data_score;
+    logic data_seen;
   } carrier_ctx_t;
 
   // Position of the leading one, 0 for a zero input

@@ -16,6 +16,8 @@ ROLLOFF = 0.35
 SPAN = 12
 TRACK_START = 544
 ENTRY_SYMBOLS = 32
+SWEEP_BURSTS = 128
+SWEEP_ESN0 = (12.0, 16.0, 20.0, 24.0)
 UW_PATTERNS = [
     'ab21157a2776f66a70887c31234cdbab',
     '464fde2cc82c35abc31fc5fc440d9f44',
@@ -170,6 +172,58 @@ def edge_configs(rng, channels):
     return configs
 
 
+def late_configs(rng, channels):
+    """Third set: detection late in the preamble, at the edge of the range."""
+    configs = []
+    for _ in range(channels):
+        configs.append(dict(
+            uw_select=int(rng.integers(0, 4)),
+            data_symbols=int(rng.integers(300, 400)),
+            delay=float(rng.uniform(0, 4)),
+            freq=float(rng.choice([-1, 1]) * rng.uniform(0.1, 0.125)),
+            residual=float(rng.uniform(-0.0023, 0.0023)),
+            phase=float(rng.uniform()),
+            amplitude=float(rng.uniform(128, 1024)),
+            esn0=float(rng.uniform(6, 12)),
+            detect_symbols=int(rng.integers(0, 111)),
+            drop=-1,
+            flush=-1,
+            kick=0.0,
+        ))
+
+    # Detection at the preamble start, with block B half on the UW, with block B on UW symbols
+    # 5 to 36, and with the UW found before the load symbol
+    roles = []
+    for detect in (0, 30, 60, 100):
+        roles.append(dict(esn0=6.0, freq=0.125, residual=0.0023, detect_symbols=detect))
+        roles.append(dict(esn0=6.0, freq=-0.125, residual=-0.0023, detect_symbols=detect))
+    for channel, role in enumerate(roles[:channels]):
+        configs[channel].update(role)
+    return configs
+
+
+def sweep_configs(rng, channels, first):
+    """Es/N0 sweep at the edge of the range, four levels and both signs in turn."""
+    configs = []
+    for channel in range(channels):
+        burst = first + channel
+        configs.append(dict(
+            uw_select=int(rng.integers(0, 4)),
+            data_symbols=400,
+            delay=float(rng.uniform(0, 4)),
+            freq=0.125 if (burst // len(SWEEP_ESN0)) % 2 == 0 else -0.125,
+            residual=float(rng.uniform(-0.0023, 0.0023)),
+            phase=float(rng.uniform()),
+            amplitude=float(rng.uniform(128, 1024)),
+            esn0=SWEEP_ESN0[burst % len(SWEEP_ESN0)],
+            detect_symbols=int(rng.integers(8, 24)),
+            drop=-1,
+            flush=-1,
+            kick=0.0,
+        ))
+    return configs
+
+
 def write_set(rng, configs, directory, prefix):
     with open(os.path.join(directory, f'{prefix}channels.txt'), 'w') as index:
         index.write(f'{len(configs)}\n')
@@ -210,6 +264,10 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     write_set(rng, channel_configs(rng, args.channels), args.out, '')
     write_set(rng, edge_configs(rng, args.channels), args.out, 'edge_')
+    write_set(rng, late_configs(rng, args.channels), args.out, 'late_')
+    for index in range(SWEEP_BURSTS // args.channels):
+        configs = sweep_configs(rng, args.channels, index * args.channels)
+        write_set(rng, configs, args.out, f'sweep{index}_')
 
 
 if __name__ == '__main__':

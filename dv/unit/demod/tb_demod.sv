@@ -21,6 +21,9 @@ module tb_demod #(
   localparam int PullStart = 64;
   localparam int PullEnd = 192;
   localparam real PullLimit = 10.0;  // degrees, mean absolute phase error
+  localparam int PreambleSymbols = 256;
+  localparam longint ReportFreqLimit = 64'd83886;  // 0.5 % of the symbol rate
+  localparam real UwPhaseLimit = 45.0;  // degrees from the nearest rotation
 
   typedef struct {
     longint samples;
@@ -79,6 +82,13 @@ module tb_demod #(
     longint hold_phase_error;
     real pull_sum;
     int pull_count;
+    bit uw_reached;
+    int uw_symbol_count;
+    longint uw_freq_error;
+    longint uw_phase_error;
+    longint uw_first_error;
+    longint uw_error_sum;
+    int uw_error_count;
   } result_t;
 
   logic clk;
@@ -96,6 +106,7 @@ module tb_demod #(
   symbol_t alone[$];
   symbol_t together[$];
   bit recording_alone;
+  bit late_set;
 
   sw_issue_if #(.NumChannels(NumChannels)) issue ();
   sw_symbol_if #(.NumChannels(NumChannels)) symbol ();
@@ -240,7 +251,12 @@ module tb_demod #(
     true_phase = cfg[channel].phase + (cfg[channel].freq * tau) / (4 * SampleUnit);
     rotation = (((true_phase - nco) % (64'd1 << 24) + (64'd1 << 24) + (64'd1 << 21)) >> 22) & 3;
     move = instant - tau - 4 * SampleUnit;
-    nco = nco + (rotation << 22) + (total_freq * move) / (4 * SampleUnit) + cfg[channel].kick;
+    // In the third set the stand-in also takes out the residual angle, as frame sync does
+    if (late_set && result[channel].uw_error_count > 0) begin
+      nco = nco - uw_mean_error(channel) + (total_freq * move) / (4 * SampleUnit) + cfg[channel].kick;
+    end else begin
+      nco = nco + (rotation << 22) + (total_freq * move) / (4 * SampleUnit) + cfg[channel].kick;
+    end
     state[channel].ctx.carrier.phase = nco[23:8];
     state[channel].ctx.carrier.phase_fraction = nco[7:0];
     state[channel].ctx.timing.mu = MuWidth'(instant % SampleUnit);
@@ -265,6 +281,20 @@ module tb_demod #(
     if (difference < 0) difference += 64'd1 << 24;
     if (difference >= (64'd1 << 23)) difference -= 64'd1 << 24;
     return difference;
+  endfunction
+
+  function automatic longint wrap_cycle(longint value);
+    longint wrapped;
+    wrapped = value % (64'd1 << 24);
+    if (wrapped < 0) wrapped += 64'd1 << 24;
+    if (wrapped >= (64'd1 << 23)) wrapped -= 64'd1 << 24;
+    return wrapped;
+  endfunction
+
+  // Mean NCO error over the UW, which is the phase the UW correlation sees
+  function automatic longint uw_mean_error(int channel);
+    return result[channel].uw_first_error +
+        result[channel].uw_error_sum / longint'(result[channel].uw_error_count);
   endfunction
 
   function automatic int magnitude(int value);
@@ -367,7 +397,18 @@ module tb_demod #(
       state[channel].symbol++;
       if (state[channel].symbol >= cfg[channel].symbols) state[channel].done = 1'b1;
     end else if (tau >= cfg[channel].t0 + 4 * SampleUnit * cfg[channel].data_start) begin
+      result[channel].uw_reached = 1'b1;
+      result[channel].uw_symbol_count = int'(record.ctx.carrier.symbol_count);
+      result[channel].uw_freq_error = cfg[channel].coarse + longint'(record.ctx.carrier.freq) -
+          cfg[channel].freq;
+      result[channel].uw_phase_error = phase_error(channel, record, tau);
       find_uw(channel, record, tau);
+    end else if (tau >= cfg[channel].t0 + 4 * SampleUnit * PreambleSymbols) begin
+      longint error;
+      error = phase_error(channel, record, tau);
+      if (result[channel].uw_error_count == 0) result[channel].uw_first_error = error;
+      result[channel].uw_error_sum += wrap_cycle(error - result[channel].uw_first_error);
+      result[channel].uw_error_count++;
     end
 
     state[channel].cursor += longint'(state[channel].step.advance) + longint'(state[channel].step.fetch_offset);
@@ -475,8 +516,19 @@ module tb_demod #(
     rst_n = 1'b0;
     issue.valid = 1'b0;
     recording_alone = 1'b0;
-    load_vectors("");
+    late_set = 1'b0;
     for (int channel = 0; channel < NumChannels; channel++) state[channel] = cleared();
+    if ($test$plusargs("esn0_sweep")) begin
+      reset_dut(4);
+      run_sweep();
+      $finish;
+    end
+    if ($test$plusargs("late_detection")) begin
+      reset_dut(4);
+      run_late();
+      $finish;
+    end
+    load_vectors("");
     reset_dut(4);
 
     // Channel 0 alone
@@ -553,6 +605,121 @@ module tb_demod #(
       fail($sformatf("channel %0d phase at the hold", channel));
   endtask
 
+  function automatic bit vectors_exist(input string prefix);
+    string directory;
+    int handle;
+    if (!$value$plusargs("vectors=%s", directory)) directory = ".";
+    handle = $fopen({directory, "/", prefix, "channels.txt"}, "r");
+    if (handle == 0) return 1'b0;
+    $fclose(handle);
+    return 1'b1;
+  endfunction
+
+  // Detection late in the preamble
+  task automatic run_late();
+    load_vectors("late_");
+    late_set = 1'b1;
+    for (int channel = 0; channel < NumChannels; channel++) start_channel(channel);
+    drive(20000000);
+    for (int channel = 0; channel < NumChannels; channel++) check_channel(channel);
+    if (failures == 0) begin
+      $display("PASS demod late detection, %0d channels", NumChannels);
+    end else begin
+      $display("FAIL demod late detection, %0d errors", failures);
+    end
+  endtask
+
+  // Es/N0 sweep at the edge of the range, with the spread per level
+  task automatic run_sweep();
+    int total[int];
+    int error_sum[int];
+    int error_square[int];
+    int lowest[int];
+    int highest[int];
+    int outside[int];
+    int sets;
+    sets = 0;
+    while (vectors_exist($sformatf("sweep%0d_", sets))) begin
+      load_vectors($sformatf("sweep%0d_", sets));
+      for (int channel = 0; channel < NumChannels; channel++) start_channel(channel);
+      drive(20000000);
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        int level;
+        int error;
+        check_channel(channel);
+        level = cfg[channel].esn0;
+        error = result[channel].esn0 - level;
+        if (!total.exists(level)) begin
+          total[level] = 0;
+          error_sum[level] = 0;
+          error_square[level] = 0;
+          lowest[level] = error;
+          highest[level] = error;
+          outside[level] = 0;
+        end
+        total[level]++;
+        error_sum[level] += error;
+        error_square[level] += error * error;
+        if (error < lowest[level]) lowest[level] = error;
+        if (error > highest[level]) highest[level] = error;
+        if ((level > 80) ? (result[channel].esn0 < EsN0Floor) :
+            (error > EsN0Tolerance || error < -EsN0Tolerance)) begin
+          outside[level]++;
+        end
+      end
+      sets++;
+    end
+    if (sets == 0) fail("no Es/N0 sweep vectors");
+    foreach (total[level]) begin
+      real mean;
+      real variance;
+      mean = real'(error_sum[level]) / total[level];
+      variance = real'(error_square[level]) / total[level] - mean * mean;
+      if (variance < 0.0) variance = 0.0;
+      $display("sweep %.2f dB: %0d bursts, reading minus true mean %.2f dB, sd %.2f dB, from %.2f to %.2f dB, %0d outside the tolerance",
+               real'(level) / 4.0, total[level], mean / 4.0,
+               $sqrt(variance) / 4.0,
+               real'(lowest[level]) / 4.0, real'(highest[level]) / 4.0, outside[level]);
+    end
+    if (failures == 0) begin
+      $display("PASS demod Es/N0 sweep, %0d channels", NumChannels);
+    end else begin
+      $display("FAIL demod Es/N0 sweep, %0d errors", failures);
+    end
+  endtask
+
+  // Late detection: the hold is checked only where block B lies wholly on the preamble. Every
+  // channel must reach the UW with a frequency within the report's tolerance and a phase the UW
+  // correlation resolves.
+  task automatic check_late(int channel);
+    longint block_end;
+    longint residual;
+    real degrees;
+    block_end = (cfg[channel].track_start - cfg[channel].base_offset + 4 * LoadSymbol) * SampleUnit;
+    if (result[channel].uw_error_count == 0) begin
+      fail($sformatf("channel %0d tracked no UW symbol", channel));
+      return;
+    end
+    residual = ((uw_mean_error(channel) % (64'd1 << 22)) + (64'd1 << 22) + (64'd1 << 21)) %
+        (64'd1 << 22) - (64'd1 << 21);
+    degrees = real'(residual) * 360.0 / 16777216.0;
+    $display("channel %0d: detection at preamble symbol %0d, hold frequency error %.2e, UW end at tracked symbol %0d, frequency error %.2e cycle/symbol, phase over the UW %.1f degrees from a rotation, at its end %.1f degrees",
+             channel, (cfg[channel].detect - cfg[channel].base_offset) / 4 - (cfg[channel].t0 / SampleUnit) / 4,
+             real'(result[channel].hold_freq_error) / 16777216.0,
+             result[channel].uw_symbol_count, real'(result[channel].uw_freq_error) / 16777216.0, degrees,
+             real'(result[channel].uw_phase_error) * 360.0 / 16777216.0);
+    if (!result[channel].uw_reached) begin
+      fail($sformatf("channel %0d never reached the UW", channel));
+      return;
+    end
+    if (block_end <= cfg[channel].t0 + 4 * SampleUnit * PreambleSymbols && result[channel].hold_seen)
+      check_hold(channel);
+    if (result[channel].uw_freq_error > ReportFreqLimit || result[channel].uw_freq_error < -ReportFreqLimit)
+      fail($sformatf("channel %0d frequency at the UW", channel));
+    if (degrees > UwPhaseLimit || degrees < -UwPhaseLimit)
+      fail($sformatf("channel %0d phase at the UW", channel));
+  endtask
+
   task automatic check_channel(int channel);
     real rms;
     rms = (result[channel].timing_count > 0) ?
@@ -582,8 +749,9 @@ module tb_demod #(
       end
       return;
     end
-    check_hold(channel);
-    if (cfg[channel].kick != 0) begin
+    if (late_set) check_late(channel);
+    else check_hold(channel);
+    if (cfg[channel].kick != 0 || (late_set && result[channel].uw_symbol_count < LoadSymbol)) begin
       real pull;
       pull = (result[channel].pull_count > 0) ? result[channel].pull_sum / result[channel].pull_count : 360.0;
       $display("channel %0d: kick %.1f degrees, mean phase error %.1f degrees over data symbols %0d to %0d",
