@@ -232,12 +232,8 @@ module sw_carrier_loop
   // preamble has ended. A false switch on the preamble is harmless because the two detectors
   // agree there wherever the decisions are right.
   always_ff @(posedge clk_i) begin
-    cplx_t tau;
-    cplx_t half;
     logic off_preamble;
-    tau = measure.interp[1];
-    half = measure.interp[3];
-    off_preamble = tau.i[InterpWidth-1] || half.q[InterpWidth-1];
+    off_preamble = measure.interp[1].i[InterpWidth-1] || measure.interp[3].q[InterpWidth-1];
     if (measure.valid) begin
       if (uw_found_i || symbol_count_i < SymbolCountWidth'(PhaseGearSymbols)) begin
         data_score_o <= data_score_i;
