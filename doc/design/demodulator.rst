@@ -114,7 +114,7 @@ wherever the decisions are right.
      - none, the phase still advances
      - none
    * - Load
-     - symbol 97, inside the hold
+     - symbol 97, inside the hold, when block B is clean and the UW has not been found
      - phase set from the preamble estimate
      - frequency set from the preamble estimate
    * - Entry
@@ -312,7 +312,7 @@ of a 256-symbol average still varies by about 4 % with the data, which is 0.0025
 the edge of the range, so at 20 dB and f = 0.125 the estimate has a spread of about 1 dB.
 
 The measured spread at the edge of the range is larger than that, and the estimate misses the
-specification's tolerance from 16 dB up. We measured it with an Es/N0 sweep in the unit test
+specification's tolerance at every level we measured. We measured it with an Es/N0 sweep in the unit test
 (``make unit-demod BUILD=small SEED=11 SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11
 +seed=11 +esn0_sweep"``), which runs 128 bursts
 of 400 data symbols at 0.125 of the symbol rate, half of them at each sign, with the other
@@ -352,11 +352,11 @@ settings of the second set. The table gives the reading at the last symbol minus
      - -8.25 to +16 dB
      - 3 below 18 dB
 
-The tolerance is 1.5 dB up to 20 dB and a reading of at least 18 dB above. Below 16 dB the gate
-works as intended. At 20 dB the corrected noise moment is a small difference of two large
+The tolerance is 1.5 dB up to 20 dB and a reading of at least 18 dB above. At 12 dB one burst
+reads 1.75 dB low and the rest are within 1.5 dB. At 20 dB the corrected noise moment is a small difference of two large
 numbers, and a few percent of error in the predicted ISI either leaves several dB of ISI in the
-reading or takes the noise moment to zero (the 40 dB ceiling). The miss at 16 dB and above is a
-known issue.
+reading or takes the noise moment to zero (the 40 dB ceiling). At 24 dB the readings lie
+between 15.75 and 40 dB. The miss is a known issue.
 
 Context
 -------
@@ -449,7 +449,8 @@ request FIFO and the slot of the block sum after the fifth interpolant.
      - +0.02
      - -40 degrees
 
-A third set moves the detection point late into the preamble, at 6 dB and the edge of the range.
+A third set, run on its own with ``+late_detection`` on the simulator command line, moves the
+detection point late into the preamble, at 6 dB and the edge of the range.
 Here the frame sync stand-in turns the NCO by the mean phase error over the UW, as frame sync
 does with the rotation and residual angle of its correlation.
 On the other channels of the large build the detection point is random between the preamble
@@ -507,6 +508,16 @@ start and 110 symbols into it, at 6 to 12 dB and offsets of 0.1 to 0.125 of the 
      - 0.5 % of the symbol rate
    * - Phase at the UW (third set), from the nearest quarter cycle
      - 45 degrees
+
+The late-detection run (``make unit-demod BUILD=small SEED=11 SIM_ARGS="+verilator+rand+reset+2
++verilator+seed+11 +seed=11 +late_detection"``) fails, and is a known issue. Every channel
+reaches the UW within the limits above, with frequency errors of 1.5e-5 to 1.8e-3 cycle per
+symbol and a mean phase over the UW of 1.5 to 28.8 degrees from a rotation. The two channels with
+detection 0 symbols and the two with 30 symbols into the preamble then pass every check. After
+the UW, channels 4 (+0.125, detection at 60 symbols) and 6 (+0.125, detection at 100 symbols)
+do not recover. They start with 1.1e-3 and 1.8e-3 cycle per symbol of frequency error, make 175
+and 183 decision errors in about 720 bits, and lose lock. Channel 6 sits at a mean phase error of
+45 degrees over data symbols 64 to 191, and channel 7 at 14.2 degrees against the limit of 10.
 
 ``make unit-demod BUILD=small SEED=11`` passes, as does the large build. At 4 dB the error count
 sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. In
