@@ -78,13 +78,13 @@ to 1 and the starting phase is random, the loop runs in gears counted in tracked
 
 A detection late in the preamble runs the loop into the UW before the hold, and there the known
 symbols are wrong and pull the frequency off. From symbol 16 on we therefore keep a data score
-(``carrier.data_score``). A symbol with either decision away from the preamble point adds 2 and
-any other symbol takes 1 off, with the score held between 0 and 15. Once it reaches 8,
+(``carrier.data_score``). A symbol with either decision away from the preamble point adds 2 and any
+other symbol takes 1 off, with the score held between 0 and 15. Once it reaches 8,
 ``carrier.data_seen`` is set and the loop uses its decisions until the UW. On the preamble only
-noise moves a decision (in about one symbol in nine at 4 dB), so the score stays near zero. UW chips leave the
-preamble point in three symbols out of four, so the score reaches 8 within about 7 UW symbols. A
-false switch on the preamble does little harm, because both detectors give the same error
-wherever the decisions are right.
+noise moves a decision (in about one symbol in nine at 4 dB), so the score stays near zero. UW
+chips leave the preamble point in three symbols out of four, so the score reaches 8 within about 7
+UW symbols. A false switch on the preamble does little harm, because both detectors give the same
+error wherever the decisions are right.
 
 .. list-table::
    :header-rows: 1
@@ -261,8 +261,8 @@ detector returns in the track gear because it has the lower phase jitter near lo
 
 The entry gear has no integrator, so a large starting error does not wind the frequency up while
 the phase comes back. The recover gear then takes out the frequency error the preamble estimate
-left. In the unit test at 6 dB a kick of 40 degrees at the UW is down to a mean of 3.5 to 6.6 degrees
-over data symbols 64 to 191.
+left. In the unit test at 6 dB a kick of 40 degrees at the UW is down to a mean of 3.5 to 6.6
+degrees over data symbols 64 to 191.
 
 Amplitude, lock and Es/N0
 -------------------------
@@ -311,12 +311,15 @@ so an ISI-free channel is corrected by mistake in about one burst in a thousand.
 of a 256-symbol average still varies by about 4 % with the data, which is 0.0025 A\ :sup:`2` at
 the edge of the range, so at 20 dB and f = 0.125 the estimate has a spread of about 1 dB.
 
-The measured spread at the edge of the range is larger than that, and the estimate misses the
-specification's tolerance at every level we measured. We measured it with an Es/N0 sweep in the unit test
-(``make unit-demod BUILD=small SEED=11 SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11
-+seed=11 +esn0_sweep"``), which runs 128 bursts
-of 400 data symbols at 0.125 of the symbol rate, half of them at each sign, with the other
-settings of the second set. The table gives the reading at the last symbol minus the true Es/N0.
+The measured spread at the edge of the range is larger than that, and the Es/N0 estimate misses
+the specification's tolerance at every level we measured. The Es/N0 sweep of the unit test runs
+128 bursts of 400 data symbols at 0.125 of the symbol rate, half of them at each sign, with the
+other settings of the second set. It is started with::
+
+  make unit-demod BUILD=small SEED=11 \
+    SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +esn0_sweep"
+
+The table gives the reading at the last symbol minus the true Es/N0.
 
 .. list-table::
    :header-rows: 1
@@ -352,11 +355,11 @@ settings of the second set. The table gives the reading at the last symbol minus
      - -8.25 to +16 dB
      - 3 below 18 dB
 
-The tolerance is 1.5 dB up to 20 dB and a reading of at least 18 dB above. At 12 dB one burst
-reads 1.75 dB low and the rest are within 1.5 dB. At 20 dB the corrected noise moment is a small difference of two large
-numbers, and a few percent of error in the predicted ISI either leaves several dB of ISI in the
-reading or takes the noise moment to zero (the 40 dB ceiling). At 24 dB the readings lie
-between 15.75 and 40 dB. The miss is a known issue.
+The tolerance is 1.5 dB up to 20 dB and a reading of at least 18 dB above. At 12 dB one burst reads
+1.75 dB low and the rest are within 1.5 dB. At 20 dB the corrected noise moment is a small
+difference of two large numbers, and a few percent of error in the predicted ISI either leaves
+several dB of ISI in the reading or takes the noise moment to zero (the 40 dB ceiling). At 24 dB
+the readings lie between 15.75 and 40 dB. The miss is a known issue.
 
 Context
 -------
@@ -450,11 +453,11 @@ request FIFO and the slot of the block sum after the fifth interpolant.
      - -40 degrees
 
 A third set, run on its own with ``+late_detection`` on the simulator command line, moves the
-detection point late into the preamble, at 6 dB and the edge of the range.
-Here the frame sync stand-in turns the NCO by the mean phase error over the UW, as frame sync
-does with the rotation and residual angle of its correlation.
-On the other channels of the large build the detection point is random between the preamble
-start and 110 symbols into it, at 6 to 12 dB and offsets of 0.1 to 0.125 of the symbol rate.
+detection point late into the preamble, at 6 dB and the edge of the range. Here the frame sync
+stand-in turns the NCO by the mean phase error over the UW, as frame sync does with the rotation
+and residual angle of its correlation. On the other channels of the large build the detection point
+is random between the preamble start and 110 symbols into it, at 6 to 12 dB and offsets of 0.1 to
+0.125 of the symbol rate.
 
 .. list-table::
    :header-rows: 1
@@ -509,15 +512,19 @@ start and 110 symbols into it, at 6 to 12 dB and offsets of 0.1 to 0.125 of the 
    * - Phase at the UW (third set), from the nearest quarter cycle
      - 45 degrees
 
-The late-detection run (``make unit-demod BUILD=small SEED=11 SIM_ARGS="+verilator+rand+reset+2
-+verilator+seed+11 +seed=11 +late_detection"``) fails, and is a known issue. Every channel
-reaches the UW within the limits above, with frequency errors of 1.5e-5 to 1.8e-3 cycle per
-symbol and a mean phase over the UW of 1.5 to 28.8 degrees from a rotation. The two channels with
-detection 0 symbols and the two with 30 symbols into the preamble then pass every check. After
-the UW, channels 4 (+0.125, detection at 60 symbols) and 6 (+0.125, detection at 100 symbols)
-do not recover. They start with 1.1e-3 and 1.8e-3 cycle per symbol of frequency error, make 175
-and 183 decision errors in about 720 bits, and lose lock. Channel 6 sits at a mean phase error of
-45 degrees over data symbols 64 to 191, and channel 7 at 14.2 degrees against the limit of 10.
+The late-detection run fails, and is a known issue. It is started with::
+
+  make unit-demod BUILD=small SEED=11 \
+    SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +late_detection"
+
+Every channel reaches the UW within the limits above, with frequency errors of 1.5e-5 to 1.8e-3
+cycle per symbol and a mean phase over the UW of 1.5 to 28.8 degrees from a rotation. The two
+channels with detection 0 symbols and the two with 30 symbols into the preamble then pass every
+check. After the UW, channels 4 (+0.125, detection at 60 symbols) and 6 (+0.125, detection at 100
+symbols) do not recover. They start with 1.1e-3 and 1.8e-3 cycle per symbol of frequency error,
+make 175 and 183 decision errors in about 720 bits, and lose lock. Channel 6 sits at a mean phase
+error of 45 degrees over data symbols 64 to 191, and channel 7 at 14.2 degrees against the limit of
+10.
 
 ``make unit-demod BUILD=small SEED=11`` passes, as does the large build. At 4 dB the error count
 sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. In
