@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and were given only
 the requirements and the plan. They worked concrete cases through it and reported faults they could
-show. A second reading later added the cases from 10 on. Each row gives the failing case, its
+show. A second reading later added the cases from 10 on, and a review of the changes to the
+carrier recovery, frame sync and memories added those from 16 on. Each row gives the failing case, its
 severity, the fix that the specification and RTL now carry, and the test or run that covers it.
 Where that test is not yet in the suite, the row says so.
 
@@ -44,8 +45,8 @@ Where that test is not yet in the suite, the row says so.
        T/4 apart, the TOA comes from a parabola over phase with a bias table, and the NCO is preset
        from it.
      - ``toa_rms``, 64 bursts at each of 6 and 10 dB with timing offsets over a whole symbol,
-       against 1.5 times the MCRB. It fails as a listed known issue: the 10 dB spread is at the
-       limit and one clean burst decodes a wrong header (row 12's residual).
+       against 1.5 times the MCRB, passes (``make top-toa_rms BUILD=small SEED=11``). The frame
+       sync unit test sweeps the UW end over every 1/64 of a symbol without noise.
    * - 4
      - Where search resumes after ``hdr_fail`` depends on other channels' load, because the header
        result returns whenever the Viterbi backlog allows.
@@ -110,10 +111,11 @@ Where that test is not yet in the suite, the row says so.
        The ring is then emptied and the cursor restarts at the next sample's own number.
      - The ``ingest`` proof shows the ring fill equals sample count minus cursor (bounded, 28
        cycles). ``drop_toa`` holds the output until a channel drops inside a burst, and the next
-       burst's TOA equals its TOA after silence. Passes in both builds. ``drop_holdoff`` finds
-       that detection is not held off in the rest of the overflowing burst, a listed known issue.
-       cycles). ``counters`` overflows a ring at one sample per cycle past the header, which
-       gives one ``truncated`` report, and then decodes a good burst with its TOA in bounds.
+       burst's TOA equals its TOA after silence. Passes in both builds. ``counters`` overflows a
+       ring at one sample per cycle past the header, which gives one ``truncated`` report, and
+       then decodes a good burst with its TOA in bounds. ``drop_holdoff`` finds that the hold-off
+       ends inside the overflowing burst, because its payload's short energy sum dips below the
+       threshold, a listed known issue.
    * - 11
      - A false detection just before a good preamble fails the peak test, and the hold-off rule
        then waits for the energy to fall, which the good burst prevents, so it is lost.
@@ -130,9 +132,11 @@ Where that test is not yet in the suite, the row says so.
      - High
      - The carrier loop holds its frequency and stops updating at a fixed sample offset after the
        detection point (D + 928) until the UW is found.
-     - ``rotation`` and ``toa_rms`` draw timing offsets over a whole symbol. The hold leaves a
-       residual: the frequency error left at the hold turns the phase by 30 to 60 degrees before
-       the UW in about 2 bursts in 450 at 6 dB, a listed known issue.
+     - ``rotation``, ``toa_rms`` and ``sweep`` draw timing offsets over a whole symbol. The
+       frequency left at the hold used to turn the phase by 30 to 60 degrees before the UW. The
+       preamble frequency estimate loaded at the hold (row 16) and the residual angle taken from
+       the UW correlation now remove it, and ``sweep`` decodes every clean and 10 dB burst over
+       the whole acquisition range.
    * - 13
      - A channel whose samples stop can never be disabled, because the disable waits for a
        write-back that needs a new sample.
@@ -167,3 +171,46 @@ Where that test is not yet in the suite, the row says so.
      - Frame sync unit test, a flush in the header wait whose result is held past the next
        burst's header post, then a good burst on the same channel. Checker assertions on header
        posts and on bursts left with a header job out.
+   * - 16
+     - A detection late in the preamble puts the second block of the preamble frequency estimate on
+       UW symbols. With a window opening 60 symbols into the preamble, block B covers UW symbols 5
+       to 36, and the load sets the frequency up to one FFT bin off, so the UW can be missed or
+       the reported frequency leaves its tolerance. A load after the UW was found would also
+       overwrite the rotation and residual angle.
+     - Medium
+     - The estimate is loaded only when block B's magnitude is at least 3/4 of a clean block, and
+       never after the UW was found. A channel whose decisions stop matching the preamble
+       switches its loop to decisions.
+     - The demodulator unit test's late-detection run (detection 0, 30, 60 and 100 symbols into the
+       preamble, 6 dB, offsets up to 0.125 of the symbol rate) reaches the UW on every channel
+       with the frequency and phase in tolerance. After the UW two channels at +0.125 lose lock
+       and one averages 14 degrees of phase error, so the run fails and is a listed known issue.
+   * - 17
+     - The preamble phase budget added correlated errors as independent and used 6 dB instead of
+       the 4 dB minimum.
+     - Low
+     - Restated at 4 dB with the correlation. At the end of the UW the error is 14.6 degrees (one
+       standard deviation) and exceeds 45 degrees in 2e-3 of bursts, at the UW centre 7e-5.
+     - Design figures only. ``sweep`` and ``toa_rms`` run at 6 dB and above.
+   * - 18
+     - Subtracting the mean power of the cross-rail ISI that a carrier offset causes leaves the
+       Es/N0 estimate spread by several dB at the edge of the acquisition range above 12 dB.
+     - Medium
+     - The ISI term is applied only where a measured cross-rail moment confirms the ISI.
+     - The demodulator unit test's Es/N0 run at 0.125 of the symbol rate, 32 bursts per level,
+       still misses the tolerance at 16 dB and above (17 of 32 outside 1.5 dB at 20 dB, 3 of 32
+       below 18 dB at 24 dB). Listed as a known issue.
+   * - 19
+     - A window command with ``CANCEL`` and ``ARM`` that meets the step which retires the active
+       window lets the step's pop retire the newly armed window, so its burst gets no report.
+     - Medium
+     - Each channel's window carries a tag that every command writing the active word advances.
+       The view and the pop carry the tag, and a stale pop is dropped. A read of the word being
+       written takes the new value.
+     - ``window_race`` sweeps ``ARM`` with ``CANCEL``, and ``CANCEL`` alone, over 31 cycle offsets
+       around such a step. It failed at 8 offsets before the fix and passes.
+   * - 20
+     - The synthesis figures predate the 6-bit UW window, the wider context and the memory changes.
+     - Low
+     - Synthesis rerun.
+     - ``make synth BUILD=large``, figures in the synthesis notes and the README.

@@ -292,7 +292,10 @@ frequency at seed 11.
 ``drop_holdoff`` repeats the first run of ``drop_toa`` and requires that nothing is detected
 between the first drop and the end of the overflowing burst, since detection is held off after a
 drop. It is a known issue as well: at seed 11 the channel detects three times in the rest of that
-burst, about 550 samples apart, before it detects the next burst.
+burst, about 550 samples apart, before it detects the next burst. The RTL follows the hold-off
+rule of the specification here. The rule ends the hold-off at the first group whose short sum S
+falls below the threshold, and a stretch of payload in which both rails alternate carries half
+the preamble's power, which the test's threshold sits at (see Acquisition, energy detector).
 
 Three tests are too long for CI and run by name (``make top-<name>``).
 
@@ -313,8 +316,9 @@ Three tests are too long for CI and run by name (``make top-<name>``).
        ``NumChannels`` cycles per channel) up to the last 32 symbols and at 64 ksym/s (one every
        2,246 cycles) from there. Every report is held to 23,000 cycles
 
-``make test`` runs a short ``toa_rms`` with 16 bursts per Es/N0, which is listed as a known issue
-like the full run, so its verdict is printed but does not decide the target.
+``make test`` runs a short ``toa_rms`` with 16 bursts per Es/N0. The full run passes with
+``make top-toa_rms BUILD=small SEED=11``: 1.408/64 symbol RMS at 6 dB (limit 2.27/64) and
+0.993/64 at 10 dB (limit 1.43/64).
 
 Long runs
 ~~~~~~~~~
@@ -369,14 +373,15 @@ the same samples, so block and model are compared burst for burst.
 
 Every burst of these tests has a random carrier phase, timing offset and UW select, and each
 channel keeps one amplitude range (160 to 850 LSB, 12.5 % wide) so that its detection threshold
-suits all its bursts. ``per_short`` is in ``top_tests.txt`` and ``sweep`` in the known-issue list.
+suits all its bursts. ``per_short`` and ``sweep`` are in ``top_tests.txt``.
 ``make test`` runs both with the other top-level tests and then ``make model-compare``, which runs
 ``per.py counts`` on their noisy bursts. ``per`` runs only under ``make per`` (see Packet error
 rate).
 
-With ``make top-sweep BUILD=small SEED=11`` every noise-free burst decodes, but one 10 dB burst at
-rate 1/2 ends as ``hdr_fail`` after its UW was found, so ``sweep`` fails. At 6 dB the block failed
-one of its twelve bursts (``hdr_fail`` at rate 5/6) and the model none. ``per_short`` passes with
+``make top-sweep BUILD=small SEED=11`` passes since the preamble frequency estimate and the UW's
+residual angle went in. Before them, one 10 dB burst at rate 1/2 ended as ``hdr_fail`` after its
+UW was found, and at 6 dB the block failed one of its twelve bursts (``hdr_fail`` at rate 5/6)
+where the model failed none. The figures below were taken before that change. ``per_short`` passed with
 ``make top-per_short BUILD=small SEED=11``: the block failed one burst of 32 (``hdr_fail`` at
 rate 1/2 and 0.12 cycle per symbol) and the model none. Over these 44 noisy bursts
 (``per.py counts --noisy-only`` on both test folders) the TOA errors of block and model differ by
@@ -395,7 +400,9 @@ below 1 %, or none above it, the crossing is reported as outside the grid and th
 The tables also go to ``build/<build>/per/results.txt``.
 
 The run below, ``make per BUILD=small SEED=11 PER_BURSTS=80 PER_JOBS=2``, took 55 minutes with
-two simulations at once and fails the target.
+two simulations at once and fails the target. It was taken on the RTL before the preamble frequency
+estimate and the UW residual angle, whose absence caused the floor described below, and has not
+been repeated since.
 
 .. list-table::
    :header-rows: 1
