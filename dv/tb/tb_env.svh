@@ -129,6 +129,8 @@ class tb_env;
     real noise = 0.0;
     real preamble = 1e12;
     real sigma;
+    // A channel with nothing planned gets the field's full scale, so it never detects
+    if (plan[channel].size() == 0) return 32'h00ff_ffff;
     foreach (plan[channel][k]) begin
       sigma = plan[channel][k].noise_free ? 0.0 :
           plan[channel][k].amplitude / $sqrt(10.0 ** (plan[channel][k].esn0_db() / 10.0));

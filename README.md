@@ -38,9 +38,13 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   the demodulator and both decoders are built once and shared by every channel.
 - Energy detection, a 128-point FFT over the preamble with parabolic interpolation for the coarse
   frequency, cubic Farrow timing recovery with an early-late gate on staggered rails, a CORDIC
-  derotator with a decision-directed OQPSK Costas loop, lock detector and Es/N0 estimator.
-- Unique-word correlation at four timing phases and all four carrier rotations, time of arrival to
-  1/64 symbol, header with CRC-8.
+  derotator with an OQPSK Costas loop, a data-aided frequency estimate over two blocks of the
+  preamble loaded before the UW, lock detector and Es/N0 estimator.
+- Unique-word correlation at four timing phases and all four carrier rotations, the residual
+  carrier angle of the correlation applied with the rotation, time of arrival to 1/64 symbol,
+  header with CRC-8.
+- Firmware calls in C (`sw/src/sw_bdm_fw.c`) written against the register header
+  (`sw/include/sw_bdm_regs.h`), which the testbench uses for every register access.
 - K=7 Viterbi decoder with depuncturing for rates 1/2 to 7/8, Reed-Solomon (255,223) and
   (255,239) shortened, bytewise interleave depth up to 8.
 - One report per burst on a 64-bit AXI4-Stream, followed by its bytes, under any output
