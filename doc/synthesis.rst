@@ -125,10 +125,12 @@ Results
 -------
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
-separate modules. The run takes about 50 minutes with ``NUM_CORES=4``, most of it in ABC. Area is
-the sum of cell and macro areas. Slack is the worst setup slack at the slow corner over the paths
-that end in the unit, and depth counts the cells between the launching register or port and the
-capturing one.
+separate modules, on the RTL with the preamble frequency estimate, the UW residual angle and the
+window sets in a RAM. The window tag fix and the late-detection gate of the carrier loop came
+after this run and were not synthesized. The run takes about 75 minutes with ``NUM_CORES=4`` on a
+loaded machine, most of it in ABC. Area is the sum of cell and macro areas. Slack is the worst
+setup slack at the slow corner over the paths that end in the unit, and depth counts the cells
+between the launching register or port and the capturing one.
 
 .. list-table::
    :header-rows: 1
@@ -141,102 +143,76 @@ capturing one.
      - Depth
      - Worst path
    * - ``sw_ingest``
-     - 58,678
-     - 22,753
-     - 17
+     - 59,383
+     - 23,630
+     - 24
      - 242
      - 16
      - ``s_axis_tuser_i`` to a 48-bit sample counter
    * - ``sw_acq``
-     - 88,509
-     - 17,923
+     - 81,355
+     - 17,311
      - 27
-     - 255
+     - 264
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 81,326
-     - 10,891
+     - 101,277
+     - 13,584
      - 0
-     - 82
-     - 33
+     - 26
+     - 34
      - ``flush`` to the first stage of the Es/N0 square
    * - ``sw_frame_sync``
-     - 53,147
-     - 9,750
-     - 8
-     - 172
-     - 28
-     - UW correlator tree word to an I-rail sum
+     - 78,081
+     - 14,500
+     - 12
+     - -8
+     - 35
+     - A word of the ``early`` stage to the first stage of a quadrature-metric multiply in the UW peak fit
    * - ``sw_viterbi``
-     - 85,294
-     - 23,351
+     - 84,665
+     - 23,291
      - 44
-     - 301
+     - 292
      - 32
      - Channel write pointer to the scheduler's grant register
    * - ``sw_rs_decoder``
-     - 80,584
-     - 31,740
-     - 74
-     - 344
-     - 2
-     - Syndrome slot write address to the payload slot macros
+     - 68,701
+     - 30,320
+     - 76
+     - 313
+     - 5
+     - Write-back read address to the payload slot macros
    * - ``sw_control``
-     - 109,588
-     - 15,999
-     - 10
-     - 604
-     - 18
-     - Counter RAM macro to the counter read data
-   * - Whole block
-     - 557,126
-     - 132,406
-     - 180
-     - 82
-     -
-     -
-
-No path fails. The five worst paths all run from ``flush`` in ``sw_demod`` into the first stage of
-the Es/N0 square, with 82 to 144 ps of slack. The paths to the output ports have 864 ps. The hold
-slack with ideal clocks is -52 ps at worst, which is left to the hold repair after clock tree
-synthesis. Before buffering, the worst setup slack was -672 ps, on high-fanout nets that placement
-will buffer.
-
-The RS fix buffer was moved to register files after this run. Synthesized alone
-(``make synth BUILD=large SYN_TOP=sw_rs_decoder``), the RS decoder then has 68,147 cells,
-30,289 um\ :sup:`2` and 76 macros, with 67 ps of slack on paths from its input ports to the
-payload slot macros. In the whole-block run the worst path into the RS decoder has 344 ps. The
-acquisition unit alone (``make synth BUILD=large SYN_TOP=sw_acq``) has 88,170 cells and 27 macros.
-Both units elaborate and synthesize as their own top in the large build, and ``make elab`` checks
-every unit alone in both builds.
-
-The timing report also lists the blocks inside each unit. The largest are the window registers
-in ``sw_control`` (48,037 cells), the FFT in ``sw_acq`` (51,548 cells, most of them in the twenty
-twiddle multipliers) and the job scheduler in ``sw_viterbi`` (49,737 cells).
-
-The window sets have since moved into a RAM, and the table above has not been rerun for that.
-``make synth BUILD=large SYN_TOP=sw_control`` gives the control unit alone before and after the
-move:
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``sw_control`` alone
-     - Cells
-     - Of which ``sw_window_regs``
-     - Macros
-     - Worst slack (ps)
-   * - Window sets in flops
-     - 109,487
-     - 48,042
-     - 10
-     - 540
-   * - Window sets in a RAM
-     - 83,197
-     - 21,819
+     - 82,666
+     - 12,381
      - 12
-     - 612
+     - 600
+     - 21
+     - Channel read address to the counter read data
+   * - Whole block
+     - 556,749
+     - 135,113
+     - 195
+     - -8
+     -
+     -
+
+One path fails by 8 ps. It runs from a pipeline register of frame sync through 35 cells into the
+first stage of one of the six two-stage multiplies that fit the parabola on the quadrature UW
+metric. The fix is to register that multiply's operands, which moves the fit one cycle later in
+the frame sync pipeline. It has not been made yet and is listed as a known issue. The next worst
+path, from ``flush`` in ``sw_demod`` into the first stage of the Es/N0 square, has 26 ps. Hold
+slack with ideal clocks is -52 ps at worst, left to the hold repair after clock tree synthesis.
+Before buffering the worst setup slack was -703 ps, on high-fanout nets that placement will
+buffer.
+
+The control unit here includes its window registers (21,830 cells, two register-file macros),
+counters (26,480 cells, seven macros), channel registers (14,173 cells) and PPS latches (11,936
+cells). The largest blocks inside the other units are the FFT (51,621 cells, most of them in the
+twenty twiddle multipliers), the Viterbi job scheduler (49,661 cells), the UW correlator (32,220
+cells), the Farrow filter (26,390 cells) and the demodulator's record FIFO (23,458 cells).
 
 Layout
 ------

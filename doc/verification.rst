@@ -399,6 +399,41 @@ target is a difference of at most 0.5 dB at every inner rate. When no point of a
 below 1 %, or none above it, the crossing is reported as outside the grid and the target fails.
 The tables also go to ``build/<build>/per/results.txt``.
 
+``make per BUILD=small SEED=11 PER_BURSTS=40`` on the final RTL, with the preamble frequency
+estimate and the UW residual angle, meets the target at every inner rate. With 40 bursts per
+point the crossings carry about 0.2 dB of their own scatter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Inner rate
+     - Block, 1 % crossing
+     - Model, 1 % crossing
+     - Difference
+   * - 1/2
+     - 2.16 dB
+     - 2.16 dB
+     - +0.00 dB
+   * - 2/3
+     - 4.07 dB
+     - 3.88 dB
+     - +0.19 dB
+   * - 3/4
+     - 4.87 dB
+     - 4.91 dB
+     - -0.04 dB
+   * - 5/6
+     - 6.44 dB
+     - 6.40 dB
+     - +0.04 dB
+   * - 7/8
+     - 6.88 dB
+     - 6.85 dB
+     - +0.03 dB
+
+The failures are ``rs_fail`` on both sides where the decoders limit, and the block no longer
+shows a floor of ``hdr_fail`` above it. The earlier run below is kept for comparison.
+
 The run below, ``make per BUILD=small SEED=11 PER_BURSTS=80 PER_JOBS=2``, took 55 minutes with
 two simulations at once and fails the target. It was taken on the RTL before the preamble frequency
 estimate and the UW residual angle, whose absence caused the floor described below, and has not

@@ -64,75 +64,74 @@ make elab BUILD=small             # Yosys structural check
 make formal                       # SymbiYosys proofs
 make mutants                      # deliberate one-line faults against their tests
 make synth BUILD=large            # ASAP7 synthesis and slow-corner timing
+make per BUILD=small              # packet error rate against the floating-point receiver
 ```
 
-The tests need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, ccache, and Python 3
-with numpy, galois and reedsolo. `.ci/run` installs the Python packages in a virtual environment
-and runs lint and elab on both builds, the small build's tests, the coverage report from those
-tests, the proofs and the mutants. The tests are built with coverage, so `make coverage` after
-`make test` only merges and reports. `full_load` is too long for CI and runs by name only.
-`toa_rms` runs 16 bursts per Es/N0 in `make test` and the full 64 with `make top-toa_rms`. The
-register header for firmware is `sw/include/sw_bdm_regs.h`.
-The firmware calls written against it (`sw/include/sw_bdm_fw.h`, `sw/src/sw_bdm_fw.c`) are plain C99
-and are what every top-level test calls, through DPI-C.
+The tests need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, ccache, a C compiler,
+and Python 3 with numpy, galois and reedsolo. `.ci/run` installs the Python packages in a virtual
+environment and runs lint and elab on both builds, the small build's tests, the coverage report
+from those tests, the proofs and the mutants. The tests are built with coverage, so `make
+coverage` after `make test` only merges and reports.
+
+Some runs are too long for CI and run by name only: `make top-full_load`, `make
+top-latency_worst`, the full `make top-toa_rms` (`make test` runs it with 16 bursts per Es/N0) and
+`make per`. `make test` runs `per_short`, a 32-burst subset of the packet error rate comparison.
+
+The register header for firmware is `sw/include/sw_bdm_regs.h`. The firmware calls written against
+it (`sw/include/sw_bdm_fw.h`, `sw/src/sw_bdm_fw.c`) are plain C99, and every top-level test makes
+its register accesses through them over DPI-C.
 
 ## Measured results
 
+All figures are for seed 11. Where a figure was taken on an earlier revision than the final RTL,
+the row says so.
+
 | Result | Figure | Measured by |
 |---|---|---|
-| Unit tests (acquisition, demodulator, frame sync, Viterbi, RS) | pass, small and large builds | `make unit-<unit> BUILD=small SEED=11`, `BUILD=large` |
-| Top-level tests, 18 tests from one channel to all channels, and the RS cross-check | pass, small and large builds | `make top BUILD=small SEED=11`, `make top BUILD=large SEED=11` |
-| Register map, counters, interrupt, PPS latch, reset in traffic and disables through the C firmware calls (5 of the top-level tests) | pass, small and large builds | `make top BUILD=small SEED=11`, `make top-<test> BUILD=large SEED=11` |
-| Full load, every channel at 512 ksym/s in real time | no sample dropped, worst report latency 1,003 cycles, small build | `make top-full_load BUILD=small SEED=11` |
-| Report latency | worst 499 cycles in `clean`, every burst checked against 23,000 | `make top-clean BUILD=small SEED=11` |
-| Worst-case report latency, every channel ending a burst with I = 8 together at 64 ksym/s | 7,801 cycles against 23,000, large build | `make top-latency_worst BUILD=large SEED=11` |
-| Full load in the large build | no sample dropped, worst report latency 1,164 cycles, one Es/N0 estimate out of its limit | `make top-full_load BUILD=large SEED=11` |
-| Directed tests for bit identity under load and backpressure, drops, disables, windows and queued bursts, 8 tests | pass, small and large builds | `make top BUILD=small SEED=11`, `make top-<test> BUILD=large SEED=11` |
-| TOA RMS error at 10 dB, 64 bursts | 1.394/64 symbol against 1.430/64 (1.5 x MCRB) | `make top-toa_rms BUILD=small SEED=11` (fails, see below) |
-| PER 1 % crossing, block against the floating-point receiver on the same bursts | within 0.18 dB at rate 5/6 and 0.28 dB at 7/8, not reached by 5 or 6 dB in the block at rates 1/2 to 3/4 | `make per BUILD=small SEED=11 PER_BURSTS=80 PER_JOBS=2` (fails, see below) |
-| Line and branch coverage of the RTL, unit and top-level tests merged | 99.3 % lines, 98.6 % branches, every unit above 90 %, small build, from the data of `make test` | `make coverage BUILD=small SEED=11` |
-| Proofs | 6 proofs pass, one bounded at 28 cycles | `make formal` |
-| Mutants, 30 deliberate one-line faults | 29 killed, 1 waived | `make mutants` |
-| CI on a clean clone, empty `HOME`, `JOBS=2`, `MUTANT_JOBS=2`, machine shared with other builds | pass in 89 minutes, 60 of them `make test` with the full `toa_rms` | `.ci/run` |
-| Large build size before placement | 656,805 cells, 148,905 um2, 184 macros | `make synth BUILD=large` (see below) |
-| Worst setup slack, slow corner, before placement | +147 ps at 575 MHz | `make synth BUILD=large` (see below) |
+| Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 36 pass, 2 known issues fail (below) | `make test BUILD=small SEED=11` |
+| TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.408/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64) | `make top-toa_rms BUILD=small SEED=11` |
+| TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
+| Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
+| Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 96 reports, TOA RMS 1.075/64 symbol at 12 dB (limit 1.136/64), large build | `make top-full_load BUILD=large SEED=11`, on the carrier recovery changes before the frame sync ones were merged |
+| Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build | `make top-latency_worst BUILD=large SEED=11`, before this revision's RTL changes |
+| PER 1 % crossing, block against the floating-point receiver on the same bursts, 40 bursts per point | within 0.19 dB at every inner rate (1/2: 2.16 dB both, 2/3: 4.07 against 3.88, 3/4: 4.87 against 4.91, 5/6: 6.44 against 6.40, 7/8: 6.88 against 6.85), target 0.5 dB | `make per BUILD=small SEED=11 PER_BURSTS=40` |
+| Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.5 % branches, every unit above 99 %, every test-plan cover point seen, small build, from the data of `make test` | `make coverage BUILD=small SEED=11` |
+| Line and branch coverage, large build | 99.8 % lines, 99.5 % branches, every test-plan cover point seen; the target failed on `per_short`, whose idle channels got a threshold the firmware layer refuses (fixed since, not rerun) | `make coverage BUILD=large SEED=11`, one revision before the final one |
+| Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
+| Mutants, 30 deliberate one-line faults | @MUT@ | `make mutants` |
+| CI on a clean clone with an empty `HOME` | @CI@ | `.ci/run` |
+| Large build before placement | 556,749 cells, 135,113 um2, 195 macros; worst setup slack -8 ps at the slow corner at 575 MHz (one frame sync path), hold -52 ps with ideal clocks | `make synth BUILD=large`, before the window tag and late-detection changes |
 
-The synthesis figures come from one run of the whole large build in which the flow's memory limit
-was raised to 4,200 bits on the command line, on a revision whose demodulator record FIFO was 4,130
-bits. That FIFO and the control counters have shrunk since, and the plain target has not been rerun
-on the final RTL. Layout (`make pnr`) has not been run.
+Layout (`make pnr`) has not been run.
 
 ## Known issues
 
-- The carrier loop removes only part of the coarse frequency error (up to 0.28 bin) before it
-  holds at D + 928, so in a few bursts the phase enters the UW 30 to 60 degrees off, and after the
-  UW the decision-directed loop does not pull it back at 6 to 10 dB. Such a burst decodes a wrong
-  header or payload (`hdr_fail` or `rs_fail`). It was seen in about 2 bursts in 450 at 6 dB in a
-  demodulator and frame sync harness, and in one of 64 clean 10 dB bursts in `toa_rms`.
-- The same fault keeps the block's packet error rate from reaching 1 % at rates 1/2, 2/3 and 3/4.
-  From 4 to 6 dB 1 to 6 bursts in 80 end as `hdr_fail` or without a report, where the
-  floating-point receiver decodes them, so the 0.5 dB PER target is met only at rates 5/6 and 7/8
-  (Verification, section Packet error rate). The offset sweep `sweep` fails on one 10 dB burst
-  reported as `hdr_fail` and runs in `make test` as a known issue.
-- `toa_rms` fails because of that burst, and its 10 dB TOA spread sits just inside the limit over
-  64 bursts (above it over 24). Its short version runs in `make test` as a known issue
-  (`dv/tests/known_issues.txt`) and does not decide the target.
-- At large frequency offsets (0.1 of the symbol rate) the Es/N0 estimate saturates near 15 dB,
-  below the specification's 18 dB for bursts above 20 dB.
-- A good burst that follows a `hdr_fail` burst or a carrier drop at minimum guard decodes exactly,
-  but its detection point can sit up to 2 samples away from where it is detected after silence,
-  and its TOA then differs by 1/64 symbol and its frequency by 1 to 2 Hz. `recover_alone` checks
-  the whole report and runs as a known issue.
-- After samples are dropped inside a burst, the channel detects again in the rest of that burst
-  instead of holding detection off (`drop_holdoff`, a known issue). At seed 11 the next burst is
-  still found.
-- `make coverage BUILD=large` has not been rerun since `codes` was made to step through every
-  interleave depth. Its last run failed only on the depth 5 cover point. `make top-codes
-  BUILD=large SEED=11` now reports depths 1 to 8 and passes.
-- `make pnr` has not been run. Hold slack is -52 ps with ideal clocks before clock-tree synthesis.
-  `sw_viterbi` and `sw_control` do not elaborate as their own top in the small build, because
-  their interface ports take the large build's default channel count.
-- The large build is big. The acquisition FFT input buffer uses 32 register-file macros at 28 of
-  64 bits, and the RS payload slots 64 macros.
-- A channel disabled while it waits for a header result stays in track until that result is back,
-  and its ring can drop samples meanwhile, which are counted.
+- `drop_holdoff` fails. After samples are dropped inside a long burst, the hold-off ends inside
+  that burst, because a stretch of OQPSK payload in which both rails alternate carries half the
+  preamble's power, and the specification's rule ends the hold-off at the first group whose short
+  sum S is below `CH_THRESHOLD`. The channel then runs a few FFTs that fail the peak test before
+  the next burst, which is still decoded. The rule needs hysteresis or a run of low groups.
+- `recover_alone` fails. A good burst after a `hdr_fail` burst or a carrier drop at minimum guard
+  decodes exactly, but it can be detected up to 2 samples away from its detection after silence,
+  so its TOA differs by 1/64 symbol and its frequency by 1 to 2 Hz. The specification allows this.
+  The identity target concerns other channels' load and backpressure, which `identity` checks.
+- The demodulator unit test's late-detection run (`+late_detection`, see the demodulator design
+  notes) fails. With detection 60 or 100 symbols into the preamble at +0.125 of the symbol rate and
+  6 dB, two of eight channels lose lock after the UW, and one channel averages 14 degrees of phase
+  error against 10. Such a burst ends as `hdr_fail`, `rs_fail` or `truncated`.
+- The Es/N0 estimate misses its tolerance at the edge of the acquisition range above about 12 dB:
+  at 0.125 of the symbol rate, 5 of 32 bursts at 16 dB and 17 of 32 at 20 dB read more than 1.5 dB
+  off, and 3 of 32 at 24 dB read below 18 dB (demodulator unit test, `+esn0_sweep`). The cross-rail
+  ISI that the offset leaves after the matched filter varies with the data, and subtracting its
+  expected power, gated or not, does not remove that spread.
+- After `ARM` with `CANCEL`, the newly armed window takes over the seen flag of the cancelled one
+  in acquisition, so a new window whose close has already passed is retired without being counted
+  in `CH_WIN_DISCARD` and without the window interrupt. No test covers this yet.
+- The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
+  Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
+  a RAM would not remove.
+- One path misses 575 MHz by 8 ps in `make synth BUILD=large`: from a pipeline register of frame
+  sync into the first stage of a quadrature-metric multiply of the UW peak fit (35 cells). Its
+  operands need a register of their own.
+- `make pnr` has not been run. Hold slack is negative with ideal clocks before clock-tree synthesis.
