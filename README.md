@@ -93,14 +93,15 @@ the row says so.
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.408/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64) | `make top-toa_rms BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
+| Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 24 reports, worst latency 1,003 cycles, TOA RMS 0.839/64 symbol at 12 dB (limit 1.136/64), small build | `make top-full_load BUILD=small SEED=11` |
 | Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 96 reports, TOA RMS 1.075/64 symbol at 12 dB (limit 1.136/64), large build | `make top-full_load BUILD=large SEED=11`, on the carrier recovery changes before the frame sync ones were merged |
 | Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build | `make top-latency_worst BUILD=large SEED=11`, before this revision's RTL changes |
 | PER 1 % crossing, block against the floating-point receiver on the same bursts, 40 bursts per point | within 0.19 dB at every inner rate (1/2: 2.16 dB both, 2/3: 4.07 against 3.88, 3/4: 4.87 against 4.91, 5/6: 6.44 against 6.40, 7/8: 6.88 against 6.85), target 0.5 dB | `make per BUILD=small SEED=11 PER_BURSTS=40` |
 | Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.5 % branches, every unit above 99 %, every test-plan cover point seen, small build, from the data of `make test` | `make coverage BUILD=small SEED=11` |
 | Line and branch coverage, large build | 99.8 % lines, 99.5 % branches, every test-plan cover point seen; the target failed on `per_short`, whose idle channels got a threshold the firmware layer refuses (fixed since, not rerun) | `make coverage BUILD=large SEED=11`, one revision before the final one |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
-| Mutants, 30 deliberate one-line faults | @MUT@ | `make mutants` |
-| CI on a clean clone with an empty `HOME` | @CI@ | `.ci/run` |
+| Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, equivalent) | `make mutants` |
+| CI on a clean clone with an empty `HOME` | pass; the steps took 3,234 s (`make test` 1,886 s, mutants 1,020 s) while synthesis and the PER run loaded the same machine | `.ci/run` |
 | Large build before placement | 556,749 cells, 135,113 um2, 195 macros; worst setup slack -8 ps at the slow corner at 575 MHz (one frame sync path), hold -52 ps with ideal clocks | `make synth BUILD=large`, before the window tag and late-detection changes |
 
 Layout (`make pnr`) has not been run.
