@@ -129,6 +129,8 @@ Layout (`make pnr`) has not been run.
 - After `ARM` with `CANCEL`, the newly armed window takes over the seen flag of the cancelled one
   in acquisition, so a new window whose close has already passed is retired without being counted
   in `CH_WIN_DISCARD` and without the window interrupt. No test covers this yet.
+- The timing loop's integrator wraps instead of saturating if it is driven past full scale, which
+  needs a symbol clock offset near half a sample per symbol. No test drives the top level there.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
