@@ -104,24 +104,36 @@ def make_channel(rng, config):
     return y_int, a, b, t0, errors
 
 
+def draw_config(rng, data_symbols, freq, esn0, detect_symbols, residual=0.0023, kick=None):
+    """One channel's random parameters. The callables draw in field order, so every set keeps its
+    draws whatever its own ranges."""
+    return dict(
+        uw_select=int(rng.integers(0, 4)),
+        data_symbols=data_symbols(),
+        delay=float(rng.uniform(0, 4)),
+        freq=freq(),
+        residual=float(rng.uniform(-residual, residual)),
+        phase=float(rng.uniform()),
+        amplitude=float(rng.uniform(128, 1024)),
+        esn0=esn0(),
+        detect_symbols=detect_symbols(),
+        drop=-1,
+        flush=-1,
+        kick=0.0 if kick is None else kick(),
+    )
+
+
 def channel_configs(rng, channels):
     configs = []
-    for channel in range(channels):
-        config = dict(
-            uw_select=int(rng.integers(0, 4)),
-            data_symbols=int(rng.integers(400, 600)),
-            delay=float(rng.uniform(0, 4)),
-            freq=float(rng.uniform(-0.05, 0.05)),
-            residual=float(rng.uniform(-0.0012, 0.0012)),
-            phase=float(rng.uniform()),
-            amplitude=float(rng.uniform(128, 1024)),
-            esn0=float(rng.uniform(6, 16)),
-            detect_symbols=int(rng.integers(8, 24)),
-            drop=-1,
-            flush=-1,
-            kick=0.0,
-        )
-        configs.append(config)
+    for _ in range(channels):
+        configs.append(draw_config(
+            rng,
+            data_symbols=lambda: int(rng.integers(400, 600)),
+            freq=lambda: float(rng.uniform(-0.05, 0.05)),
+            esn0=lambda: float(rng.uniform(6, 16)),
+            detect_symbols=lambda: int(rng.integers(8, 24)),
+            residual=0.0012,
+        ))
 
     # Fixed roles: clean, weakest, strong, noise-free, carrier drop, early flush
     roles = [
@@ -141,19 +153,13 @@ def edge_configs(rng, channels):
     """Second set: offsets at the edge of the acquisition range and phase kicks at the UW."""
     configs = []
     for _ in range(channels):
-        configs.append(dict(
-            uw_select=int(rng.integers(0, 4)),
-            data_symbols=int(rng.integers(400, 600)),
-            delay=float(rng.uniform(0, 4)),
-            freq=float(rng.uniform(-0.125, 0.125)),
-            residual=float(rng.uniform(-0.0023, 0.0023)),
-            phase=float(rng.uniform()),
-            amplitude=float(rng.uniform(128, 1024)),
-            esn0=float(rng.uniform(6, 16)),
-            detect_symbols=int(rng.integers(8, 24)),
-            drop=-1,
-            flush=-1,
-            kick=float(rng.uniform(-40, 40)),
+        configs.append(draw_config(
+            rng,
+            data_symbols=lambda: int(rng.integers(400, 600)),
+            freq=lambda: float(rng.uniform(-0.125, 0.125)),
+            esn0=lambda: float(rng.uniform(6, 16)),
+            detect_symbols=lambda: int(rng.integers(8, 24)),
+            kick=lambda: float(rng.uniform(-40, 40)),
         ))
 
     # The FFT leaves up to 0.3 bin, kicks are in degrees
@@ -176,19 +182,12 @@ def late_configs(rng, channels):
     """Third set: detection late in the preamble, at the edge of the range."""
     configs = []
     for _ in range(channels):
-        configs.append(dict(
-            uw_select=int(rng.integers(0, 4)),
-            data_symbols=int(rng.integers(300, 400)),
-            delay=float(rng.uniform(0, 4)),
-            freq=float(rng.choice([-1, 1]) * rng.uniform(0.1, 0.125)),
-            residual=float(rng.uniform(-0.0023, 0.0023)),
-            phase=float(rng.uniform()),
-            amplitude=float(rng.uniform(128, 1024)),
-            esn0=float(rng.uniform(6, 12)),
-            detect_symbols=int(rng.integers(0, 111)),
-            drop=-1,
-            flush=-1,
-            kick=0.0,
+        configs.append(draw_config(
+            rng,
+            data_symbols=lambda: int(rng.integers(300, 400)),
+            freq=lambda: float(rng.choice([-1, 1]) * rng.uniform(0.1, 0.125)),
+            esn0=lambda: float(rng.uniform(6, 12)),
+            detect_symbols=lambda: int(rng.integers(0, 111)),
         ))
 
     # Detection at the preamble start, with block B half on the UW, with block B on UW symbols
@@ -207,19 +206,12 @@ def sweep_configs(rng, channels, first):
     configs = []
     for channel in range(channels):
         burst = first + channel
-        configs.append(dict(
-            uw_select=int(rng.integers(0, 4)),
-            data_symbols=400,
-            delay=float(rng.uniform(0, 4)),
-            freq=0.125 if (burst // len(SWEEP_ESN0)) % 2 == 0 else -0.125,
-            residual=float(rng.uniform(-0.0023, 0.0023)),
-            phase=float(rng.uniform()),
-            amplitude=float(rng.uniform(128, 1024)),
-            esn0=SWEEP_ESN0[burst % len(SWEEP_ESN0)],
-            detect_symbols=int(rng.integers(8, 24)),
-            drop=-1,
-            flush=-1,
-            kick=0.0,
+        configs.append(draw_config(
+            rng,
+            data_symbols=lambda: 400,
+            freq=lambda: 0.125 if (burst // len(SWEEP_ESN0)) % 2 == 0 else -0.125,
+            esn0=lambda: SWEEP_ESN0[burst % len(SWEEP_ESN0)],
+            detect_symbols=lambda: int(rng.integers(8, 24)),
         ))
     return configs
 
