@@ -82,7 +82,7 @@ module sw_uw_peak
   metric_t symbol_line[LineLength];
   metric_t half_line[LineLength];
   metric_t neighbour_m[3];
-  metric_t neighbour_y[3];
+  metric_t neighbour_q[3];
   product_t product_m[3];
   product_t product_y[3];
   metric_t centre_m;
@@ -165,7 +165,8 @@ module sw_uw_peak
   // Metrics by sample offset from the previous visit's tau - 7 (symbol alignment) and tau - 5
   // (half-symbol alignment). The quadrature metric of a symbol-alignment phase is the
   // half-symbol metric two samples later, and that of a half-symbol phase is the negated
-  // symbol metric two samples earlier.
+  // symbol metric two samples earlier. The products take the quadrature metrics unnegated,
+  // because the sign cancels in them and the negation would sit in front of the multiplier.
   always_comb begin
     int base;
     for (int offset = 0; offset < SymbolHistory; offset++) begin
@@ -182,10 +183,10 @@ module sw_uw_peak
     for (int neighbour = 0; neighbour < 3; neighbour++) begin
       if (peak_half_i) begin
         neighbour_m[neighbour] = half_line[base+neighbour];
-        neighbour_y[neighbour] = -symbol_line[base+neighbour];
+        neighbour_q[neighbour] = symbol_line[base+neighbour];
       end else begin
         neighbour_m[neighbour] = symbol_line[base+neighbour];
-        neighbour_y[neighbour] = half_line[base+neighbour];
+        neighbour_q[neighbour] = half_line[base+neighbour];
       end
     end
   end
@@ -211,15 +212,15 @@ module sw_uw_peak
         .ResultWidth(ProductWidth)
     ) u_quadrature (
         .clk_i    (clk_i),
-        .a_i      (neighbour_y[neighbour]),
-        .b_i      (neighbour_y[1]),
+        .a_i      (neighbour_q[neighbour]),
+        .b_i      (neighbour_q[1]),
         .product_o(product_y[neighbour])
     );
   end
 
   // Oriented candidate for the angle
   assign centre_m = peak_negative_i ? -neighbour_m[1] : neighbour_m[1];
-  assign centre_y = peak_negative_i ? -neighbour_y[1] : neighbour_y[1];
+  assign centre_y = (peak_negative_i ^ peak_half_i) ? -neighbour_q[1] : neighbour_q[1];
 
   sw_uw_angle #(
       .AngleWidth(PhaseWidth)
