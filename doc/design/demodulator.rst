@@ -57,7 +57,11 @@ The early-late error is sign(I(tau)) (I(tau+1) - I(tau-1)) + sign(Q(tau+2)) (Q(t
 Both loops normalize their error by the leading one of the amplitude estimate, so the loop gain
 varies by at most a factor of two over the 128 to 1024 LSB amplitude range. The timing loop runs
 only while ``ctx.fsync.uw_found`` is set, and its output moves the next tau by at most half a
-sample per symbol. The step we propose is ``advance`` = whole samples from ``base_count`` to the
+sample per symbol. The integrator is 24 bits in 2\ :sup:`-24` sample per symbol, which covers
+-0.5 to just under +0.5 sample per symbol (-2\ :sup:`23` to 2\ :sup:`23` - 1). It saturates at
+these limits instead of wrapping, because a wrapped integrator would throw the step from one end
+of its range to the other and lose the track. It comes off the limit as soon as the error
+reverses. The step we propose is ``advance`` = whole samples from ``base_count`` to the
 next tau minus 2, ``fetch_offset`` 0 and ``need`` 8, and the next mu goes into the context. Before
 the UW the step is always 4 samples with mu unchanged.
 

@@ -29,6 +29,9 @@ module sw_timing_loop
   // At most half a sample of correction per symbol, in 2^-16 samples
   localparam int signed StepMax = 2 ** (MuWidth - 1);
   localparam int unsigned PositionWidth = MuWidth + StepWidth;
+  localparam int unsigned IntegratorSumWidth = TimingIntegratorWidth + 1;
+  localparam int signed IntegratorMax = 2 ** (TimingIntegratorWidth - 1) - 1;
+  localparam int signed IntegratorMin = -(2 ** (TimingIntegratorWidth - 1));
 
   logic [3:0] valid;
   logic [2:0] tracking;
@@ -64,11 +67,20 @@ module sw_timing_loop
     end
   end
 
-  // Loop filter, both paths in 2^-24 samples per symbol
+  // Loop filter, both paths in 2^-24 samples per symbol. The integrator saturates at half a
+  // sample per symbol, because a wrap would swing tau from one extreme of the step to the other.
   always_ff @(posedge clk_i) begin
+    logic signed [IntegratorSumWidth-1:0] sum;
     if (valid[1]) begin
       if (tracking[1]) begin
-        integrator_o <= integrator_i + (TimingIntegratorWidth'(norm_error) >>> (-TimingKi));
+        sum = IntegratorSumWidth'(integrator_i) + (IntegratorSumWidth'(norm_error) >>> (-TimingKi));
+        if (sum > IntegratorSumWidth'(IntegratorMax)) begin
+          integrator_o <= TimingIntegratorWidth'(IntegratorMax);
+        end else if (sum < IntegratorSumWidth'(IntegratorMin)) begin
+          integrator_o <= TimingIntegratorWidth'(IntegratorMin);
+        end else begin
+          integrator_o <= TimingIntegratorWidth'(sum);
+        end
         proportional <= ControlWidth'(norm_error) <<< TimingKp;
       end else begin
         integrator_o <= integrator_i;

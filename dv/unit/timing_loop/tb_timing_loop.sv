@@ -11,6 +11,12 @@ module tb_timing_loop #(
   localparam longint SampleUnit = 64'd65536;
   // Half a sample per symbol, in 2^-16 samples
   localparam longint CorrectionMax = SampleUnit / 2;
+  // Integrator limits, in 2^-24 samples per symbol
+  localparam longint IntegratorMax = (64'sd1 <<< (TimingIntegratorWidth - 1)) - 1;
+  localparam longint IntegratorMin = -(64'sd1 <<< (TimingIntegratorWidth - 1));
+  localparam longint NormErrorMax = (64'sd1 <<< 16) - 1;
+  localparam int SaturationSymbols = 64;
+  localparam int ReverseSymbols = 32;
 
   logic clk;
   logic rst_n;
@@ -75,6 +81,113 @@ module tb_timing_loop #(
       value = (64'sd1 << (TimingIntegratorWidth - 1)) - 1;
     return ($urandom_range(1, 0) != 0) ? value : -value;
   endfunction
+
+  typedef struct {
+    longint integrator;
+    longint step;
+  } loop_update_t;
+
+  function automatic longint clamp(longint value, longint low, longint high);
+    return (value > high) ? high : (value < low) ? low : value;
+  endfunction
+
+  // Reference loop update of one tracked symbol
+  function automatic loop_update_t reference_update(
+      input cplx_t [NumInterp-1:0] points, input longint level, input longint integrator_in);
+    loop_update_t update;
+    longint error;
+    longint norm;
+    int level_msb;
+
+    // Early-late error on both rails
+    error = ((points[1].i < 0) ? -1 : 1) * (longint'(points[2].i) - longint'(points[0].i)) +
+        ((points[3].q < 0) ? -1 : 1) * (longint'(points[4].q) - longint'(points[2].q));
+
+    // Normalized by the amplitude's leading one
+    level_msb = 0;
+    while (level_msb < 47 && (level >>> (level_msb + 1)) != 0) level_msb++;
+    norm = clamp((error <<< 16) >>> level_msb, -NormErrorMax, NormErrorMax);
+
+    // Proportional-integral filter and step limit
+    update.integrator = clamp(integrator_in + (norm >>> (-TimingKi)), IntegratorMin, IntegratorMax);
+    update.step = clamp(
+        (update.integrator + (norm <<< TimingKp)) >>> (TimingIntegratorWidth - MuWidth),
+        -CorrectionMax,
+        CorrectionMax
+    );
+    return update;
+  endfunction
+
+  // A full-scale early-late error of the given sign, on the I rail only
+  function automatic cplx_t [NumInterp-1:0] constant_error(int direction);
+    cplx_t [NumInterp-1:0] points;
+    points = '0;
+    points[1].i = InterpWidth'(4000);
+    points[0].i = InterpWidth'(-4000 * direction);
+    points[2].i = InterpWidth'(4000 * direction);
+    return points;
+  endfunction
+
+  // One symbol through the loop with the integrator fed back as the context store does
+  task automatic stream_symbol(input int direction, inout longint reference, input string phase);
+    loop_update_t update;
+    longint position;
+    longint expected;
+    @(negedge clk);
+    uw_found = 1'b1;
+    mu = MuWidth'($urandom);
+    amplitude = LevelWidth'(64);
+    measure.interp = constant_error(direction);
+    update = reference_update(measure.interp, longint'(amplitude), reference);
+    measure.valid = 1'b1;
+    @(negedge clk);
+    measure.valid = 1'b0;
+    repeat (7) @(negedge clk);
+
+    reference = update.integrator;
+    if (longint'(integrator_out) != reference) begin
+      fail(
+          $sformatf(
+          "%s: integrator %0d after %0d, expected %0d", phase, integrator_out, integrator, reference
+          ));
+    end
+    expected = 4 * SampleUnit + longint'(mu) + update.step;
+    position = longint'(advance) * SampleUnit + longint'(mu_out);
+    if (position != expected) begin
+      fail($sformatf(
+           "%s: tau moved %0d/65536 samples, expected %0d",
+           phase,
+           position - longint'(mu),
+           expected - longint'(mu)
+           ));
+    end
+    integrator = integrator_out;
+  endtask
+
+  // Drive the integrator into one limit, hold it there, then reverse the error
+  task automatic run_saturation(input int direction);
+    longint reference;
+    longint limit;
+    limit = (direction > 0) ? IntegratorMax : IntegratorMin;
+    reference = limit - direction * (64'sd1 <<< 15);
+    integrator = TimingIntegratorWidth'(reference);
+
+    for (int symbol = 0; symbol < SaturationSymbols; symbol++) begin
+      stream_symbol(direction, reference, "into the limit");
+    end
+    if (longint'(integrator_out) != limit) begin
+      fail($sformatf("integrator held at %0d, expected the limit %0d", integrator_out, limit));
+    end
+
+    for (int symbol = 0; symbol < ReverseSymbols; symbol++) begin
+      stream_symbol(-direction, reference, "reversed");
+    end
+    if (direction * (longint'(integrator_out) - limit) >= 0 ||
+        direction * longint'(integrator_out) <= 0) begin
+      fail($sformatf("integrator at %0d after the error reversed, limit %0d", integrator_out, limit
+           ));
+    end
+  endtask
 
   initial begin
     longint expected;
@@ -145,6 +258,14 @@ module tb_timing_loop #(
     end
 
     $display("timing_loop: %0d cases, %0d tracking", Cases, tracked);
+
+    // Saturation at both limits
+    measure.interp = '0;
+    run_saturation(1);
+    run_saturation(-1);
+    $display("timing_loop: saturation streams of %0d and %0d symbols at both limits",
+             SaturationSymbols, ReverseSymbols);
+
     if (failures == 0) begin
       $display("PASS timing_loop unit");
     end else begin
