@@ -143,12 +143,28 @@ symbol rate apart. The strongest bin within ``CH_CFG.ACQ_RANGE`` bins of zero, r
 parabola through it and its neighbours, gives the coarse frequency. The peak passes when 8 times
 its power is at least the summed power of all 128 bins. Tracking then starts at sample D + 544.
 
-A failed peak test is counted in ``CH_PEAK_FAIL`` and returns the channel to search at sample
-D + 544 with the energy averages kept, so a new detection follows at once while the energy stays
-above the threshold. After ``hdr_fail``, a truncation or a UW miss the burst may still be on air,
-so detection is held off until S has fallen below ``CH_THRESHOLD`` (after at least four groups).
-E\ :sub:`L` restarts from zero at that point. After a normal end of burst the channel returns
-to search at the sample after the burst's last sample, with both averages at zero.
+After a normal end of burst the channel returns to search at the sample after the burst's last
+sample, with both averages at zero. A failed peak test is counted in ``CH_PEAK_FAIL`` and returns
+the channel to search at sample D + 544 with the energy averages kept, so a new detection follows
+at once while the energy stays above the threshold.
+
+After ``hdr_fail``, a truncation, a UW miss or dropped samples the abandoned burst may still be on
+air, so detection is held off. Search resumes with the group count and both averages at zero, and
+the hold-off ends after the first group, the fourth or a later one, whose S is below half the
+threshold, that is S < floor(``CH_THRESHOLD`` / 2). E\ :sub:`L` restarts from zero at that point,
+and detection follows the rule above from the next group on.
+
+Half the threshold is used because S does not stay at the preamble power during a payload. Where
+both rails alternate their symbols, each rail is a tone at half the symbol rate, the envelope is
+flat at the symbol amplitude and the signal power is half that of the preamble. With P the
+preamble's signal power and N the noise power, S of a payload therefore stays near P/2 + N,
+while after the burst it falls to N. A preamble is detected only with the threshold below
+P + N, so half of it lies at least N/2 below the payload floor. With the threshold midway at N + P/2, for example, half
+of it is N/2 + P/4, which is P/4 + N/2 below the payload floor.
+
+Firmware must set ``CH_THRESHOLD`` above 2N, twice the S of the noise alone, for the hold-off to
+end within a few groups of the end of the burst. With a lower threshold it ends only when S of the
+noise happens to dip below half the threshold, which takes longer, but it still ends.
 
 Tracking
 ~~~~~~~~
@@ -182,6 +198,16 @@ active window, the next window becomes active. A window whose close is already a
 cursor when it becomes active is discarded, counted in ``CH_WIN_DISCARD`` and flagged in
 ``IRQ_STATUS.WINDOW``. A channel tracking a burst handles its windows when it returns to search,
 so a window queued while a burst runs past the current window's close opens correctly.
+
+Writing ``CANCEL`` empties both sets. Cancelled windows are neither counted nor flagged, and a
+burst already detected in one of them runs to its end. Writing ``ARM`` and ``CANCEL`` together
+cancels the active and the next window and then makes the staged window the active one, with the
+next set empty. The new window starts with its own state, as if it had been armed into empty sets,
+whether or not the cancelled window had been open. If its close is already at or behind the
+cursor, it is discarded, counted in ``CH_WIN_DISCARD`` and flagged in ``IRQ_STATUS.WINDOW`` at the
+channel's next step in search. For example, with the cursor at sample 10,000 inside an open
+free-running window, ``ARM`` with ``CANCEL`` of a window for samples 5,000 to 8,999 leaves both sets
+empty after that step, with ``CH_WIN_DISCARD`` one higher and ``IRQ_STATUS.WINDOW`` set.
 
 Dropped samples
 ~~~~~~~~~~~~~~~
