@@ -80,7 +80,7 @@ module sw_acq #(
     logic before_close;
     logic close_reached;
     logic long_above;
-    logic short_below;
+    logic short_below_half;
   } step_t;
 
   // Queue states that only the bound checker reads
@@ -100,6 +100,7 @@ module sw_acq #(
   logic [NumChannels-1:0] busy;
   logic [NumChannels-1:0] waiting;
   logic [NumChannels-1:0] window_valid;
+  logic [NumChannels-1:0] window_new;
   logic [NumChannels-1:0] window_seen;
   logic [NumChannels-1:0] window_changed;
   logic [NumChannels-1:0] searching;
@@ -129,6 +130,7 @@ module sw_acq #(
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
       window_valid[channel] = cfg.window_valid[channel];
+      window_new[channel] = cfg.window_new[channel];
       searching[channel] = (acq.mode[channel] == ModeSearch) || (acq.mode[channel] == ModeAcquire);
       control_needed[channel] = acq.disable_request[channel] || acq.overflow[channel]
           || acq.fresh[channel];
@@ -380,8 +382,10 @@ module sw_acq #(
     stage[7].close_reached <= !close_difference[HalfCountWidth]
         || ((close_difference == '1) && (stage[6].close_low == '1));
     stage[7].long_above <= stage[6].long_next >= (LongWidth'(stage[6].view.threshold) << LongFracWidth);
-    stage[7].short_below <= stage[6].short_sum
-        < (ShortSumWidth'(stage[6].view.threshold) << (2 + EnergyShortShift));
+    // The hold-off compares with half the threshold, because a payload stretch with both rails
+    // alternating carries half the preamble power and would end it inside the burst
+    stage[7].short_below_half <= stage[6].short_sum
+        < (ShortSumWidth'(stage[6].view.threshold >> 1) << (2 + EnergyShortShift));
   end
 
   // Long average in signed form
@@ -420,7 +424,8 @@ module sw_acq #(
       && ((current.view.mode == ModeSearch) || (current.view.mode == ModeAcquire));
   assign group_end = (current.state.group_position == 2'd3);
   assign holdoff_ends = !current.state.armed && (current.view.mode == ModeSearch)
-      && (current.state.group_count >= GroupCountWidth'(HoldOffGroups - 1)) && current.short_below;
+      && (current.state.group_count >= GroupCountWidth'(HoldOffGroups - 1))
+      && current.short_below_half;
   assign in_window = current.view.window_valid
       && (current.view.window_free_run || (current.at_or_after_open && current.before_close));
   assign seen_now = window_seen[current.channel] || current.view.window_free_run
@@ -650,15 +655,23 @@ module sw_acq #(
           end else if (decide_unwait) begin
             waiting[channel] <= 1'b0;
           end
-          window_seen[channel] <= decide_seen && window_valid[channel];
-        end else if (!window_valid[channel]) begin
-          window_seen[channel] <= 1'b0;
         end
 
-        if (!window_valid[channel]) begin
-          window_changed[channel] <= 1'b1;
-        end else if (stage_valid[0] && (stage[0].channel == ChannelIndexWidth'(channel))) begin
+        // A window put in place by a command starts unseen, even if ARM and CANCEL together kept
+        // the active set live throughout
+        if (window_new[channel] || !window_valid[channel]) begin
+          window_seen[channel] <= 1'b0;
+        end else if (stage_valid[Stages-1]
+            && (current.channel == ChannelIndexWidth'(channel))) begin
+          window_seen[channel] <= decide_seen;
+        end
+
+        // The view read at stage 0 already shows a window that arrives in the same cycle
+        if (stage_valid[0] && (stage[0].channel == ChannelIndexWidth'(channel))
+            && window_valid[channel]) begin
           window_changed[channel] <= 1'b0;
+        end else if (window_new[channel] || !window_valid[channel]) begin
+          window_changed[channel] <= 1'b1;
         end
       end
     end

@@ -19,8 +19,10 @@ interface sw_cfg_if #(
   logic [AcqRangeWidth-1:0] acq_range[NumChannels];
   logic [ThresholdWidth-1:0] threshold[NumChannels];
 
-  // Active window, its view for one channel a cycle after the request, and its retirement
+  // Active window, its view for one channel a cycle after the request, and its retirement.
+  // window_new pulses when a command puts a window into the active set.
   logic [NumChannels-1:0] window_valid;
+  logic [NumChannels-1:0] window_new;
   logic [$clog2(NumChannels)-1:0] window_read_channel;
   window_t window_view;
   logic [WindowTagWidth-1:0] window_view_tag;
@@ -41,6 +43,7 @@ interface sw_cfg_if #(
       output acq_range,
       output threshold,
       output window_valid,
+      output window_new,
       input window_read_channel,
       output window_view,
       output window_view_tag,
@@ -62,6 +65,7 @@ interface sw_cfg_if #(
       input acq_range,
       input threshold,
       input window_valid,
+      input window_new,
       output window_read_channel,
       input window_view,
       input window_view_tag,

@@ -98,7 +98,9 @@ STREAM = 6000
 NOISE = 30.0
 UPDATE_ACK, UPDATE_ACQUIRE, UPDATE_SEARCH, UPDATE_TRACK, UPDATE_IDLE, UPDATE_FLUSH = range(6)
 EVENT_PEAK_FAIL, EVENT_DISCARD, EVENT_DETECT = 1, 3, 4
-SPECIAL_NONE, SPECIAL_DISABLE, SPECIAL_OVERFLOW = range(3)
+SPECIAL_NONE, SPECIAL_DISABLE, SPECIAL_OVERFLOW, SPECIAL_REPLACE = range(4)
+# ARM with CANCEL lands just before the step for this sample
+REPLACE_SAMPLE = 300
 
 
 class Window:
@@ -111,7 +113,7 @@ class Window:
         return self.free_run or self.open_at <= n < self.close_at
 
 
-def model_channel(i, q, threshold, acq_range, windows, rearm):
+def model_channel(i, q, threshold, acq_range, windows, rearm, replace_at=None):
     updates = [(UPDATE_ACK, 0, 0, 0)]
     events = []
     pops = []
@@ -144,6 +146,9 @@ def model_channel(i, q, threshold, acq_range, windows, rearm):
             seen = seen_now
 
     for n in range(len(i)):
+        if n == replace_at:
+            active = windows.pop(0) if windows else None
+            seen = False
         power = int(i[n]) ** 2 + int(q[n]) ** 2
         check = pending and mode == "search" and active is not None and active.holds(n)
         group_sum += power
@@ -155,7 +160,9 @@ def model_channel(i, q, threshold, acq_range, windows, rearm):
             pending = armed and long_next >= threshold << LONG_FRAC
             long_average = long_next
             count = min(count + 1, 4)
-            if mode == "search" and not armed and count >= 4 and short_sum < threshold << 4:
+            # The hold-off ends when S = short_sum / 16 is below half the threshold
+            below_half = short_sum < (threshold >> 1) << 4
+            if mode == "search" and not armed and count >= 4 and below_half:
                 armed = True
                 long_average = 0
             group_sum = 0
@@ -218,15 +225,23 @@ def make_scenario(rng):
     # First window closes before the burst, the queued one catches it
     channels.append((stream(rng, [(2000, 1400, 700, 0.02)]), threshold, 8,
                      [Window(False, 100, 1800), Window(False, 2300, 4000)], 0, SPECIAL_NONE))
-    # Empty window discarded at once, then free run
+    # Empty window discarded at once, then free run. ARM with CANCEL then replaces the free run,
+    # which has been open, with a window that closed long ago, and a free run is queued behind it
     channels.append((stream(rng, [(900, 1400, 400, -0.07)]), threshold, 32,
-                     [Window(False, 0, 0), free], 0, SPECIAL_NONE))
+                     [Window(False, 0, 0), free, Window(False, 100, 200), free], 0,
+                     SPECIAL_REPLACE))
     # Noise burst fails the peak test until it ends, then a tone burst
     channels.append((stream(rng, [(300, 1500, 400, None), (3200, 1400, 500, 0.09)]), threshold, 32,
                      [free], 0, SPECIAL_NONE))
-    # Search entered inside a burst with detection held off
-    channels.append((stream(rng, [(0, 900, 600, 0.03), (2500, 1400, 600, -0.03)]), threshold, 32,
-                     [free], 1, SPECIAL_NONE))
+    # Search entered inside a burst with detection held off. The burst's tail carries half its
+    # power, like a payload stretch with both rails alternating, and the threshold sits midway
+    # between the noise and the preamble, so S of the tail stays above half the threshold.
+    level = 400
+    tail = int(level / np.sqrt(2))
+    midway = int(2 * NOISE ** 2 + level ** 2 / 2)
+    channels.append((stream(rng, [(0, 600, level, 0.03), (600, 900, tail, 0.03),
+                                  (2500, 1400, level, -0.03)]), midway, 32, [free], 1,
+                     SPECIAL_NONE))
     # Disabled while acquiring
     channels.append((stream(rng, [(800, 1400, 600, 0.01)]), threshold, 32, [free], 0,
                      SPECIAL_DISABLE))
@@ -240,7 +255,9 @@ def write_scenario(path, rng):
     channels = make_scenario(rng)
     lines.append(f"{len(channels)} {STREAM}")
     for (i, q), threshold, acq_range, windows, rearm, special in channels:
-        updates, events, pops = model_channel(i, q, threshold, acq_range, windows, rearm)
+        replace_at = REPLACE_SAMPLE if special == SPECIAL_REPLACE else None
+        updates, events, pops = model_channel(i, q, threshold, acq_range, windows, rearm,
+                                              replace_at)
         if special == SPECIAL_DISABLE:
             cut = [k for k, u in enumerate(updates) if u[0] == UPDATE_ACQUIRE][0]
             updates = updates[:cut + 1] + [(UPDATE_IDLE, 0, 0, 0)]

@@ -13,12 +13,14 @@ module tb_acq_scenario #(
   import sw_pkg::*;
 
   localparam int unsigned MaxScenario = 8;
+  localparam int unsigned MaxWindows = 4;
   localparam int unsigned MaxSamples = 8192;
   localparam int unsigned MaxLog = 64;
   localparam int unsigned ReturnLatency = 3;
   localparam int unsigned ArrivalSpacing = 4;
   localparam int unsigned DisableDelay = 100;
   localparam int unsigned OverflowCycle = 8000;
+  localparam int unsigned ReplaceSample = 300;
   localparam int unsigned RunLimit = 600000;
   localparam int unsigned DrainCycles = 4000;
 
@@ -30,6 +32,7 @@ module tb_acq_scenario #(
   localparam int UpdateFlush = 5;
   localparam int SpecialDisable = 1;
   localparam int SpecialOverflow = 2;
+  localparam int SpecialReplace = 3;
 
   sw_cfg_if #(.NumChannels(NumChannels)) cfg ();
   sw_acq_if #(.NumChannels(NumChannels)) acq ();
@@ -44,9 +47,11 @@ module tb_acq_scenario #(
   } window_t;
 
   window_t window_table[NumChannels];
+  logic [NumChannels-1:0] window_new;
 
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_window_valid
     assign cfg.window_valid[channel] = window_table[channel].valid;
+    assign cfg.window_new[channel]   = window_new[channel];
   end
 
   always @(posedge clk) begin
@@ -71,9 +76,9 @@ module tb_acq_scenario #(
   int rearm[MaxScenario];
   int special[MaxScenario];
   int window_count[MaxScenario];
-  longint window_free[MaxScenario][2];
-  longint window_open[MaxScenario][2];
-  longint window_close[MaxScenario][2];
+  longint window_free[MaxScenario][MaxWindows];
+  longint window_open[MaxScenario][MaxWindows];
+  longint window_close[MaxScenario][MaxWindows];
   int stream_i[MaxScenario][MaxSamples];
   int stream_q[MaxScenario][MaxSamples];
   int expect_updates[MaxScenario];
@@ -187,6 +192,7 @@ module tb_acq_scenario #(
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
+      window_new <= '0;
       for (int stage = 0; stage < ReturnLatency; stage++) begin
         return_valid[stage] = 1'b0;
       end
@@ -205,6 +211,7 @@ module tb_acq_scenario #(
       end
     end else begin
       cycle <= cycle + 1;
+      window_new <= '0;
 
       // Enable the scenario channels
       if (running && cycle == enable_cycle) begin
@@ -239,6 +246,14 @@ module tb_acq_scenario #(
         return_channel[0] = int'(acq.pull_channel);
         return_count[0]   = cursor[acq.pull_channel];
         cursor[acq.pull_channel]++;
+
+        // ARM with CANCEL just before the step, which takes the next window of the list
+        if (int'(acq.pull_channel) < channel_count && special[acq.pull_channel] == SpecialReplace
+            && return_count[0] == ReplaceSample) begin
+          window_next[acq.pull_channel]++;
+          set_window(int'(acq.pull_channel));
+          window_new[acq.pull_channel] <= 1'b1;
+        end
       end
 
       // Mode updates
