@@ -44,9 +44,9 @@ LSB\ :sup:`2` and update it exactly as
 
    E\ :sub:`64` := E\ :sub:`64` + floor((16 G - E\ :sub:`64`) / 16)
 
-and compare E\ :sub:`64` >= 64 ``CH_THRESHOLD``. The short average is the sum of the last four
-group sums, compared as sum < 16 ``CH_THRESHOLD``. Both the group count and the averages restart
-from zero on a fresh step or an overflow.
+and compare E\ :sub:`64` >= 64 ``CH_THRESHOLD``. The short sum is the sum of the last four group
+sums (16 S), and only the hold-off uses it, compared as sum < 16 floor(``CH_THRESHOLD`` / 2). Both
+the group count and the averages restart from zero on a fresh step or an overflow.
 
 A group whose E\ :sub:`L` is above the threshold leaves a pending flag in the channel state, and
 the detection itself is decided at the next sample, D, which is the detection point. It is taken
@@ -58,35 +58,20 @@ of the acquisition (ending at D + 543) leaves its pending flag and sample D + 54
 processed in search again.
 
 With ``rearm_wait`` latched on a fresh step, no group arms detection until at least four groups
-have been seen since search began and the short sum is below the threshold. E\ :sub:`L` is then
-set to zero. An overflow always restarts with detection held off.
+have been seen since search began and the short sum is below half the threshold. E\ :sub:`L` is
+then set to zero. An overflow always restarts with detection held off.
 
-Note that the hold-off can end while the abandoned burst is still on air, because S is not steady
-over an offset-QPSK payload. Where both rails alternate their symbols, the raised-cosine pulses turn
-into a sine on one rail and a cosine on the other, so the envelope is flat at the symbol amplitude
-and the signal power is half that of the preamble. With the threshold midway between the noise power
-and the preamble power, as in the top-level tests, such a stretch sits right at the threshold, and S
-falls below it whenever the noise runs slightly low there. We logged the input samples of channel 2
-and the pipeline's sums in ``make top-drop_holdoff BUILD=small SEED=11``, and S recomputed from the
-samples matched the pipeline at every group. Channel 10 in the large build gave the same figures.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Samples
-     - Detector
-   * - 4971
-     - The cursor restarts after the flush, with detection held off
-   * - 4986 to 5034
-     - S lies between 448,090 and 733,138 LSB\ :sup:`2` at the 13 group ends that may end the
-       hold-off, above the ``CH_THRESHOLD`` of 311,749
-   * - 5038
-     - S is 297,315, so detection is armed and E\ :sub:`L` restarts from zero
-   * - 5095
-     - E\ :sub:`L` has passed the threshold again (328,821), detection point D
-
-The detector follows the rule here, and the later detections in the same burst are the immediate
-re-detections after failed peak tests.
+We end the hold-off at half the threshold because S is not steady over an offset-QPSK payload.
+Where both rails alternate their symbols, the raised-cosine pulses turn into a sine on one rail and
+a cosine on the other, so the envelope is flat at the symbol amplitude and the signal power is half
+that of the preamble. With the threshold midway between the noise power and the preamble power, as
+in the top-level tests, such a stretch sits right at the threshold. When the hold-off ended at the
+threshold itself, ``make top-drop_holdoff BUILD=small SEED=11`` showed S of the abandoned burst's
+payload falling to 297,315 LSB\ :sup:`2` at sample 5038 against a ``CH_THRESHOLD`` of 311,749. The
+channel then detected inside the burst and ran FFTs that failed the peak test. Half the threshold
+(155,874) lies well below that payload floor and about three times above the noise power at the
+test's Es/N0 of 10 dB. With the rule at half the threshold the same run detects nothing between the
+first drop (sample 4970) and the next burst, which is detected at sample 6744.
 
 Windows
 -------
@@ -99,6 +84,14 @@ in flight is left alone by that step. Only one window is popped per step, and th
 pop before the channel's next step. A step asks for its channel's active window as it enters the
 pipeline (``cfg.window_read_channel``) and takes the counts from the control unit's window RAM one
 cycle later (``cfg.window_view``).
+
+The seen flag lives in a flop per channel. It is cleared when the active set empties and when a
+command puts a window into the active set (``cfg.window_new``), which covers ``ARM`` with ``CANCEL``
+where the set never reads empty. Without the second case the replaced window's flag would carry
+over, and a new window whose close had already passed would be retired without being counted. A
+step in flight when the command lands skips its upkeep, and its retirement would carry a stale tag
+anyway. A step that enters the pipeline in the cycle of the command already reads the new window,
+so it does its upkeep as usual.
 
 Acquisition
 -----------
@@ -188,11 +181,14 @@ LSB, the peak test and the coarse frequency against a numpy model of the peak se
 is 0.01 bin plus the effect of rounding the components), back-to-back frames, and a reset with
 frames in flight. Then it drives the whole unit with a behavioural ingest and register model through
 eight channel scenarios: a free-running and a scheduled window, a burst caught by the next window,
-an empty window discarded at once, a noise burst that fails the peak test repeatedly, a hold-off
-inside a burst, a disable while acquiring and an overflow while searching. The expected updates,
+an empty window discarded at once and then an open window replaced by ``ARM`` with ``CANCEL`` with
+one that has already closed, a noise burst that fails the peak test repeatedly, a hold-off inside a
+burst whose tail carries half the preamble power at a threshold midway between noise and preamble,
+a disable while acquiring and an overflow while searching. The expected updates,
 events and pops come from a sample-exact Python model of the rules above. The bound checkers
 ``sw_acq_chk``, ``sw_acq_spectrum_chk`` and ``sw_acq_peak_chk`` cover queue overflow, the pull
-handshake, one step and one update per channel, updates only from search and acquire, and
+handshake, one step and one update per channel, updates only from search and acquire, the hold-off
+ending exactly where the rule says with E\ :sub:`L` cleared, a new window starting unseen, and
 post-processing finishing before the next frame.
 
 A reset of the whole unit in mid-scenario and back-pressure on the pull port longer than a few
