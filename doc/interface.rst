@@ -149,18 +149,18 @@ the channel to search at sample D + 544 with the energy averages kept, so a new 
 at once while the energy stays above the threshold.
 
 After ``hdr_fail``, a truncation, a UW miss or dropped samples the abandoned burst may still be on
-air, so detection is held off. Search resumes with the group count and both averages at zero, and
-the hold-off ends after the first group, the fourth or a later one, whose S is below half the
-threshold, that is S < floor(``CH_THRESHOLD`` / 2). E\ :sub:`L` restarts from zero at that point,
-and detection follows the rule above from the next group on.
+air, so detection is held off. Search resumes with the group count and both averages at zero. The
+hold-off ends with the first group, counting from the fourth group of the search on, whose S is
+below half the threshold, that is S < floor(``CH_THRESHOLD`` / 2). E\ :sub:`L` restarts from zero
+at that point, and detection follows the rule above from the next group on.
 
 Half the threshold is used because S does not stay at the preamble power during a payload. Where
 both rails alternate their symbols, each rail is a tone at half the symbol rate, the envelope is
 flat at the symbol amplitude and the signal power is half that of the preamble. With P the
-preamble's signal power and N the noise power, S of a payload therefore stays near P/2 + N,
-while after the burst it falls to N. A preamble is detected only with the threshold below
-P + N, so half of it lies at least N/2 below the payload floor. With the threshold midway at N + P/2, for example, half
-of it is N/2 + P/4, which is P/4 + N/2 below the payload floor.
+preamble's signal power and N the noise power, S of a payload therefore does not fall much below
+P/2 + N, while after the burst it falls to N. A preamble is detected only with the threshold below
+P + N, so half of it lies at least N/2 below the payload floor. With the threshold midway at
+N + P/2, for example, half of it is N/2 + P/4, which is P/4 + N/2 below the payload floor.
 
 Firmware must set ``CH_THRESHOLD`` above 2N, twice the S of the noise alone, for the hold-off to
 end within a few groups of the end of the burst. With a lower threshold it ends only when S of the
