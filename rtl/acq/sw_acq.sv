@@ -666,7 +666,8 @@ module sw_acq #(
           window_seen[channel] <= decide_seen;
         end
 
-        // The view read at stage 0 already shows a window that arrives in the same cycle
+        // A step entering in the cycle of a command wins, because its view already shows the new
+        // window
         if (stage_valid[0] && (stage[0].channel == ChannelIndexWidth'(channel))
             && window_valid[channel]) begin
           window_changed[channel] <= 1'b0;
