@@ -157,10 +157,20 @@ The carrier loop runs from the start of tracking and stops updating at sample D 
 search cannot pull it towards a false phase. One symbol later the frequency and phase are
 replaced by an estimate from two 32-symbol blocks of the preamble, the second of which ends at
 D + 928. The estimate is loaded only when the second block is clean preamble (detection up to
-about 32 symbols into the preamble) and the UW has not been found yet. Otherwise the loop
-keeps the frequency it held. The UW must end within 400 symbols of D. Otherwise the burst is
-counted in ``CH_UW_MISS``, gives no report, and the channel returns to search with detection held
-off as above.
+24 symbols into the preamble) and the UW has not been found yet.
+
+A burst can be detected anywhere in its preamble, for example when a scheduled window opens in
+the middle of it, and it decodes for any D from the preamble start up to 119 symbols into the
+preamble. Later than that the UW begins before the second tracked symbol and is not found. When D
+is late the loop reaches the UW before D + 928. From the first UW symbol whose decisions leave the
+preamble point it stops updating, and it holds for the rest of the UW at the frequency it had
+found on the preamble. The UW correlation is then taken at that fixed frequency, and its residual
+angle is applied to the carrier at the start of the header as for any burst. A burst that reaches
+the UW without the preamble estimate follows its first 192 symbols after the UW with wider loop
+gains, which take out the frequency error left by the acquisition FFT (up to 0.3 of a bin).
+
+The UW must end within 400 symbols of D. Otherwise the burst is counted in ``CH_UW_MISS``, gives
+no report, and the channel returns to search with detection held off as above.
 
 The UW is found at any of the four carrier phase rotations. The header follows it. A header with a
 CRC error or an invalid field gives a ``hdr_fail`` report without bytes. Otherwise the payload is

@@ -76,15 +76,25 @@ symbols (I = Q = +1) instead of the decisions. That leaves one lock point instea
 decision errors at 4 dB, and it widens the pull-in range fourfold. Since the amplitude varies by 8
 to 1 and the starting phase is random, the loop runs in gears counted in tracked symbols.
 
-A detection late in the preamble runs the loop into the UW before the hold, and there the known
-symbols are wrong and pull the frequency off. From symbol 16 on we therefore keep a data score
-(``carrier.data_score``). A symbol with either decision away from the preamble point adds 2 and any
-other symbol takes 1 off, with the score held between 0 and 15. Once it reaches 8,
-``carrier.data_seen`` is set and the loop uses its decisions until the UW. On the preamble only
-noise moves a decision (in about one symbol in nine at 4 dB), so the score stays near zero. UW
-chips leave the preamble point in three symbols out of four, so the score reaches 8 within about 7
-UW symbols. A false switch on the preamble does little harm, because both detectors give the same
-error wherever the decisions are right.
+A detection late in the preamble runs the loop into the UW before the hold at D + 928. On UW
+chips the known symbols are wrong, so the preamble detector gives an error of random sign, the
+phase wanders and the pull-in gear winds its integrator up. From symbol 16 on we therefore keep a
+data score (``carrier.data_score``). A symbol with either decision away from the preamble point
+adds 2 and any other symbol takes 1 off, with the score held between 0 and 15. The score drives
+two rules until the UW is found:
+
+* From symbol 16 on, a symbol updates the loop only when both its own decisions sit on the
+  preamble point and the score in its context is 0. Any other symbol is treated as a hold symbol.
+* A symbol whose context score is 8 or more sets ``carrier.data_seen``, and the loop holds from
+  the next symbol until the UW is found.
+
+On the preamble only noise moves a decision (in about one symbol in nine at 4 dB), so the score
+stays near zero. The first rule then skips about a third of the updates at 4 dB and a few percent
+at 10 dB. That slows the loop a little. The skipped symbols do not bias it, because both rails
+are skipped alike and their noise terms cancel in the error. UW chips leave the preamble point in three symbols out of four, so
+the loop stops at the first such chip and holds for good within about 7 UW symbols. A false
+``data_seen`` on the preamble only stops the loop early. The preamble estimate is still loaded,
+because it does not rely on the loop having settled.
 
 .. list-table::
    :header-rows: 1
@@ -110,7 +120,8 @@ error wherever the decisions are right.
      - 2\ :sup:`4`
      - 2\ :sup:`-2`
    * - Hold
-     - from symbol 96 (the first at or past D + 928 samples) until the UW is found
+     - from symbol 96 (the first at or past D + 928 samples), or from the symbol after
+       ``data_seen`` is set if that comes first, until the UW is found
      - none, the phase still advances
      - none
    * - Load
@@ -120,11 +131,11 @@ error wherever the decisions are right.
    * - Entry
      - the first 32 symbols after the UW, transition detector
      - 2\ :sup:`6`
-     - none
+     - none, or 2\ :sup:`1` without the load
    * - Recover
-     - symbols 32 to 95 after the UW, transition detector
+     - symbols 32 to 95 after the UW, or 32 to 191 without the load, transition detector
      - 2\ :sup:`6`
-     - 2\ :sup:`-2`
+     - 2\ :sup:`-2`, or 2\ :sup:`-1` without the load
    * - Track
      - the rest of the burst
      - 2\ :sup:`3`
@@ -232,9 +243,8 @@ loading it could put f a whole FFT bin off. We therefore load only when block B 
   preamble the UW is found before symbol 97, and then neither block angle is requested nor the
   NCO touched, so the rotation and residual angle from frame sync stay as they are.
 
-When the load is skipped the loop keeps the frequency its integrator reached in the settle gear
-and holds it from D + 928 like any other hold. Late detection also shortens the walk from the
-hold to the end of the UW. A block B that runs only a few symbols into the UW can still pass the
+When the load is skipped the loop keeps the frequency its integrator reached before the hold, and
+``carrier.loaded`` stays clear for the rest of the burst (see Late detection). A block B that runs only a few symbols into the UW can still pass the
 test. Over the four UW patterns the worst noise-free angle error of a block that passes is 8.7
 degrees (pattern 0 with 6 or 7 UW symbols in the block), which puts f 3.8e-4 cycle per symbol
 (0.05 bin) off.
@@ -261,8 +271,78 @@ detector returns in the track gear because it has the lower phase jitter near lo
 
 The entry gear has no integrator, so a large starting error does not wind the frequency up while
 the phase comes back. The recover gear then takes out the frequency error the preamble estimate
-left. In the unit test at 6 dB a kick of 40 degrees at the UW is down to a mean of 3.5 to 6.6
+left. A burst without the load needs more than that, and its gears are described next. In the unit test at 6 dB a kick of 40 degrees at the UW is down to a mean of 3.5 to 6.6
 degrees over data symbols 64 to 191.
+
+Late detection
+--------------
+
+A scheduled window can open well into the preamble, and the detection point D is then the window's
+``open_at``. Block B is clean preamble only for D up to 24 symbols into the preamble, so later
+bursts reach the UW without the load and with whatever frequency the loop found on the preamble
+that was left. For D = 100 that is 20 symbols, 4 of them in the pull-in gear. The FFT leaves up to
+0.3 bin (0.0023 cycle per symbol), so such a burst can arrive at the UW with most of that error.
+
+We measured the old behaviour in the late-detection run of the unit test (6 dB, 0.125 of the symbol
+rate, 0.3 bin of residual). The failing channels did not suffer a false lock of the transition
+detector or a wrong rotation, because the frame sync stand-in applies the true rotation. They
+carried 0.0011 to 0.0018 cycle per symbol of frequency error past the UW.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point (old behaviour)
+     - Channel 4, D = 60
+     - Channel 6, D = 100
+   * - Hold
+     - D + 928, UW symbol 36, 0.00109 cycle per symbol
+     - none, the UW is found at tracked symbol 84
+   * - Frequency error at the end of the UW
+     - 0.00109 cycle per symbol
+     - 0.00183 cycle per symbol
+   * - Phase error, mean over the UW and at its end
+     - 23.1 and 33.7 degrees
+     - 28.8 and 51.4 degrees
+   * - Phase error after the frame sync preset
+     - 14 degrees
+     - 23 degrees
+   * - End of the entry gear
+     - 9 degrees, frequency unchanged
+     - 26 degrees, frequency unchanged
+   * - End of the recover gear
+     - 31 degrees, 0.00105 cycle per symbol
+     - 31 degrees, 0.0015 cycle per symbol
+   * - Track gear
+     - 45 to 63 degrees, 161 lock drops
+     - 31 to 45 degrees and rising, 94 lock drops
+
+The entry gear has no integrator and the recover gear's integrator has a time constant of about
+256 symbols, so the frequency error reaches the track gear almost untouched. There the static
+phase error is the frequency error over 0.0028 cycle per symbol, which is already 23 degrees for
+0.0011. Noise and the data push it past 40 degrees, where the plain detector fades, and the loop
+drifts towards the neighbouring lock point at 90 degrees. The 58 to 70 degrees seen at the end of
+the payload are that drift. On channel 6 the preamble detector also ran on 8 UW chips in the
+pull-in gear and raised the error from 0.0011 to 0.0017 cycle per symbol before ``data_seen``
+switched it to decisions.
+
+We fixed it in three steps, each applied only where it is needed:
+
+* Before the UW the data score stops the loop at the first UW chip and holds it for good from the
+  symbol after ``data_seen`` (see Carrier). The UW then never moves the loop, and the UW
+  correlation sees an NCO at a fixed frequency, so its residual angle is the phase error at the
+  middle of the held span.
+* The load sets ``carrier.loaded``. A burst that reaches the UW without it runs the entry gear with
+  a frequency gain of 2\ :sup:`1` and the recover gear with 2\ :sup:`-1` up to symbol 191 after
+  the UW, instead of none and 2\ :sup:`-2` up to symbol 95.
+* Frame sync is unchanged. The header therefore starts with the phase walk from the middle of the
+  held span to the end of the UW, which the entry gear pulls in while its integrator takes out the
+  frequency error.
+
+With a frequency gain of 2\ :sup:`1` the entry gear is a second-order loop with a damping of
+about 0.7 and a natural frequency of about 0.05 radian per symbol, so it removes most of an error
+of 0.0023 cycle per symbol within its 32 symbols. The longer recover gear keeps the transition
+detector, which holds up to 90 degrees, until the frequency error is small enough for the track
+gear. Bursts with the load keep the gains of the table above exactly.
 
 Amplitude, lock and Es/N0
 -------------------------
@@ -401,7 +481,9 @@ Context
    * - ``carrier.previous_half_i``, ``carrier.previous_sign_i``, ``carrier.previous_sign_q``
      - I(tau+2) and the decisions of the last symbol, for the transition detector
    * - ``carrier.data_score``, ``carrier.data_seen``
-     - Evidence that the preamble has ended before the UW, and the switch to decisions
+     - Evidence that the preamble has ended before the UW, and the hold it starts
+   * - ``carrier.loaded``
+     - The preamble estimate was loaded, which selects the gains after the UW
 
 On a ``first`` issue the timing and carrier sections are cleared and filled from ``init``, and
 ``uw_found`` is read as clear because the frame sync section is not valid yet. A ``flush`` issue
