@@ -1,7 +1,8 @@
-// Demodulator invariants: issue spacing, one symbol per channel, fixed latency and pass-through
+// Demodulator invariants: issue spacing, one symbol per channel, fixed latency, pass-through and the late hold
 
 module sw_demod_chk
   import sw_pkg::*;
+  import sw_demod_pkg::SymbolCountWidth, sw_demod_pkg::LoadSymbol;
   import sw_ctx_pkg::*;
 #(
     parameter int unsigned NumChannels = 32,
@@ -101,6 +102,17 @@ module sw_demod_chk
       issue_ctx_i, Latency
   ))
   else $error("flush record changed");
+
+  // Once data_seen is set the loop frequency holds until the UW, unless the preamble load lands
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i && !symbol_i.first && $past(
+      issue_ctx_i.carrier.data_seen && !issue_ctx_i.fsync.uw_found &&
+          issue_ctx_i.carrier.symbol_count != SymbolCountWidth'(LoadSymbol),
+      Latency
+  ) |-> symbol_i.ctx.carrier.freq == $past(
+      issue_ctx_i.carrier.freq, Latency
+  ))
+  else $error("loop frequency moved after data_seen");
 
   // Record FIFO and interpolant sequence
   assert property (@(posedge clk_i) disable iff (!rst_ni) entry_push_i |-> entry_ready_i)

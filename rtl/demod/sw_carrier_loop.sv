@@ -1,8 +1,9 @@
 // Decision-directed OQPSK Costas loop with a proportional-integral filter in power-of-two
 // gears, on the known preamble symbols until the UW. Two preamble blocks and the loop's own
 // corrections give a frequency estimate, which is loaded with a matching phase early in the
-// hold. After the UW a detector that uses only the rail transitions pulls in large phase errors
-// before the plain one takes over.
+// hold. A late detection holds the loop from the first UW chip instead. After the UW a detector
+// that uses only the rail transitions pulls in large phase errors, with its own integrator when
+// the load was missed, before the plain one takes over.
 
 module sw_carrier_loop
   import sw_pkg::*;
@@ -25,6 +26,8 @@ module sw_carrier_loop
     input  logic                               data_seen_i,
     output logic        [  DataScoreWidth-1:0] data_score_o,
     output logic                               data_seen_o,
+    input  logic                               loaded_i,
+    output logic                               loaded_o,
     output logic        [        NcoWidth-1:0] phase_o,
     output logic signed [       FreqWidth-1:0] freq_o,
 
@@ -89,6 +92,9 @@ module sw_carrier_loop
   logic signed [CorrectionWidth-1:0] correction_partial;
   logic [LevelWidth-1:0] clean_level;
   logic block_clean;
+  logic off_preamble;
+
+  assign off_preamble = measure.interp[1].i[InterpWidth-1] || measure.interp[3].q[InterpWidth-1];
 
   // Loop gear from the symbol's place in the burst
   function automatic gear_e select_gear();
@@ -96,10 +102,16 @@ module sw_carrier_loop
       if (track_count_i < MomentCountWidth'(EntryGearSymbols)) begin
         return GearEntry;
       end
-      return (track_count_i < MomentCountWidth'(TrackGearSymbols)) ? GearRecover : GearTrack;
+      if (loaded_i) begin
+        return (track_count_i < MomentCountWidth'(TrackGearSymbols)) ? GearRecover : GearTrack;
+      end
+      return (track_count_i < MomentCountWidth'(LateTrackGearSymbols)) ? GearRecover : GearTrack;
     end else if (symbol_count_i == SymbolCountWidth'(LoadSymbol)) begin
       return GearLoad;
-    end else if (since_detect_i >= FreezeCountWidth'(FreezeSamples)) begin
+    end else if (data_seen_i || since_detect_i >= FreezeCountWidth'(FreezeSamples)) begin
+      return GearHold;
+    end else if (symbol_count_i >= SymbolCountWidth'(PhaseGearSymbols) &&
+                 (off_preamble || data_score_i != '0)) begin
       return GearHold;
     end else if (symbol_count_i == '0) begin
       return GearInit;
@@ -142,7 +154,7 @@ module sw_carrier_loop
       gear[0] <= select_gear();
       if (select_gear() inside {GearEntry, GearRecover}) begin
         error <= transition_error(tau, half.q[InterpWidth-1]);
-      end else if (uw_found_i || data_seen_i) begin
+      end else if (uw_found_i) begin
         error <= (tau.i[InterpWidth-1] ? -ErrorWidth'(tau.q) : ErrorWidth'(tau.q)) -
             (half.q[InterpWidth-1] ? -ErrorWidth'(half.i) : ErrorWidth'(half.i));
       end else begin
@@ -212,28 +224,30 @@ module sw_carrier_loop
   // Filter and NCO update, and the estimate's phase turn three stages later
   always_ff @(posedge clk_i) begin
     if (valid[1]) begin
+      loaded_o  <= loaded_i;
       loop_step <= phase_step(gear[1], quadrant[1]);
-      phase_o <= phase_tau_i + phase_step(gear[1], quadrant[1]);
+      phase_o   <= phase_tau_i + phase_step(gear[1], quadrant[1]);
       unique case (gear[1])
         GearPull: freq_o <= add_saturate(freq_i, gain(norm_error, PullGearKi));
         GearSettle: freq_o <= add_saturate(freq_i, gain(norm_error, SettleGearKi));
-        GearRecover: freq_o <= add_saturate(freq_i, gain(norm_error, RecoverGearKi));
+        GearEntry:
+        freq_o <= loaded_i ? freq_i : add_saturate(freq_i, gain(norm_error, LateEntryKi));
+        GearRecover:
+        freq_o <= add_saturate(freq_i, gain(norm_error, loaded_i ? RecoverGearKi : LateRecoverKi));
         GearTrack: freq_o <= add_saturate(freq_i, gain(norm_error, TrackGearKi));
         default: freq_o <= freq_i;
       endcase
     end else if (valid[LoadStages-1] && gear[LoadStages-1] == GearLoad && block_clean) begin
-      phase_o <= phase_tau_i + turn;
-      freq_o  <= estimate;
+      phase_o  <= phase_tau_i + turn;
+      freq_o   <= estimate;
+      loaded_o <= 1'b1;
     end
   end
 
-  // Data score. A late detection runs the loop into the UW before the hold, where the known
-  // preamble symbols would pull it off, so we switch to decisions once the score says the
-  // preamble has ended. A false switch on the preamble is harmless because the two detectors
-  // agree there wherever the decisions are right.
+  // Data score. A late detection runs the loop into the UW before the hold at D + 928, where
+  // the known preamble symbols are wrong. From symbol 16 a symbol off the preamble point, or
+  // one after it while the score is up, holds the loop, and data_seen holds it until the UW.
   always_ff @(posedge clk_i) begin
-    logic off_preamble;
-    off_preamble = measure.interp[1].i[InterpWidth-1] || measure.interp[3].q[InterpWidth-1];
     if (measure.valid) begin
       if (uw_found_i || symbol_count_i < SymbolCountWidth'(PhaseGearSymbols)) begin
         data_score_o <= data_score_i;

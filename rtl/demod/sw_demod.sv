@@ -117,6 +117,7 @@ module sw_demod
   logic signed [MomentCrossWidth-1:0] moment_cross;
   logic [DataScoreWidth-1:0] data_score;
   logic data_seen;
+  logic loaded;
 
   sw_demod_interp_if filtered ();
   sw_demod_interp_if interp ();
@@ -344,6 +345,8 @@ module sw_demod
       .data_seen_i   (entry.ctx.carrier.data_seen),
       .data_score_o  (data_score),
       .data_seen_o   (data_seen),
+      .loaded_i      (entry.ctx.carrier.loaded),
+      .loaded_o      (loaded),
       .phase_o       (loop_phase),
       .freq_o        (loop_freq),
 
@@ -471,6 +474,7 @@ module sw_demod
         record.ctx.carrier.isi_power = isi_power;
         record.ctx.carrier.data_score = data_score;
         record.ctx.carrier.data_seen = data_seen;
+        record.ctx.carrier.loaded = loaded;
       end
       symbol.channel <= entry.channel;
       symbol.symbol  <= record;

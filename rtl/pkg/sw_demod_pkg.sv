@@ -43,9 +43,10 @@ package sw_demod_pkg;
   localparam int unsigned FreezeCountWidth = 16;
   localparam int unsigned EntryGearSymbols = 32;
   localparam int unsigned TrackGearSymbols = 96;
+  localparam int unsigned LateTrackGearSymbols = 192;
 
   // Data evidence before the UW. A symbol whose decisions leave the preamble point adds
-  // DataScoreUp, any other takes 1 off, and the loop turns decision-directed at DataScoreLimit.
+  // DataScoreUp, any other takes 1 off, and the loop holds from DataScoreLimit until the UW.
   localparam int unsigned DataScoreWidth = 4;
   localparam int unsigned DataScoreUp = 2;
   localparam int unsigned DataScoreLimit = 8;
@@ -77,6 +78,9 @@ package sw_demod_pkg;
   localparam int EntryGearKp = 6;
   localparam int RecoverGearKp = 6;
   localparam int RecoverGearKi = -2;
+  // Frequency gains after the UW for a burst that missed the preamble load
+  localparam int LateEntryKi = 1;
+  localparam int LateRecoverKi = -1;
   localparam int TrackGearKp = 3;
   localparam int TrackGearKi = -3;
   localparam int TimingKp = 5;
@@ -129,6 +133,7 @@ package sw_demod_pkg;
     logic [MomentSquareWidth-1:0] isi_power;
     logic [DataScoreWidth-1:0] data_score;
     logic data_seen;
+    logic loaded;
   } carrier_ctx_t;
 
   // Position of the leading one, 0 for a zero input
