@@ -18,6 +18,8 @@ TRACK_START = 544
 ENTRY_SYMBOLS = 32
 SWEEP_BURSTS = 128
 SWEEP_ESN0 = (12.0, 16.0, 20.0, 24.0)
+LATE_SWEEP_DETECT = (0, 8, 16, 24, 32, 40, 50, 60, 70, 80, 90, 100, 105, 110, 115, 119)
+LATE_SWEEP_ESN0 = (None, 10.0)
 UW_PATTERNS = [
     'ab21157a2776f66a70887c31234cdbab',
     '464fde2cc82c35abc31fc5fc440d9f44',
@@ -216,6 +218,34 @@ def sweep_configs(rng, channels, first):
     return configs
 
 
+def late_sweep_bursts():
+    """Detection points from the preamble start to the last one whose UW is still found, noise-free
+    and at 10 dB, at both edges of the range with the FFT residual of either sign."""
+    bursts = []
+    for esn0 in LATE_SWEEP_ESN0:
+        for index, detect in enumerate(LATE_SWEEP_DETECT):
+            for sign in (1, -1):
+                residual = 0.0023 * sign * (1 if index % 2 == 0 else -1)
+                bursts.append(dict(esn0=esn0, freq=0.125 * sign, residual=residual,
+                                   detect_symbols=detect))
+    return bursts
+
+
+def late_sweep_configs(rng, roles):
+    configs = []
+    for role in roles:
+        config = draw_config(
+            rng,
+            data_symbols=lambda: int(rng.integers(300, 400)),
+            freq=lambda: 0.125,
+            esn0=lambda: 10.0,
+            detect_symbols=lambda: 0,
+        )
+        config.update(role)
+        configs.append(config)
+    return configs
+
+
 def write_set(rng, configs, directory, prefix):
     with open(os.path.join(directory, f'{prefix}channels.txt'), 'w') as index:
         index.write(f'{len(configs)}\n')
@@ -260,6 +290,15 @@ def main():
     for index in range(SWEEP_BURSTS // args.channels):
         configs = sweep_configs(rng, args.channels, index * args.channels)
         write_set(rng, configs, args.out, f'sweep{index}_')
+
+    # A separate generator keeps the vectors of the other sets as they were
+    late_rng = np.random.default_rng(args.seed + 1)
+    bursts = late_sweep_bursts()
+    for index in range(0, len(bursts), args.channels):
+        roles = bursts[index:index + args.channels]
+        roles += roles[:args.channels - len(roles)]
+        configs = late_sweep_configs(late_rng, roles)
+        write_set(late_rng, configs, args.out, f'latesweep{index // args.channels}_')
 
 
 if __name__ == '__main__':

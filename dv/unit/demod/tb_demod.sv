@@ -24,6 +24,7 @@ module tb_demod #(
   localparam int PreambleSymbols = 256;
   localparam longint ReportFreqLimit = 64'd83886;  // 0.5 % of the symbol rate
   localparam real UwPhaseLimit = 45.0;  // degrees from the nearest rotation
+  localparam int GearPoints[3] = '{1, 32, 96};
 
   typedef struct {
     longint samples;
@@ -89,6 +90,11 @@ module tb_demod #(
     longint uw_first_error;
     longint uw_error_sum;
     int uw_error_count;
+    bit seen_hold;
+    int seen_count;
+    longint seen_phase;
+    longint gear_phase[3];
+    longint gear_freq[3];
   } result_t;
 
   logic clk;
@@ -107,6 +113,8 @@ module tb_demod #(
   symbol_t together[$];
   bit recording_alone;
   bit late_set;
+  bit esn0_checked = 1'b1;
+  int trace_channel = -1;
 
   sw_issue_if #(.NumChannels(NumChannels)) issue ();
   sw_symbol_if #(.NumChannels(NumChannels)) symbol ();
@@ -348,6 +356,13 @@ module tb_demod #(
     if (state[channel].records == 1) state[channel].ctx.fsync.uw_found = 1'b0;
     tau = longint'(record.tau_position) - (cfg[channel].base_offset << 16);
 
+    // The loop holds from the symbol after data_seen is set
+    if (!state[channel].found && record.ctx.carrier.data_seen && !result[channel].seen_hold) begin
+      result[channel].seen_hold  = 1'b1;
+      result[channel].seen_count = int'(record.ctx.carrier.symbol_count);
+      result[channel].seen_phase = phase_error(channel, record, tau);
+    end
+
     if (!state[channel].found && int'(record.ctx.carrier.symbol_count) == LoadRecord) begin
       result[channel].hold_seen = 1'b1;
       result[channel].hold_freq_error = cfg[channel].coarse + longint'(record.ctx.carrier.freq) -
@@ -355,8 +370,24 @@ module tb_demod #(
       result[channel].hold_phase_error = phase_error(channel, record, tau);
     end
 
+    if (trace_channel == channel) begin
+      $display("trace %0d: count %0d found %0d seen %0d score %0d since_uw %0d phase %.1f freq %.2e",
+               channel, record.ctx.carrier.symbol_count, state[channel].found,
+               record.ctx.carrier.data_seen, record.ctx.carrier.data_score,
+               record.ctx.carrier.moment_count,
+               real'(phase_error(channel, record, tau)) * 360.0 / 16777216.0,
+               real'(cfg[channel].coarse + longint'(record.ctx.carrier.freq) - cfg[channel].freq) / 16777216.0);
+    end
     if (state[channel].found) begin
       n = state[channel].symbol;
+      // Phase and frequency after the preset, and at the ends of the entry and recover gears
+      for (int point = 0; point < 3; point++) begin
+        if (int'(record.ctx.carrier.moment_count) == GearPoints[point]) begin
+          result[channel].gear_phase[point] = phase_error(channel, record, tau);
+          result[channel].gear_freq[point] = cfg[channel].coarse +
+              longint'(record.ctx.carrier.freq) - cfg[channel].freq;
+        end
+      end
       if (n - cfg[channel].data_start >= PullStart && n - cfg[channel].data_start < PullEnd) begin
         real degrees;
         degrees = real'(phase_error(channel, record, tau)) * 360.0 / 16777216.0;
@@ -523,9 +554,15 @@ module tb_demod #(
       run_sweep();
       $finish;
     end
+    void'($value$plusargs("trace=%d", trace_channel));
     if ($test$plusargs("late_detection")) begin
       reset_dut(4);
       run_late();
+      $finish;
+    end
+    if ($test$plusargs("late_sweep")) begin
+      reset_dut(4);
+      run_late_sweep();
       $finish;
     end
     load_vectors("");
@@ -629,6 +666,36 @@ module tb_demod #(
     end
   endtask
 
+  // Detection points over the whole preamble, noise-free and at 10 dB
+  task automatic run_late_sweep();
+    int sets;
+    int earlier;
+    int failed;
+    sets = 0;
+    failed = 0;
+    late_set = 1'b1;
+    // The sweep is about lock, the Es/N0 reading at the edge of the range has its own sweep
+    esn0_checked = 1'b0;
+    while (vectors_exist($sformatf("latesweep%0d_", sets))) begin
+      load_vectors($sformatf("latesweep%0d_", sets));
+      for (int channel = 0; channel < NumChannels; channel++) start_channel(channel);
+      drive(20000000);
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        earlier = failures;
+        check_channel(channel);
+        if (failures != earlier) failed++;
+      end
+      sets++;
+    end
+    if (sets == 0) fail("no late sweep vectors");
+    $display("late sweep: %0d bursts, %0d failed", sets * NumChannels, failed);
+    if (failures == 0) begin
+      $display("PASS demod late sweep, %0d channels", NumChannels);
+    end else begin
+      $display("FAIL demod late sweep, %0d errors", failures);
+    end
+  endtask
+
   // Es/N0 sweep at the edge of the range, with the spread per level
   task automatic run_sweep();
     int total[int];
@@ -708,6 +775,19 @@ module tb_demod #(
              real'(result[channel].hold_freq_error) / 16777216.0,
              result[channel].uw_symbol_count, real'(result[channel].uw_freq_error) / 16777216.0, degrees,
              real'(result[channel].uw_phase_error) * 360.0 / 16777216.0);
+    if (result[channel].seen_hold && result[channel].seen_count <= LoadSymbol - 1) begin
+      $display("channel %0d: held from tracked symbol %0d, phase walk %.1f degrees to the UW end",
+               channel, result[channel].seen_count,
+               real'(wrap_cycle(result[channel].uw_phase_error - result[channel].seen_phase)) *
+               360.0 / 16777216.0);
+    end
+    $display("channel %0d: after the preset %.1f degrees %.2e cycle/symbol, after the entry gear %.1f degrees %.2e, after the recover gear %.1f degrees %.2e",
+             channel, real'(result[channel].gear_phase[0]) * 360.0 / 16777216.0,
+             real'(result[channel].gear_freq[0]) / 16777216.0,
+             real'(result[channel].gear_phase[1]) * 360.0 / 16777216.0,
+             real'(result[channel].gear_freq[1]) / 16777216.0,
+             real'(result[channel].gear_phase[2]) * 360.0 / 16777216.0,
+             real'(result[channel].gear_freq[2]) / 16777216.0);
     if (!result[channel].uw_reached) begin
       fail($sformatf("channel %0d never reached the UW", channel));
       return;
@@ -763,6 +843,8 @@ module tb_demod #(
     end
     if (!result[channel].esn0_seen) begin
       fail($sformatf("channel %0d no Es/N0", channel));
+    end else if (!esn0_checked) begin
+      return;
     end else if (cfg[channel].esn0 < 0 || cfg[channel].esn0 > 80) begin
       if (result[channel].esn0 < EsN0Floor)
         fail($sformatf("channel %0d Es/N0 %0d below 18 dB", channel, result[channel].esn0));
