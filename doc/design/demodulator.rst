@@ -344,6 +344,14 @@ of 0.0023 cycle per symbol within its 32 symbols. The longer recover gear keeps 
 detector, which holds up to 90 degrees, until the frequency error is small enough for the track
 gear. Bursts with the load keep the gains of the table above exactly.
 
+The walk from the start of the hold to the end of the UW is the held frequency error times the
+held symbols. The largest we measured is 50.0 degrees, at 10 dB with detection 100 symbols into
+the preamble and the hold from tracked symbol 27 (``make unit-demod`` with ``+late_sweep``, see
+Verification). At 6 dB the late-detection run reaches 43.2 degrees. For comparison, the FFT's
+worst residual of 0.0023 cycle per symbol held over the whole 64-symbol UW gives 53 degrees.
+Frame sync removes the mean of that walk, so the header starts with about half of it (up to 33.1
+degrees in the sweep).
+
 Amplitude, lock and Es/N0
 -------------------------
 
@@ -594,19 +602,78 @@ is random between the preamble start and 110 symbols into it, at 6 to 12 dB and 
    * - Phase at the UW (third set), from the nearest quarter cycle
      - 45 degrees
 
-The late-detection run fails, and is a known issue. It is started with::
+The late-detection run is started with::
 
   make unit-demod BUILD=small SEED=11 \
     SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +late_detection"
 
-Every channel reaches the UW within the limits above, with frequency errors of 1.5e-5 to 1.8e-3
-cycle per symbol and a mean phase over the UW of 1.5 to 28.8 degrees from a rotation. The two
-channels with detection 0 symbols and the two with 30 symbols into the preamble then pass every
-check. After the UW, channels 4 (+0.125, detection at 60 symbols) and 6 (+0.125, detection at 100
-symbols) do not recover. They start with 1.1e-3 and 1.8e-3 cycle per symbol of frequency error,
-make 175 and 183 decision errors in about 720 bits, and lose lock. Channel 6 sits at a mean phase
-error of 45 degrees over data symbols 64 to 191, and channel 7 at 14.2 degrees against the limit of
-10.
+and passes. The testbench prints the phase and frequency error after the frame sync preset and
+at the ends of the entry and recover gears. The channels with detection at 0 and 30 symbols get
+the load (channel 3 only just, with 7 UW symbols in block B) and behave as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - D (symbols)
+     - Frequency error at the UW (cycle per symbol)
+     - Walk from the hold to the UW end
+     - After the preset
+     - After the entry gear
+     - After the recover gear
+     - Mean phase error, data symbols 64 to 191
+   * - 4
+     - 60
+     - 1.44e-3
+     - 31.6 degrees
+     - 17.5 degrees, 1.44e-3
+     - 8.3 degrees, -1.4e-4
+     - -0.4 degrees, -2.9e-4
+     - not checked (UW after symbol 97)
+   * - 5
+     - 60
+     - -4.45e-4
+     - -9.1 degrees
+     - -5.3 degrees, -4.5e-4
+     - -6.2 degrees, 0
+     - 5.7 degrees, 1.1e-4
+     - not checked (UW after symbol 97)
+   * - 6
+     - 100
+     - 2.07e-3
+     - 43.2 degrees
+     - 25.3 degrees, 2.07e-3
+     - 30.8 degrees, 9.0e-4
+     - 1.2 degrees, -7.9e-5
+     - 9.9 degrees
+   * - 7
+     - 100
+     - -1.98e-3
+     - -41.4 degrees
+     - -23.9 degrees, -1.98e-3
+     - -16.2 degrees, -8.3e-4
+     - -17.5 degrees, -5.1e-4
+     - 8.2 degrees
+
+Channels 6 and 7 pass the phase check with little margin. Both carry about 0.002 cycle per symbol
+into the header, which is close to the largest error this path has to take out at 6 dB.
+
+A fourth set, run with ``+late_sweep``, covers the detection points of the Tracking section of
+the Interface page. It has 64 bursts at 0.125 of the symbol rate, noise-free and at 10 dB, with
+detection at 0, 8, 16, 24, 32, 40, 50, 60, 70, 80, 90, 100, 105, 110, 115 and 119 symbols into
+the preamble, at both edges of the range and with the FFT residual of 0.3 bin of either sign. It
+applies the checks of the third set except the Es/N0 reading, which has its own sweep at the edge
+of the range. It is started with::
+
+  make unit-demod BUILD=small SEED=11 \
+    SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +late_sweep"
+
+Every burst passes. The noise-free bursts make one decision error in all. At 10 dB the bursts
+make up to 14 errors (the reference receiver makes 5 on that burst), and the closest to its limit
+makes 12 against 13. The largest mean
+phase error over data symbols 64 to 191 is 3.2 degrees noise-free and 7.1 degrees at 10 dB. The
+frequency error at the UW reaches 0.0024 cycle per symbol, and the phase walk from the hold to the
+end of the UW reaches 50.0 degrees.
 
 ``make unit-demod BUILD=small SEED=11`` passes, as does the large build. At 4 dB the error count
 sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. In

@@ -253,8 +253,9 @@ still turns the phase by the error times the 32 symbols from the middle of the U
 header symbol. This holds for a late detection too. There the carrier loop stops updating at the
 first UW chip that leaves the preamble point and holds from then on, so the correlation is taken
 at a fixed frequency and theta is the phase error at the middle of the UW. With the FFT's residual
-of up to 0.0023 cycle per symbol the header then starts up to 27 degrees off, and the
-demodulator's entry gear takes that out (see the demodulator page, Late detection).
+of up to 0.0023 cycle per symbol the header then starts up to about 30 degrees off (33.1 degrees at
+most in the demodulator's late sweep), and the demodulator's entry gear takes that out (see the
+demodulator page, Late detection).
 
 We rely on three properties of the demodulator. Before the UW the timing runs at exactly 4
 samples per symbol, so the candidate's tau is the confirming tau minus 4 samples. The stored
