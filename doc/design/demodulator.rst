@@ -88,13 +88,15 @@ two rules until the UW is found:
 * A symbol whose context score is 8 or more sets ``carrier.data_seen``, and the loop holds from
   the next symbol until the UW is found.
 
-On the preamble only noise moves a decision (in about one symbol in nine at 4 dB), so the score
-stays near zero. The first rule then skips about a third of the updates at 4 dB and a few percent
-at 10 dB. That slows the loop a little. The skipped symbols do not bias it, because both rails
-are skipped alike and their noise terms cancel in the error. UW chips leave the preamble point in three symbols out of four, so
-the loop stops at the first such chip and holds for good within about 7 UW symbols. A false
-``data_seen`` on the preamble only stops the loop early. The preamble estimate is still loaded,
-because it does not rely on the loop having settled.
+The load on symbol 97 goes ahead under both rules when block B is clean. On the preamble only
+noise moves a decision (in about one symbol in nine at 4 dB), so the score stays near zero. From
+that error rate we expect the first rule to skip about a third of the updates at 4 dB and well
+under one percent at 10 dB. That slows the loop a little. The skipped symbols do not bias it,
+because both rails are skipped alike and their noise terms cancel in the error. UW chips leave
+the preamble point in three symbols out of four, so the loop stops at the first such chip and
+holds for good within about 7 UW symbols. A false ``data_seen`` on the preamble only stops the
+loop early. The preamble estimate is still loaded, because it does not rely on the loop having
+settled.
 
 .. list-table::
    :header-rows: 1
@@ -121,7 +123,8 @@ because it does not rely on the loop having settled.
      - 2\ :sup:`-2`
    * - Hold
      - from symbol 96 (the first at or past D + 928 samples), or from the symbol after
-       ``data_seen`` is set if that comes first, until the UW is found
+       ``data_seen`` is set if that comes first, until the UW is found, and any earlier symbol
+       from 16 on that the data score stops
      - none, the phase still advances
      - none
    * - Load
@@ -244,10 +247,10 @@ loading it could put f a whole FFT bin off. We therefore load only when block B 
   NCO touched, so the rotation and residual angle from frame sync stay as they are.
 
 When the load is skipped the loop keeps the frequency its integrator reached before the hold, and
-``carrier.loaded`` stays clear for the rest of the burst (see Late detection). A block B that runs only a few symbols into the UW can still pass the
-test. Over the four UW patterns the worst noise-free angle error of a block that passes is 8.7
-degrees (pattern 0 with 6 or 7 UW symbols in the block), which puts f 3.8e-4 cycle per symbol
-(0.05 bin) off.
+``carrier.loaded`` stays clear for the rest of the burst (see Late detection). A block B that
+runs only a few symbols into the UW can still pass the test. Over the four UW patterns the worst
+noise-free angle error of a block that passes is 8.7 degrees (pattern 0 with 6 or 7 UW symbols in
+the block), which puts f 3.8e-4 cycle per symbol (0.05 bin) off.
 
 Frame sync then adds the residual angle of the UW correlation to the NCO, so the header starts
 with the correlation's own phase error, and the entry gear has to pull in only that.
@@ -271,7 +274,8 @@ detector returns in the track gear because it has the lower phase jitter near lo
 
 The entry gear has no integrator, so a large starting error does not wind the frequency up while
 the phase comes back. The recover gear then takes out the frequency error the preamble estimate
-left. A burst without the load needs more than that, and its gears are described next. In the unit test at 6 dB a kick of 40 degrees at the UW is down to a mean of 3.5 to 6.6
+left. A burst without the load needs more than that, and its gears are described under Late
+detection. In the unit test at 6 dB a kick of 40 degrees at the UW is down to a mean of 3.5 to 6.6
 degrees over data symbols 64 to 191.
 
 Late detection
@@ -609,7 +613,8 @@ The late-detection run is started with::
 
 and passes. The testbench prints the phase and frequency error after the frame sync preset and
 at the ends of the entry and recover gears. The channels with detection at 0 and 30 symbols get
-the load (channel 3 only just, with 7 UW symbols in block B) and behave as before.
+the load (block B of the latter ends with 7 UW symbols and still passes the clean test) and keep
+their frequency through the entry gear as before.
 
 .. list-table::
    :header-rows: 1
