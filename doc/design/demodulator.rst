@@ -660,6 +660,7 @@ their frequency through the entry gear as before.
      - -17.5 degrees, -5.1e-4
      - 8.2 degrees
 
+The large build passes the same run with ``BUILD=large``, its 24 random channels included.
 Channels 6 and 7 pass the phase check with little margin. Both carry about 0.002 cycle per symbol
 into the header, which is close to the largest error this path has to take out at 6 dB.
 
@@ -679,6 +680,16 @@ makes 12 against 13. The largest mean
 phase error over data symbols 64 to 191 is 3.2 degrees noise-free and 7.1 degrees at 10 dB. The
 frequency error at the UW reaches 0.0024 cycle per symbol, and the phase walk from the hold to the
 end of the UW reaches 50.0 degrees.
+
+The large build draws its 64 bursts differently, and there one burst fails, which is a known
+issue. At 10 dB with detection 119 symbols into the preamble it makes 28 decision errors against a
+limit of 16 (the reference receiver makes 5), without losing lock. The other 63 pass, with at
+most 2 errors noise-free and a phase walk of up to 48.7 degrees. At that detection point the UW
+starts on the second tracked symbol, so its first 15 chips pass through the phase gear, which
+still uses the preamble symbols and moves the phase at random before the data score starts at
+symbol 16. The mean phase over the UW is then no longer the phase at its middle, and this burst
+starts the header 38 degrees off with 0.0023 cycle per symbol and is still 39 degrees off after
+the entry gear. The large build's sweep is started like the small one, with ``BUILD=large``.
 
 ``make unit-demod BUILD=small SEED=11`` passes, as does the large build. At 4 dB the error count
 sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. In
