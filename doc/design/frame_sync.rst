@@ -425,7 +425,5 @@ a wrong header.
 
 At the top level ``make top-toa_rms BUILD=small SEED=11`` gives a TOA RMS error of 0.99/64
 symbol at 10 dB and 1.40/64 at 6 dB over 64 bursts each, against limits of 1.43 and 2.27, and
-every burst of that test reports ``ok``. The figures were 1.05 and 1.34 before the data-score
-rule of the carrier loop, which changes the loop's path on the preamble wherever noise moves a
-decision. The unit has not yet been through static timing
+every burst of that test reports ``ok``. The unit has not yet been through static timing
 analysis.
