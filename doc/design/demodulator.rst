@@ -80,15 +80,27 @@ symbols (I = Q = +1) instead of the decisions. That leaves one lock point instea
 decision errors at 4 dB, and it widens the pull-in range fourfold. Since the amplitude varies by 8
 to 1 and the starting phase is random, the loop runs in gears counted in tracked symbols.
 
-A detection late in the preamble runs the loop into the UW before the hold, and there the known
-symbols are wrong and pull the frequency off. From symbol 16 on we therefore keep a data score
-(``carrier.data_score``). A symbol with either decision away from the preamble point adds 2 and any
-other symbol takes 1 off, with the score held between 0 and 15. Once it reaches 8,
-``carrier.data_seen`` is set and the loop uses its decisions until the UW. On the preamble only
-noise moves a decision (in about one symbol in nine at 4 dB), so the score stays near zero. UW
-chips leave the preamble point in three symbols out of four, so the score reaches 8 within about 7
-UW symbols. A false switch on the preamble does little harm, because both detectors give the same
-error wherever the decisions are right.
+A detection late in the preamble runs the loop into the UW before the hold at D + 928. On UW
+chips the known symbols are wrong, so the preamble detector gives an error of random sign, the
+phase wanders and the pull-in gear winds its integrator up. From symbol 16 on we therefore keep a
+data score (``carrier.data_score``). A symbol with either decision away from the preamble point
+adds 2 and any other symbol takes 1 off, with the score held between 0 and 15. The score drives
+two rules until the UW is found:
+
+* From symbol 16 on, a symbol updates the loop only when both its own decisions sit on the
+  preamble point and the score in its context is 0. Any other symbol is treated as a hold symbol.
+* A symbol whose context score is 8 or more sets ``carrier.data_seen``, and the loop holds from
+  the next symbol until the UW is found.
+
+The load on symbol 97 goes ahead under both rules when block B is clean. On the preamble only
+noise moves a decision (in about one symbol in nine at 4 dB), so the score stays near zero. From
+that error rate we expect the first rule to skip about a third of the updates at 4 dB and well
+under one percent at 10 dB. That slows the loop a little. The skipped symbols do not bias it,
+because both rails are skipped alike and their noise terms cancel in the error. UW chips leave
+the preamble point in three symbols out of four, so the loop stops at the first such chip and
+holds for good within about 7 UW symbols. A false ``data_seen`` on the preamble only stops the
+loop early. The preamble estimate is still loaded, because it does not rely on the loop having
+settled.
 
 .. list-table::
    :header-rows: 1
@@ -114,7 +126,9 @@ error wherever the decisions are right.
      - 2\ :sup:`4`
      - 2\ :sup:`-2`
    * - Hold
-     - from symbol 96 (the first at or past D + 928 samples) until the UW is found
+     - from symbol 96 (the first at or past D + 928 samples), or from the symbol after
+       ``data_seen`` is set if that comes first, until the UW is found, and any earlier symbol
+       from 16 on that the data score stops
      - none, the phase still advances
      - none
    * - Load
@@ -124,11 +138,11 @@ error wherever the decisions are right.
    * - Entry
      - the first 32 symbols after the UW, transition detector
      - 2\ :sup:`6`
-     - none
+     - none, or 2\ :sup:`1` without the load
    * - Recover
-     - symbols 32 to 95 after the UW, transition detector
+     - symbols 32 to 95 after the UW, or 32 to 191 without the load, transition detector
      - 2\ :sup:`6`
-     - 2\ :sup:`-2`
+     - 2\ :sup:`-2`, or 2\ :sup:`-1` without the load
    * - Track
      - the rest of the burst
      - 2\ :sup:`3`
@@ -236,12 +250,11 @@ loading it could put f a whole FFT bin off. We therefore load only when block B 
   preamble the UW is found before symbol 97, and then neither block angle is requested nor the
   NCO touched, so the rotation and residual angle from frame sync stay as they are.
 
-When the load is skipped the loop keeps the frequency its integrator reached in the settle gear
-and holds it from D + 928 like any other hold. Late detection also shortens the walk from the
-hold to the end of the UW. A block B that runs only a few symbols into the UW can still pass the
-test. Over the four UW patterns the worst noise-free angle error of a block that passes is 8.7
-degrees (pattern 0 with 6 or 7 UW symbols in the block), which puts f 3.8e-4 cycle per symbol
-(0.05 bin) off.
+When the load is skipped the loop keeps the frequency its integrator reached before the hold, and
+``carrier.loaded`` stays clear for the rest of the burst (see Late detection). A block B that
+runs only a few symbols into the UW can still pass the test. Over the four UW patterns the worst
+noise-free angle error of a block that passes is 8.7 degrees (pattern 0 with 6 or 7 UW symbols in
+the block), which puts f 3.8e-4 cycle per symbol (0.05 bin) off.
 
 Frame sync then adds the residual angle of the UW correlation to the NCO, so the header starts
 with the correlation's own phase error, and the entry gear has to pull in only that.
@@ -265,8 +278,87 @@ detector returns in the track gear because it has the lower phase jitter near lo
 
 The entry gear has no integrator, so a large starting error does not wind the frequency up while
 the phase comes back. The recover gear then takes out the frequency error the preamble estimate
-left. In the unit test at 6 dB a kick of 40 degrees at the UW is down to a mean of 3.5 to 6.6
+left. A burst without the load needs more than that, and its gears are described under Late
+detection. In the unit test at 6 dB a kick of 40 degrees at the UW is down to a mean of 3.5 to 6.6
 degrees over data symbols 64 to 191.
+
+Late detection
+--------------
+
+A scheduled window can open well into the preamble, and the detection point D is then the window's
+``open_at``. Block B is clean preamble only for D up to 24 symbols into the preamble, so later
+bursts reach the UW without the load and with whatever frequency the loop found on the preamble
+that was left. For D = 100 that is 20 symbols, 4 of them in the pull-in gear. The FFT leaves up to
+0.3 bin (0.0023 cycle per symbol), so such a burst can arrive at the UW with most of that error.
+
+We measured the old behaviour in the late-detection run of the unit test (6 dB, 0.125 of the symbol
+rate, 0.3 bin of residual). The failing channels did not suffer a false lock of the transition
+detector or a wrong rotation, because the frame sync stand-in applies the true rotation. They
+carried 0.0011 to 0.0018 cycle per symbol of frequency error past the UW.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point (old behaviour)
+     - Channel 4, D = 60
+     - Channel 6, D = 100
+   * - Hold
+     - D + 928, UW symbol 36, 0.00109 cycle per symbol
+     - none, the UW is found at tracked symbol 84
+   * - Frequency error at the end of the UW
+     - 0.00109 cycle per symbol
+     - 0.00183 cycle per symbol
+   * - Phase error, mean over the UW and at its end
+     - 23.1 and 33.7 degrees
+     - 28.8 and 51.4 degrees
+   * - Phase error after the frame sync preset
+     - 14 degrees
+     - 23 degrees
+   * - End of the entry gear
+     - 9 degrees, frequency unchanged
+     - 26 degrees, frequency unchanged
+   * - End of the recover gear
+     - 31 degrees, 0.00105 cycle per symbol
+     - 31 degrees, 0.0015 cycle per symbol
+   * - Track gear
+     - 45 to 63 degrees, 161 lock drops
+     - 31 to 45 degrees and rising, 94 lock drops
+
+The entry gear has no integrator and the recover gear's integrator has a time constant of about
+256 symbols, so the frequency error reaches the track gear almost untouched. There the static
+phase error is the frequency error over 0.0028 cycle per symbol, which is already 23 degrees for
+0.0011. Noise and the data push it past 40 degrees, where the plain detector fades, and the loop
+drifts towards the neighbouring lock point at 90 degrees. The 58 to 70 degrees seen at the end of
+the payload are that drift. On channel 6 the preamble detector also ran on 8 UW chips in the
+pull-in gear and raised the error from 0.0011 to 0.0017 cycle per symbol before ``data_seen``
+switched it to decisions.
+
+We fixed it in three steps, each applied only where it is needed:
+
+* Before the UW the data score stops the loop at the first UW chip and holds it for good from the
+  symbol after ``data_seen`` (see Carrier). The UW then never moves the loop, and the UW
+  correlation sees an NCO at a fixed frequency, so its residual angle is the phase error at the
+  middle of the held span.
+* The load sets ``carrier.loaded``. A burst that reaches the UW without it runs the entry gear with
+  a frequency gain of 2\ :sup:`1` and the recover gear with 2\ :sup:`-1` up to symbol 191 after
+  the UW, instead of none and 2\ :sup:`-2` up to symbol 95.
+* Frame sync is unchanged. The header therefore starts with the phase walk from the middle of the
+  held span to the end of the UW, which the entry gear pulls in while its integrator takes out the
+  frequency error.
+
+With a frequency gain of 2\ :sup:`1` the entry gear is a second-order loop with a damping of
+about 0.7 and a natural frequency of about 0.05 radian per symbol, so it removes most of an error
+of 0.0023 cycle per symbol within its 32 symbols. The longer recover gear keeps the transition
+detector, which holds up to 90 degrees, until the frequency error is small enough for the track
+gear. Bursts with the load keep the gains of the table above exactly.
+
+The walk from the start of the hold to the end of the UW is the held frequency error times the
+held symbols. The largest we measured is 50.0 degrees, at 10 dB with detection 100 symbols into
+the preamble and the hold from tracked symbol 27 (``make unit-demod`` with ``+late_sweep``, see
+Verification). At 6 dB the late-detection run reaches 43.2 degrees. For comparison, the FFT's
+worst residual of 0.0023 cycle per symbol held over the whole 64-symbol UW gives 53 degrees.
+Frame sync removes the mean of that walk, so the header starts with about half of it (up to 33.1
+degrees in the sweep).
 
 Amplitude, lock and Es/N0
 -------------------------
@@ -405,7 +497,9 @@ Context
    * - ``carrier.previous_half_i``, ``carrier.previous_sign_i``, ``carrier.previous_sign_q``
      - I(tau+2) and the decisions of the last symbol, for the transition detector
    * - ``carrier.data_score``, ``carrier.data_seen``
-     - Evidence that the preamble has ended before the UW, and the switch to decisions
+     - Evidence that the preamble has ended before the UW, and the hold it starts
+   * - ``carrier.loaded``
+     - The preamble estimate was loaded, which selects the gains after the UW
 
 On a ``first`` issue the timing and carrier sections are cleared and filled from ``init``, and
 ``uw_found`` is read as clear because the frame sync section is not valid yet. A ``flush`` issue
@@ -516,19 +610,90 @@ is random between the preamble start and 110 symbols into it, at 6 to 12 dB and 
    * - Phase at the UW (third set), from the nearest quarter cycle
      - 45 degrees
 
-The late-detection run fails, and is a known issue. It is started with::
+The late-detection run is started with::
 
   make unit-demod BUILD=small SEED=11 \
     SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +late_detection"
 
-Every channel reaches the UW within the limits above, with frequency errors of 1.5e-5 to 1.8e-3
-cycle per symbol and a mean phase over the UW of 1.5 to 28.8 degrees from a rotation. The two
-channels with detection 0 symbols and the two with 30 symbols into the preamble then pass every
-check. After the UW, channels 4 (+0.125, detection at 60 symbols) and 6 (+0.125, detection at 100
-symbols) do not recover. They start with 1.1e-3 and 1.8e-3 cycle per symbol of frequency error,
-make 175 and 183 decision errors in about 720 bits, and lose lock. Channel 6 sits at a mean phase
-error of 45 degrees over data symbols 64 to 191, and channel 7 at 14.2 degrees against the limit of
-10.
+and passes. The testbench prints the phase and frequency error after the frame sync preset and
+at the ends of the entry and recover gears. The channels with detection at 0 and 30 symbols get
+the load (block B of the latter ends with 7 UW symbols and still passes the clean test) and keep
+their frequency through the entry gear as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - D (symbols)
+     - Frequency error at the UW (cycle per symbol)
+     - Walk from the hold to the UW end
+     - After the preset
+     - After the entry gear
+     - After the recover gear
+     - Mean phase error, data symbols 64 to 191
+   * - 4
+     - 60
+     - 1.44e-3
+     - 31.6 degrees
+     - 17.5 degrees, 1.44e-3
+     - 8.3 degrees, -1.4e-4
+     - -0.4 degrees, -2.9e-4
+     - not checked (UW after symbol 97)
+   * - 5
+     - 60
+     - -4.45e-4
+     - -9.1 degrees
+     - -5.3 degrees, -4.5e-4
+     - -6.2 degrees, 0
+     - 5.7 degrees, 1.1e-4
+     - not checked (UW after symbol 97)
+   * - 6
+     - 100
+     - 2.07e-3
+     - 43.2 degrees
+     - 25.3 degrees, 2.07e-3
+     - 30.8 degrees, 9.0e-4
+     - 1.2 degrees, -7.9e-5
+     - 9.9 degrees
+   * - 7
+     - 100
+     - -1.98e-3
+     - -41.4 degrees
+     - -23.9 degrees, -1.98e-3
+     - -16.2 degrees, -8.3e-4
+     - -17.5 degrees, -5.1e-4
+     - 8.2 degrees
+
+The large build passes the same run with ``BUILD=large``, its 24 random channels included.
+Channels 6 and 7 pass the phase check with little margin. Both carry about 0.002 cycle per symbol
+into the header, which is close to the largest error this path has to take out at 6 dB.
+
+A fourth set, run with ``+late_sweep``, covers the detection points of the Tracking section of
+the Interface page. It has 64 bursts at 0.125 of the symbol rate, noise-free and at 10 dB, with
+detection at 0, 8, 16, 24, 32, 40, 50, 60, 70, 80, 90, 100, 105, 110, 115 and 119 symbols into
+the preamble, at both edges of the range and with the FFT residual of 0.3 bin of either sign. It
+applies the checks of the third set except the Es/N0 reading, which has its own sweep at the edge
+of the range. It is started with::
+
+  make unit-demod BUILD=small SEED=11 \
+    SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +late_sweep"
+
+Every burst passes. The noise-free bursts make one decision error in all. At 10 dB the bursts
+make up to 14 errors (the reference receiver makes 5 on that burst), and the closest to its limit
+makes 12 against 13. The largest mean
+phase error over data symbols 64 to 191 is 3.2 degrees noise-free and 7.1 degrees at 10 dB. The
+frequency error at the UW reaches 0.0024 cycle per symbol, and the phase walk from the hold to the
+end of the UW reaches 50.0 degrees.
+
+The large build draws its 64 bursts differently, and there one burst fails, which is a known
+issue. At 10 dB with detection 119 symbols into the preamble it makes 28 decision errors against a
+limit of 16 (the reference receiver makes 5), without losing lock. The other 63 pass, with at
+most 2 errors noise-free and a phase walk of up to 48.7 degrees. At that detection point the UW
+starts on the second tracked symbol, so its first 15 chips pass through the phase gear, which
+still uses the preamble symbols and moves the phase at random before the data score starts at
+symbol 16. The mean phase over the UW is then no longer the phase at its middle, and this burst
+starts the header 38 degrees off with 0.0023 cycle per symbol and is still 39 degrees off after
+the entry gear. The large build's sweep is started like the small one, with ``BUILD=large``.
 
 ``make unit-demod BUILD=small SEED=11`` passes, as does the large build. At 4 dB the error count
 sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. In

@@ -250,7 +250,12 @@ reach the UW 30 or 40 degrees off (see Verification).
 
 We do not correct the frequency at the UW. A frequency error left after the carrier loop holds
 still turns the phase by the error times the 32 symbols from the middle of the UW to the first
-header symbol.
+header symbol. This holds for a late detection too. There the carrier loop stops updating at the
+first UW chip that leaves the preamble point and holds from then on, so the correlation is taken
+at a fixed frequency and theta is the phase error at the middle of the UW. With the FFT's residual
+of up to 0.0023 cycle per symbol the header then starts up to about 30 degrees off (33.1 degrees at
+most in the demodulator's late sweep), and the demodulator's entry gear takes that out (see the
+demodulator page, Late detection).
 
 We rely on three properties of the demodulator. Before the UW the timing runs at exactly 4
 samples per symbol, so the candidate's tau is the confirming tau minus 4 samples. The stored
@@ -418,7 +423,7 @@ gave a worst reported error of 7.00 and a worst preset error of 6.94 on the smal
 sixteen residual-angle bursts then kept their full angle at the header, and two of them decoded
 a wrong header.
 
-At the top level ``make top-toa_rms BUILD=small SEED=11`` gives a TOA RMS error of 1.05/64
-symbol at 10 dB and 1.34/64 at 6 dB over 64 bursts each, against limits of 1.43 and 2.27, and
+At the top level ``make top-toa_rms BUILD=small SEED=11`` gives a TOA RMS error of 0.99/64
+symbol at 10 dB and 1.40/64 at 6 dB over 64 bursts each, against limits of 1.43 and 2.27, and
 every burst of that test reports ``ok``. The unit has not yet been through static timing
 analysis.
