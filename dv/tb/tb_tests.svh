@@ -1,6 +1,7 @@
 // Top-level tests
 
 `include "tb_tests_per.svh"
+`include "tb_tests_late.svh"
 
 class tb_tests;
 
@@ -54,6 +55,7 @@ class tb_tests;
       "counters": counters();
       "disable_regs": disable_regs();
       "reset_traffic": reset_traffic();
+      "late_window": tb_late_tests::start(env);
       "per", "per_short", "sweep": begin
         tb_per_tests extra = new(env);
         extra.run(name);

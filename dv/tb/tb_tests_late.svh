@@ -1,0 +1,303 @@
+// Scheduled windows that open late in the preamble
+
+// Keeps the outcome of every burst for the floating-point receiver and holds the clean and
+// 10 dB bursts to the full report checks as well.
+class tb_late_scoreboard extends tb_outcome_scoreboard;
+
+  tb_scoreboard strict;
+  tb_expect expect_of[int];
+  outcome_e outcome_of[int];
+
+  function new();
+    super.new();
+    strict = new();
+  endfunction
+
+  function void expect_late(tb_burst b);
+    expect_of[b.id] = tb_model::predict(b);
+    expect_burst(b);
+  endfunction
+
+  function bit strict_burst(tb_burst b);
+    return b.noise_free || int'(b.esn0_qdb) >= strict_level;
+  endfunction
+
+  function void settle(tb_burst b, outcome_e outcome, real toa_error);
+    outcome_of[b.id] = outcome;
+    record(b, outcome, toa_error);
+  endfunction
+
+  virtual function void check(tb_report r);
+    int channel = r.channel();
+    real error;
+    tb_burst b;
+    history.push_back(r);
+    compared++;
+    expected_total++;
+    measurement_checked++;
+    rotations_seen[r.rotation()]++;
+    while (waiting[channel].size() != 0) begin
+      b = waiting[channel][0];
+      error = real'(r.toa()) - b.toa_true;
+      if (error < -ToaWindow) break;
+      void'(waiting[channel].pop_front());
+      if (error > ToaWindow) begin
+        settle(b, OutcomeNoReport, 0.0);
+        continue;
+      end
+      settle(b, judge(b, r), error);
+      if (strict_burst(b)) begin
+        strict.expect_report(expect_of[b.id]);
+        strict.check(r);
+      end
+      return;
+    end
+    spurious++;
+    tb_log::note($sformatf("report matches no burst: %s", r.describe()));
+  endfunction
+
+  function int waiting_total();
+    waiting_total = 0;
+    for (int c = 0; c < 32; c++) waiting_total += waiting[c].size();
+  endfunction
+
+  function void close_late();
+    for (int c = 0; c < 32; c++) begin
+      while (waiting[c].size() != 0) settle(waiting[c].pop_front(), OutcomeNoReport, 0.0);
+    end
+    $fclose(result_file);
+  endfunction
+
+endclass
+
+class tb_late_tests;
+
+  localparam int FrequencyPoints = 4;
+  localparam int WindowSymbols = 32;
+  localparam int ArmMargin = 320;
+
+  // Detection points in symbols after the preamble start, and Es/N0 in 0.25 dB (-1 noise-free)
+  int offsets[6] = '{0, 16, 32, 60, 80, 100};
+  int levels[3] = '{-1, 40, 24};
+
+  tb_env env;
+  tb_late_scoreboard outcomes;
+  int dump_file;
+  int active;
+  int channel_of[8];
+  int amplitude_low[8];
+  int unsigned thresholds[8];
+  tb_burst bursts[8][$];
+  longint window_open[int];
+  longint search_start[int];
+  int offset_of[int];
+  int slot_of[int];
+
+  function new(tb_env env);
+    this.env = env;
+    outcomes = new();
+    outcomes.strict_level = 40;
+    env.scoreboard = outcomes;
+    env.monitor.scoreboard = outcomes;
+    dump_file = $fopen("per_bursts.txt", "w");
+  endfunction
+
+  static task start(tb_env env);
+    tb_late_tests test = new(env);
+    test.late_window();
+  endtask
+
+  function tb_burst draw(int slot, int level_qdb);
+    tb_burst b = env.new_burst(channel_of[slot]);
+    int top_rate = level_qdb >= 0 && level_qdb < 40 ? 2 : 4;
+    if (!b.randomize() with {
+          rate <= top_rate;
+          rs_code == 0;
+          depth == 1;
+          kprime inside {[8 : 24]};
+          noise_free == (level_qdb < 0);
+          amplitude inside {[amplitude_low[slot] : amplitude_low[slot] + amplitude_low[slot] / 8]};
+        }) begin
+      env.fail_now("burst randomize failed");
+    end
+    if (level_qdb >= 0) b.esn0_qdb = level_qdb;
+    return b;
+  endfunction
+
+  function void dump(tb_burst b, const ref bit [31:0] words[$]);
+    string line;
+    $fdisplay(dump_file, "burst %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0.4f %0d %0d %0d",
+              b.id, b.channel, b.rate, b.rs_code, b.kprime, b.depth, b.noise_free, b.esn0_qdb, b.amplitude,
+              thresholds[slot_of[b.id]], env.acq_bins[b.channel], b.uw_select, b.freq_micro, b.timing_step,
+              b.lead_symbols, b.first_index, b.toa_true, window_open[b.id],
+              window_open[b.id] + 4 * WindowSymbols, search_start[b.id]);
+    line = "";
+    foreach (b.data[c]) foreach (b.data[c][j]) line = {line, $sformatf("%02h", b.data[c][j])};
+    $fdisplay(dump_file, "%s", line);
+    line = "";
+    foreach (words[n]) line = {line, $sformatf("%08h", words[n])};
+    $fdisplay(dump_file, "%s", line);
+  endfunction
+
+  task arm(tb_burst b);
+    env.regs.sw_window(b.channel, window_open[b.id], WindowSymbols);
+  endtask
+
+  // Every window offset against every frequency point at each level, timing spread over a symbol
+  function void plan();
+    int rates[4] = '{64000, 512000, 128000, 256000};
+    int points = $size(offsets) * FrequencyPoints;
+    int slot = 0;
+    int spread;
+    tb_burst b;
+    foreach (channel_of[s]) begin
+      channel_of[s] = s * env.channels / $size(channel_of);
+      env.set_channel(channel_of[s], rates[s%4], $urandom_range(3, 0), 16);
+      amplitude_low[s] = $urandom_range(850, 160);
+    end
+    foreach (levels[l]) begin
+      for (int k = 0; k < points; k++) begin
+        b = draw(slot, levels[l]);
+        case (k % FrequencyPoints)
+          0: b.freq_micro = b.freq_limit_micro;
+          1: b.freq_micro = -b.freq_limit_micro;
+          2: b.freq_micro = 0;
+          default: ;
+        endcase
+        spread = (7 * k + 3 * l) % points;
+        b.timing_step = (spread * 4096 + $urandom_range(4096 / points - 1, 0)) / points;
+        offset_of[b.id] = offsets[k/FrequencyPoints];
+        slot_of[b.id] = slot;
+        env.plan_burst(b, channel_of[slot]);
+        bursts[slot].push_back(b);
+        slot = (slot + 1) % active;
+      end
+    end
+  endfunction
+
+  // Renders every burst, then arms each channel's first two windows before any sample goes out
+  task send_all();
+    bit [31:0] words[8][$];
+    bit [31:0] segment[$];
+    longint next_index;
+    longint resume;
+    real sigma;
+    for (int s = 0; s < active; s++) begin
+      next_index = env.driver.queued[channel_of[s]];
+      resume = next_index;
+      sigma = 0.0;
+      foreach (bursts[s][k]) begin
+        segment.delete();
+        bursts[s][k].transmit();
+        env.dump_codewords(bursts[s][k]);
+        tb_channel::render(bursts[s][k], next_index, segment);
+        window_open[bursts[s][k].id] = next_index + 4 * bursts[s][k].lead_symbols + 4 * offset_of[bursts[s][k].id];
+        search_start[bursts[s][k].id] = resume;
+        resume = bursts[s][k].last_sample_index + 1;
+        next_index += segment.size();
+        foreach (segment[n]) words[s].push_back(segment[n]);
+        env.driver.watch[channel_of[s]].push_back(bursts[s][k]);
+        outcomes.expect_late(bursts[s][k]);
+        dump(bursts[s][k], segment);
+        sigma = bursts[s][k].noise_free ? 0.0 : bursts[s][k].amplitude / $sqrt(10.0 ** (bursts[s][k].esn0_db() / 10.0));
+      end
+      tb_channel::render_gap(4 * 48, sigma, {$urandom, $urandom}, words[s]);
+      env.plan[channel_of[s]].delete();
+    end
+    for (int s = 0; s < active; s++) begin
+      for (int k = 0; k < 2 && k < bursts[s].size(); k++) arm(bursts[s][k]);
+    end
+    for (int s = 0; s < active; s++) env.driver.push(channel_of[s], words[s]);
+  endtask
+
+  // A window is queued once the burst two before it has ended, so that one set is free
+  task arm_rest();
+    int next[8];
+    bit pending = 1;
+    foreach (next[s]) next[s] = 2;
+    while (pending) begin
+      pending = 0;
+      for (int s = 0; s < active; s++) begin
+        if (next[s] >= bursts[s].size()) continue;
+        pending = 1;
+        if (env.driver.accepted[channel_of[s]] >= bursts[s][next[s]-2].last_sample_index + ArmMargin) begin
+          arm(bursts[s][next[s]]);
+          next[s]++;
+        end
+      end
+      #(10 * 500);
+    end
+  endtask
+
+  task drain();
+    longint deadline;
+    while (!env.driver.idle()) #(10 * 1000);
+    deadline = tb_log::cycle() + 100000;
+    while (outcomes.waiting_total() != 0 && tb_log::cycle() < deadline) #(10 * 1000);
+    #(10 * 3000);
+    outcomes.close_late();
+    $fclose(dump_file);
+  endtask
+
+  task summarize();
+    outcome_e outcome;
+    bit [31:0] value;
+    int failed;
+    int total;
+    foreach (levels[l]) begin
+      foreach (offsets[o]) begin
+        failed = 0;
+        total = 0;
+        for (int s = 0; s < active; s++) begin
+          foreach (bursts[s][k]) begin
+            if (offset_of[bursts[s][k].id] != offsets[o]) continue;
+            if (!(levels[l] < 0 ? bursts[s][k].noise_free : !bursts[s][k].noise_free && bursts[s][k].esn0_qdb == levels[l])) continue;
+            total++;
+            if (outcomes.outcome_of[bursts[s][k].id] != OutcomeOk) failed++;
+          end
+        end
+        $display("LATE %s, window %0d symbols into the preamble: %0d of %0d bursts failed",
+                 levels[l] < 0 ? "noise-free" : $sformatf("%0.2f dB", levels[l] / 4.0), offsets[o], failed, total);
+      end
+    end
+
+    // One line per failed burst, with its stimulus
+    for (int s = 0; s < active; s++) begin
+      foreach (bursts[s][k]) begin
+        outcome = outcomes.outcome_of[bursts[s][k].id];
+        if (outcome == OutcomeOk) continue;
+        $display("LATE CASE burst %0d ch %0d window %0d symbols (open at %0d) f %0d ppm timing %0d/1024 %s rate %0d: %s",
+                 bursts[s][k].id, bursts[s][k].channel, offset_of[bursts[s][k].id], window_open[bursts[s][k].id],
+                 bursts[s][k].freq_micro, bursts[s][k].timing_step,
+                 bursts[s][k].noise_free ? "noise-free" : $sformatf("%0.2f dB", bursts[s][k].esn0_db()),
+                 bursts[s][k].rate, outcome.name());
+      end
+    end
+
+    // Every window was used, so none may have been discarded
+    for (int s = 0; s < active; s++) begin
+      env.regs.read_channel(channel_of[s], tb_register_bfm::ChWinDiscard, value);
+      if (value != 0) tb_log::error($sformatf("ch %0d: CH_WIN_DISCARD %0d", channel_of[s], value));
+    end
+    $display("TOA 10.00 dB: %0d bursts, RMS %0.3f (1/64 symbol)", outcomes.strict.toa_error_count[40],
+             outcomes.strict.toa_rms(40));
+  endtask
+
+  task late_window();
+    active = env.channels < 8 ? env.channels : 8;
+    plan();
+    for (int s = 0; s < active; s++) begin
+      thresholds[s] = env.threshold(channel_of[s]);
+      env.regs.sw_threshold(channel_of[s], thresholds[s]);
+      env.regs.sw_chan_cfg(channel_of[s], env.sym_rate[channel_of[s]], env.uw_select[channel_of[s]], 0.125);
+    end
+    env.driver.min_gap = 9 * active;
+    env.driver.max_gap = 12 * active;
+    send_all();
+    arm_rest();
+    drain();
+    summarize();
+    env.require(outcomes.bursts == $size(levels) * $size(offsets) * FrequencyPoints, "burst count");
+  endtask
+
+endclass
