@@ -184,7 +184,7 @@ run-per-%:
 
 # The block against the floating-point receiver on the noisy bursts these tests dumped. A test in
 # the known-issue list prints its verdict without deciding make test.
-MODEL_TESTS := per_short sweep
+MODEL_TESTS := per_short sweep late_window
 
 model-compare:
 	status=0; \
