@@ -92,6 +92,7 @@ class tb_late_tests;
   longint search_start[int];
   int offset_of[int];
   int slot_of[int];
+  int quarter_of[int];
 
   function new(tb_env env);
     this.env = env;
@@ -148,7 +149,6 @@ class tb_late_tests;
     int rates[4] = '{64000, 512000, 128000, 256000};
     int points = $size(offsets) * FrequencyPoints;
     int slot = 0;
-    int spread;
     tb_burst b;
     foreach (channel_of[s]) begin
       channel_of[s] = s * env.channels / $size(channel_of);
@@ -164,8 +164,7 @@ class tb_late_tests;
           2: b.freq_micro = 0;
           default: ;
         endcase
-        spread = (7 * k + 3 * l) % points;
-        b.timing_step = (spread * 4096 + $urandom_range(4096 / points - 1, 0)) / points;
+        quarter_of[b.id] = (k % FrequencyPoints + k / FrequencyPoints + l) % 4;
         offset_of[b.id] = offsets[k/FrequencyPoints];
         slot_of[b.id] = slot;
         env.plan_burst(b, channel_of[slot]);
@@ -173,6 +172,21 @@ class tb_late_tests;
         slot = (slot + 1) % active;
       end
     end
+  endfunction
+
+  // Before the UW the receiver samples at D + 546 + 4n, so the timing offset is chosen to put
+  // those instants in the burst's quarter of the symbol. Quarter 0 is centred on the half-symbol
+  // point, where the UW chips are read at their crossings.
+  function void place(tb_burst b, longint first_index, longint resume);
+    longint open_at = first_index + 4 * b.lead_symbols + 4 * offset_of[b.id];
+    int group = int'((resume - open_at) % 4 + 4) % 4;
+    real instant = 1.5 + quarter_of[b.id] + $urandom_range(1023, 0) / 1024.0;
+    real offset = group + 2.0 - instant;
+    while (offset < 0.0) offset += 4.0;
+    while (offset >= 4.0) offset -= 4.0;
+    window_open[b.id] = open_at;
+    b.timing_step = int'($floor(offset * 1024.0));
+    if (b.timing_step > 4095) b.timing_step = 4095;
   endfunction
 
   // Renders every burst, then arms each channel's first two windows before any sample goes out
@@ -188,10 +202,10 @@ class tb_late_tests;
       sigma = 0.0;
       foreach (bursts[s][k]) begin
         segment.delete();
+        place(bursts[s][k], next_index, resume);
         bursts[s][k].transmit();
         env.dump_codewords(bursts[s][k]);
         tb_channel::render(bursts[s][k], next_index, segment);
-        window_open[bursts[s][k].id] = next_index + 4 * bursts[s][k].lead_symbols + 4 * offset_of[bursts[s][k].id];
         search_start[bursts[s][k].id] = resume;
         resume = bursts[s][k].last_sample_index + 1;
         next_index += segment.size();
@@ -266,9 +280,9 @@ class tb_late_tests;
       foreach (bursts[s][k]) begin
         outcome = outcomes.outcome_of[bursts[s][k].id];
         if (outcome == OutcomeOk) continue;
-        $display("LATE CASE burst %0d ch %0d window %0d symbols (open at %0d) f %0d ppm timing %0d/1024 %s rate %0d: %s",
+        $display("LATE CASE burst %0d ch %0d window %0d symbols (open at %0d) f %0d ppm timing %0d/1024 quarter %0d %s rate %0d: %s",
                  bursts[s][k].id, bursts[s][k].channel, offset_of[bursts[s][k].id], window_open[bursts[s][k].id],
-                 bursts[s][k].freq_micro, bursts[s][k].timing_step,
+                 bursts[s][k].freq_micro, bursts[s][k].timing_step, quarter_of[bursts[s][k].id],
                  bursts[s][k].noise_free ? "noise-free" : $sformatf("%0.2f dB", bursts[s][k].esn0_db()),
                  bursts[s][k].rate, outcome.name());
       end
@@ -281,6 +295,9 @@ class tb_late_tests;
     end
     $display("TOA 10.00 dB: %0d bursts, RMS %0.3f (1/64 symbol)", outcomes.strict.toa_error_count[40],
              outcomes.strict.toa_rms(40));
+    outcomes.payload_checked = outcomes.strict.payload_checked;
+    outcomes.latency_checked = outcomes.strict.latency_checked;
+    outcomes.worst_latency = outcomes.strict.worst_latency;
   endtask
 
   task late_window();
