@@ -22,6 +22,10 @@ BLOCK_SYMBOLS = 32
 BLOCK_A_FIRST = 1
 BLOCK_B_FIRST = 65
 ENTRY_SYMBOLS = 32
+DATA_SCORE_FIRST = 16
+DATA_SCORE_LIMIT = 15
+DATA_SCORE_SWITCH = 8
+CLEAN_BLOCK_FRACTION = 0.75
 RECOVER_END = 96
 GEARS = {
     "phase": (6, None),
@@ -112,10 +116,12 @@ class EnergyDetector:
         self.position = start
         self.long_average = 0.0
 
-    def next_detection(self, not_before):
+    def next_detection(self, not_before, before=None):
         """Detection point D, the first sample after a group whose long average reaches the
-        threshold, at or after not_before."""
+        threshold, at or after not_before and, for a scheduled window, before its close."""
         while self.position + 4 <= len(self.power):
+            if before is not None and self.position + 4 >= before:
+                return None
             group = float(self.power[self.position:self.position + 4].sum()) / 4.0
             self.long_average += (group - self.long_average) / 16.0
             self.position += 4
@@ -159,6 +165,8 @@ class Tracker:
         self.block_sums = [0j, 0j]
         self.correction_sums = [0.0, 0.0]
         self.previous = (1.0, 1.0, 0.0)
+        self.data_score = 0
+        self.data_seen = False
 
     def tau(self):
         return self.base + 2 + self.mu
@@ -190,6 +198,9 @@ class Tracker:
         # Carrier
         if self.after_uw < 0:
             error = q_tau - i_half
+            if self.data_seen:
+                error = math.copysign(1.0, i_tau) * q_tau - math.copysign(1.0, q_half) * i_half
+            self.score_data(k, i_tau, q_half)
             correction = self.phase - self.coarse_phase
             if k == 0:
                 self.quadrant(values[1])
@@ -211,6 +222,17 @@ class Tracker:
             self.after_uw += 1
         self.advance(4.0 + move)
         self.count += 1
+
+    def score_data(self, k, i_tau, q_half):
+        """Evidence that a late detection has run into the UW, from the decisions."""
+        if k < DATA_SCORE_FIRST:
+            return
+        if i_tau < 0.0 or q_half < 0.0:
+            self.data_score = min(DATA_SCORE_LIMIT, self.data_score + 2)
+        else:
+            self.data_score = max(0, self.data_score - 1)
+        if self.data_score >= DATA_SCORE_SWITCH:
+            self.data_seen = True
 
     def advance(self, distance):
         tau = self.tau() + distance
@@ -258,6 +280,11 @@ class Tracker:
             self.block_sums[block] += point
             self.correction_sums[block] += correction
         if k != LOAD_SYMBOL:
+            return
+
+        # A block B that runs into the UW sums chips at random angles and is not loaded
+        clean = CLEAN_BLOCK_FRACTION * self.amplitude / math.sqrt(2.0)
+        if abs(self.block_sums[1]) / BLOCK_SYMBOLS < clean:
             return
 
         # Frequency over the 64 symbols between the block centres, phase carried 16.5 symbols on
@@ -423,16 +450,19 @@ def decode_payload(soft, rate, rs_code, kprime, depth):
 
 # Whole receiver
 
-def receive(samples, threshold, acq_bins, uw_select, max_depth=8):
+def receive(samples, threshold, acq_bins, uw_select, max_depth=8, window=None, group_start=0):
     """Demodulates the first burst of a stretch of one channel's samples. Returns None when no
-    report would be made, otherwise a dict with the report fields the model predicts."""
+    report would be made, otherwise a dict with the report fields the model predicts.
+
+    window is a scheduled window as (open, close) in samples of the stretch, and group_start the
+    first sample of a group of four, where the block's search began modulo 4."""
     # Silence after the stretch lets a burst near its end finish the UW search
     samples = np.concatenate([np.asarray(samples, dtype=complex), np.zeros(4 * (LAST_VISIT + 2) + 8)])
     power = samples.real ** 2 + samples.imag ** 2
-    detector = EnergyDetector(power, threshold, 0)
-    not_before = 0
+    detector = EnergyDetector(power, threshold, group_start % 4)
+    not_before, close = (0, None) if window is None else window
     while True:
-        detection = detector.next_detection(not_before)
+        detection = detector.next_detection(not_before, close)
         if detection is None or detection + TRACK_START + 4 * (LAST_VISIT + 2) + 8 > len(samples):
             return None
         coarse, passed = acquire(samples, detection, acq_bins)

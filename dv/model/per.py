@@ -40,6 +40,9 @@ def read_run(directory):
             continue
         burst = dict(zip(names, map(int, fields[1:17])))
         burst["toa_true"] = float(fields[17])
+        if len(fields) >= 21:
+            burst["window"] = tuple(int(value) - burst["first_index"] for value in fields[18:20])
+            burst["group_start"] = int(fields[20]) - burst["first_index"]
         burst["data"] = list(bytes.fromhex(lines[index + 1].strip()))
         burst["samples"] = lines[index + 2].strip()
         burst["run"] = directory
@@ -59,7 +62,8 @@ def read_run(directory):
 def model_outcome(burst, max_depth=8):
     """Outcome and TOA error in 1/64 symbol of the floating-point receiver."""
     samples = read_samples(burst["samples"])
-    report = bdm_receiver.receive(samples, burst["threshold"], burst["acq_bins"], burst["uw"], max_depth)
+    report = bdm_receiver.receive(samples, burst["threshold"], burst["acq_bins"], burst["uw"], max_depth,
+                                  burst.get("window"), burst.get("group_start", 0))
     if report is None:
         return NO_REPORT, None
     error = 16.0 * burst["first_index"] + report["toa"] - burst["toa_true"]
