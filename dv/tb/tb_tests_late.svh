@@ -76,9 +76,10 @@ class tb_late_tests;
   localparam int WindowSymbols = 32;
   localparam int ArmMargin = 320;
 
-  // Detection points in symbols after the preamble start, and Es/N0 in 0.25 dB (-1 noise-free)
-  int offsets[6] = '{0, 16, 32, 60, 80, 100};
-  int levels[3] = '{-1, 40, 24};
+  // Detection points in symbols after the preamble start, and Es/N0 in 0.25 dB (-1 noise-free).
+  // 6 dB comes twice because the block is held to the model there by counts alone.
+  int offsets[7] = '{0, 24, 32, 60, 80, 100, 119};
+  int levels[4] = '{-1, 40, 24, 24};
 
   tb_env env;
   tb_late_scoreboard outcomes;
@@ -174,16 +175,16 @@ class tb_late_tests;
     end
   endfunction
 
-  // Before the UW the receiver samples at D + 546 + 4n, so the timing offset is chosen to put
-  // those instants in the burst's quarter of the symbol. Quarter 0 is centred on the half-symbol
-  // point, where the UW chips are read at their crossings.
+  // The window opens on the last group boundary at or before the burst's offset into the
+  // preamble, so D never lies later than that offset. Before the UW the receiver samples at
+  // D + 546 + 4n, and the timing offset puts those instants in the burst's quarter of the symbol.
+  // Quarter 0 is centred on the half-symbol point, where the UW chips are read at their crossings.
   function void place(tb_burst b, longint first_index, longint resume);
-    longint open_at = first_index + 4 * b.lead_symbols + 4 * offset_of[b.id];
-    int group = int'((resume - open_at) % 4 + 4) % 4;
+    longint target = first_index + 4 * b.lead_symbols + 4 * offset_of[b.id];
+    longint open_at = target - ((target - resume) % 4 + 4) % 4;
     real instant = 1.5 + quarter_of[b.id] + $urandom_range(1023, 0) / 1024.0;
-    real offset = group + 2.0 - instant;
-    while (offset < 0.0) offset += 4.0;
-    while (offset >= 4.0) offset -= 4.0;
+    real offset = real'(open_at + 546 - first_index - 4 * b.lead_symbols) - instant;
+    offset -= 4.0 * $floor(offset / 4.0);
     window_open[b.id] = open_at;
     b.timing_step = int'($floor(offset * 1024.0));
     if (b.timing_step > 4095) b.timing_step = 4095;
@@ -259,6 +260,7 @@ class tb_late_tests;
     int failed;
     int total;
     foreach (levels[l]) begin
+      if (l > 0 && levels[l] == levels[l-1]) continue;
       foreach (offsets[o]) begin
         failed = 0;
         total = 0;
