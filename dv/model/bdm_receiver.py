@@ -27,6 +27,7 @@ DATA_SCORE_LIMIT = 15
 DATA_SCORE_SWITCH = 8
 CLEAN_BLOCK_FRACTION = 0.75
 RECOVER_END = 96
+RECOVER_END_UNLOADED = 192
 GEARS = {
     "phase": (6, None),
     "pull_in": (5, 0),
@@ -34,6 +35,8 @@ GEARS = {
     "entry": (6, None),
     "recover": (6, -2),
     "track": (3, -3),
+    "entry_unloaded": (6, 1),
+    "recover_unloaded": (6, -1),
 }
 TIMING_GAINS = (5, -6)
 CORDIC_GAIN = 1.646760258
@@ -167,6 +170,7 @@ class Tracker:
         self.previous = (1.0, 1.0, 0.0)
         self.data_score = 0
         self.data_seen = False
+        self.loaded = False
 
     def tau(self):
         return self.base + 2 + self.mu
@@ -198,13 +202,11 @@ class Tracker:
         # Carrier
         if self.after_uw < 0:
             error = q_tau - i_half
-            if self.data_seen:
-                error = math.copysign(1.0, i_tau) * q_tau - math.copysign(1.0, q_half) * i_half
-            self.score_data(k, i_tau, q_half)
+            runs = self.score_data(k, i_tau, q_half)
             correction = self.phase - self.coarse_phase
             if k == 0:
                 self.quadrant(values[1])
-            elif k < HOLD_SYMBOL:
+            elif k < HOLD_SYMBOL and runs:
                 self.carrier_step(error, "phase" if k < PHASE_GEAR_END else
                                   "pull_in" if k < PULL_IN_END else "settle")
             self.preamble_estimate(k, values[1], correction)
@@ -224,15 +226,20 @@ class Tracker:
         self.count += 1
 
     def score_data(self, k, i_tau, q_half):
-        """Evidence that a late detection has run into the UW, from the decisions."""
+        """Data score before the UW. Returns whether the symbol may update the loop, which needs
+        both decisions on the preamble point, a score of 0 in the context and no data seen."""
         if k < DATA_SCORE_FIRST:
-            return
-        if i_tau < 0.0 or q_half < 0.0:
-            self.data_score = min(DATA_SCORE_LIMIT, self.data_score + 2)
+            return True
+        score = self.data_score
+        on_preamble = i_tau > 0.0 and q_half > 0.0
+        runs = on_preamble and score == 0 and not self.data_seen
+        if on_preamble:
+            self.data_score = max(0, score - 1)
         else:
-            self.data_score = max(0, self.data_score - 1)
-        if self.data_score >= DATA_SCORE_SWITCH:
+            self.data_score = min(DATA_SCORE_LIMIT, score + 2)
+        if score >= DATA_SCORE_SWITCH:
             self.data_seen = True
+        return runs
 
     def advance(self, distance):
         tau = self.tau() + distance
@@ -258,7 +265,7 @@ class Tracker:
         previous_a, previous_b, previous_i_half = self.previous
         self.previous = (a, b, values[3].real)
         j = self.after_uw
-        if j >= RECOVER_END:
+        if j >= (RECOVER_END if self.loaded else RECOVER_END_UNLOADED):
             self.carrier_step(a * q_tau - b * values[3].real, "track")
             return
 
@@ -268,7 +275,8 @@ class Tracker:
         if j > 0:
             error = ((previous_b != b) * a * q_tau
                      - (previous_a != a) * previous_b * previous_i_half)
-        self.carrier_step(error, "entry" if j < ENTRY_SYMBOLS else "recover")
+        gear = "entry" if j < ENTRY_SYMBOLS else "recover"
+        self.carrier_step(error, gear if self.loaded else gear + "_unloaded")
 
     def preamble_estimate(self, k, point, correction):
         block = None
@@ -295,6 +303,7 @@ class Tracker:
         mean_b = self.correction_sums[1] / BLOCK_SYMBOLS
         self.phase += angle_b - 0.125 + mean_b - correction + 16.5 * estimate
         self.freq = estimate
+        self.loaded = True
 
 
 # Frame sync
@@ -480,7 +489,7 @@ def track(samples, detection, coarse, uw_select, max_depth):
         values = tracker.record()
         search.add(values, tracker.tau(), tracker.count)
         tracker.update(values)
-        states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq))
+        states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded))
     found = search.find()
     report = dict(detection=detection, coarse=coarse)
     if found is None:
@@ -490,7 +499,7 @@ def track(samples, detection, coarse, uw_select, max_depth):
     visit, alignment, phase, sign, offset, theta = found
     rotation = {(0, 1.0): 0, (1, 1.0): 1, (0, -1.0): 2, (1, -1.0): 3}[(alignment, sign)]
     uw_end = search.taus[visit] + phase - 2 - 2 * alignment + offset
-    tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq = states[visit + 1]
+    tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded = states[visit + 1]
     tracker.count = visit + 2
     move = uw_end + 4.0 - tracker.tau()
     tracker.phase += rotation / 4.0 + theta / (2.0 * math.pi) + (coarse + tracker.freq) * move / 4.0
