@@ -366,6 +366,17 @@ the same samples, so block and model are compared burst for burst.
      - 16 bursts at rate 1/2 and 3 dB and 16 at rate 7/8 and 7 dB, RS(255,223) with k' = 64,
        I = 1, spread over every channel
      - the block may fail at most 2 m + 2 bursts, as above
+   * - ``late_window``
+     - 112 bursts on eight channels at 64, 512, 128 and 256 ksym/s with ``ACQ_RANGE`` at 12.5 % of
+       the symbol rate, each alone in a scheduled window of 32 symbols. The window opens on the
+       last group boundary at or before 0, 24, 32, 60, 80, 100 or 119 symbols into the preamble,
+       so D lies at most that far in. Every offset meets both edges of the range, zero and a
+       random offset, noise-free, at 10 dB and twice at 6 dB. The timing offset puts the
+       receiver's symbol instants before the UW (D + 546 + 4n) in each quarter of the symbol in
+       turn, one quarter centred on the half-symbol point. Random inner rate (up to 3/4 at 6 dB),
+       RS(255,223), k' from 8 to 24
+     - noise-free and 10 dB bursts get every check of the common table, report latency included.
+       At 6 dB the block may fail at most 2 m + 2 bursts, as above. ``CH_WIN_DISCARD`` stays 0
    * - ``per``
      - one inner rate and Es/N0 on every channel, set by ``+rate=``, ``+esn0=`` (0.25 dB steps),
        ``+bursts=`` and ``+kprime=``, otherwise drawn as in ``per_short``
@@ -786,17 +797,20 @@ bound. ``dv/model/bdm_receiver.py`` is a receiver for one channel written from t
 It takes a stretch of 12-bit samples and goes through the same steps as the block:
 
 - energy detection on groups of four samples and the detection point D, with the immediate
-  re-detection after a failed peak test,
+  re-detection after a failed peak test and, for a burst in a scheduled window, D held inside
+  the window,
 - the 128-point FFT of the preamble sums, the peak within ``ACQ_RANGE``, the parabola and the
   peak test,
 - cubic Farrow interpolation at tau - 1 to tau + 3 and the carrier NCO, with the quadrant, phase,
-  pull-in and settle gears, the hold from symbol 96 and the two-block preamble frequency estimate
-  loaded at symbol 97,
+  pull-in and settle gears, the data score that skips updates and starts the hold early when a
+  late detection runs into the UW, the hold from symbol 96 and the two-block preamble frequency
+  estimate loaded at symbol 97 when block B passes its magnitude test,
 - the UW search on four timing phases with the 6-bit window, the in-phase metrics for the
   candidate and its confirmation, the parabola through the complex metrics with its bias table,
   the rotation and the residual angle,
 - the TOA, the timing preset and the phase turn, then the entry and recover gears on the
-  transition detector, the track gear and the early-late timing loop,
+  transition detector (with their wider gains and longer recover gear for a burst without the
+  load), the track gear and the early-late timing loop,
 - the lock detector, the header with its CRC and field checks, 4-bit soft decisions, the
   depunctured soft Viterbi decoder (vectorized over the 64 states) and ``reedsolo``.
 
@@ -809,6 +823,10 @@ looked for here first:
 - The lock detector's level and surplus start as plain means and are compared with their
   limits only once their 32-symbol and 128-symbol windows are full.
 - The 6-bit window puts the symbol amplitude at 15 steps, so the UW threshold is 960.
+- Block B passes when the magnitude of its mean is at least 3/4 of the amplitude over the square
+  root of 2, the value of a clean preamble block without the CORDIC gain.
+- A test that dumps the sample where the block's search began gets its groups of four aligned to
+  that sample, as the block takes them. Otherwise the groups start at the first dumped sample.
 
 On noise-free preambles at zero and 0.05 cycle per symbol the model loads a frequency within
 5e-6 cycle per symbol of the truth for every starting phase. With block A on symbols 0 to 31, as
