@@ -384,10 +384,23 @@ the same samples, so block and model are compared burst for burst.
 
 Every burst of these tests has a random carrier phase, timing offset and UW select, and each
 channel keeps one amplitude range (160 to 850 LSB, 12.5 % wide) so that its detection threshold
-suits all its bursts. ``per_short`` and ``sweep`` are in ``top_tests.txt``.
-``make test`` runs both with the other top-level tests and then ``make model-compare``, which runs
+suits all its bursts. ``per_short``, ``sweep`` and ``late_window`` are in ``top_tests.txt``.
+``make test`` runs them with the other top-level tests and then ``make model-compare``, which runs
 ``per.py counts`` on their noisy bursts. ``per`` runs only under ``make per`` (see Packet error
 rate).
+
+``late_window`` dumps each burst's window and the sample where the channel's search began, so
+the model detects inside the same window with the same groups of four. ``make top-late_window
+BUILD=small SEED=11`` passes with the carrier loop's late-detection rule (see the Demodulator
+page, Late detection). All 112 bursts end ``ok`` with every byte right, the 28 bursts at 10 dB
+have a TOA RMS error of 0.91/64 symbol and the worst report latency is 734 cycles. At 6 dB
+neither the block nor the model fails any of the 56 bursts (``make model-compare``), and their
+TOA errors differ by 0.76/64 symbol RMS. The simulation takes 272 s.
+
+On the carrier loop before that rule the same test failed, always with the window 80 or more
+symbols into the preamble. Two 10 dB bursts lost lock after the UW and ended ``truncated``, a
+third at the edge of the range ended ``rs_fail``, two noise-free bursts read an Es/N0 of 15 and
+11 dB, and at 6 dB the block failed three bursts that the model decoded.
 
 ``make top-sweep BUILD=small SEED=11`` passes since the preamble frequency estimate and the UW's
 residual angle went in. Before them, one 10 dB burst at rate 1/2 ended as ``hdr_fail`` after its
