@@ -22,7 +22,12 @@ BLOCK_SYMBOLS = 32
 BLOCK_A_FIRST = 1
 BLOCK_B_FIRST = 65
 ENTRY_SYMBOLS = 32
+DATA_SCORE_FIRST = 16
+DATA_SCORE_LIMIT = 15
+DATA_SCORE_SWITCH = 8
+CLEAN_BLOCK_FRACTION = 0.75
 RECOVER_END = 96
+RECOVER_END_UNLOADED = 192
 GEARS = {
     "phase": (6, None),
     "pull_in": (5, 0),
@@ -30,6 +35,8 @@ GEARS = {
     "entry": (6, None),
     "recover": (6, -2),
     "track": (3, -3),
+    "entry_unloaded": (6, 1),
+    "recover_unloaded": (6, -1),
 }
 TIMING_GAINS = (5, -6)
 CORDIC_GAIN = 1.646760258
@@ -112,10 +119,12 @@ class EnergyDetector:
         self.position = start
         self.long_average = 0.0
 
-    def next_detection(self, not_before):
+    def next_detection(self, not_before, before=None):
         """Detection point D, the first sample after a group whose long average reaches the
-        threshold, at or after not_before."""
+        threshold, at or after not_before and, for a scheduled window, before its close."""
         while self.position + 4 <= len(self.power):
+            if before is not None and self.position + 4 >= before:
+                return None
             group = float(self.power[self.position:self.position + 4].sum()) / 4.0
             self.long_average += (group - self.long_average) / 16.0
             self.position += 4
@@ -159,6 +168,9 @@ class Tracker:
         self.block_sums = [0j, 0j]
         self.correction_sums = [0.0, 0.0]
         self.previous = (1.0, 1.0, 0.0)
+        self.data_score = 0
+        self.data_seen = False
+        self.loaded = False
 
     def tau(self):
         return self.base + 2 + self.mu
@@ -190,10 +202,11 @@ class Tracker:
         # Carrier
         if self.after_uw < 0:
             error = q_tau - i_half
+            runs = self.score_data(k, i_tau, q_half)
             correction = self.phase - self.coarse_phase
             if k == 0:
                 self.quadrant(values[1])
-            elif k < HOLD_SYMBOL:
+            elif k < HOLD_SYMBOL and runs:
                 self.carrier_step(error, "phase" if k < PHASE_GEAR_END else
                                   "pull_in" if k < PULL_IN_END else "settle")
             self.preamble_estimate(k, values[1], correction)
@@ -211,6 +224,22 @@ class Tracker:
             self.after_uw += 1
         self.advance(4.0 + move)
         self.count += 1
+
+    def score_data(self, k, i_tau, q_half):
+        """Data score before the UW. Returns whether the symbol may update the loop, which needs
+        both decisions on the preamble point, a score of 0 in the context and no data seen."""
+        if k < DATA_SCORE_FIRST:
+            return True
+        score = self.data_score
+        on_preamble = i_tau > 0.0 and q_half > 0.0
+        runs = on_preamble and score == 0 and not self.data_seen
+        if on_preamble:
+            self.data_score = max(0, score - 1)
+        else:
+            self.data_score = min(DATA_SCORE_LIMIT, score + 2)
+        if score >= DATA_SCORE_SWITCH:
+            self.data_seen = True
+        return runs
 
     def advance(self, distance):
         tau = self.tau() + distance
@@ -236,7 +265,7 @@ class Tracker:
         previous_a, previous_b, previous_i_half = self.previous
         self.previous = (a, b, values[3].real)
         j = self.after_uw
-        if j >= RECOVER_END:
+        if j >= (RECOVER_END if self.loaded else RECOVER_END_UNLOADED):
             self.carrier_step(a * q_tau - b * values[3].real, "track")
             return
 
@@ -246,7 +275,8 @@ class Tracker:
         if j > 0:
             error = ((previous_b != b) * a * q_tau
                      - (previous_a != a) * previous_b * previous_i_half)
-        self.carrier_step(error, "entry" if j < ENTRY_SYMBOLS else "recover")
+        gear = "entry" if j < ENTRY_SYMBOLS else "recover"
+        self.carrier_step(error, gear if self.loaded else gear + "_unloaded")
 
     def preamble_estimate(self, k, point, correction):
         block = None
@@ -260,6 +290,11 @@ class Tracker:
         if k != LOAD_SYMBOL:
             return
 
+        # A block B that runs into the UW sums chips at random angles and is not loaded
+        clean = CLEAN_BLOCK_FRACTION * self.amplitude / math.sqrt(2.0)
+        if abs(self.block_sums[1]) / BLOCK_SYMBOLS < clean:
+            return
+
         # Frequency over the 64 symbols between the block centres, phase carried 16.5 symbols on
         angle_a = cmath.phase(self.block_sums[0]) / (2.0 * math.pi)
         angle_b = cmath.phase(self.block_sums[1]) / (2.0 * math.pi)
@@ -268,6 +303,7 @@ class Tracker:
         mean_b = self.correction_sums[1] / BLOCK_SYMBOLS
         self.phase += angle_b - 0.125 + mean_b - correction + 16.5 * estimate
         self.freq = estimate
+        self.loaded = True
 
 
 # Frame sync
@@ -423,16 +459,19 @@ def decode_payload(soft, rate, rs_code, kprime, depth):
 
 # Whole receiver
 
-def receive(samples, threshold, acq_bins, uw_select, max_depth=8):
+def receive(samples, threshold, acq_bins, uw_select, max_depth=8, window=None, group_start=0):
     """Demodulates the first burst of a stretch of one channel's samples. Returns None when no
-    report would be made, otherwise a dict with the report fields the model predicts."""
+    report would be made, otherwise a dict with the report fields the model predicts.
+
+    window is a scheduled window as (open, close) in samples of the stretch, and group_start the
+    first sample of a group of four, where the block's search began modulo 4."""
     # Silence after the stretch lets a burst near its end finish the UW search
     samples = np.concatenate([np.asarray(samples, dtype=complex), np.zeros(4 * (LAST_VISIT + 2) + 8)])
     power = samples.real ** 2 + samples.imag ** 2
-    detector = EnergyDetector(power, threshold, 0)
-    not_before = 0
+    detector = EnergyDetector(power, threshold, group_start % 4)
+    not_before, close = (0, None) if window is None else window
     while True:
-        detection = detector.next_detection(not_before)
+        detection = detector.next_detection(not_before, close)
         if detection is None or detection + TRACK_START + 4 * (LAST_VISIT + 2) + 8 > len(samples):
             return None
         coarse, passed = acquire(samples, detection, acq_bins)
@@ -450,7 +489,7 @@ def track(samples, detection, coarse, uw_select, max_depth):
         values = tracker.record()
         search.add(values, tracker.tau(), tracker.count)
         tracker.update(values)
-        states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq))
+        states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded))
     found = search.find()
     report = dict(detection=detection, coarse=coarse)
     if found is None:
@@ -460,7 +499,7 @@ def track(samples, detection, coarse, uw_select, max_depth):
     visit, alignment, phase, sign, offset, theta = found
     rotation = {(0, 1.0): 0, (1, 1.0): 1, (0, -1.0): 2, (1, -1.0): 3}[(alignment, sign)]
     uw_end = search.taus[visit] + phase - 2 - 2 * alignment + offset
-    tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq = states[visit + 1]
+    tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded = states[visit + 1]
     tracker.count = visit + 2
     move = uw_end + 4.0 - tracker.tau()
     tracker.phase += rotation / 4.0 + theta / (2.0 * math.pi) + (coarse + tracker.freq) * move / 4.0
