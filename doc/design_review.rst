@@ -113,9 +113,10 @@ Where that test is not yet in the suite, the row says so.
        cycles). ``drop_toa`` holds the output until a channel drops inside a burst, and the next
        burst's TOA equals its TOA after silence. Passes in both builds. ``counters`` overflows a
        ring at one sample per cycle past the header, which gives one ``truncated`` report, and
-       then decodes a good burst with its TOA in bounds. ``drop_holdoff`` finds that the hold-off
-       ends inside the overflowing burst, because its payload's short energy sum dips below the
-       threshold, a listed known issue.
+       then decodes a good burst with its TOA in bounds. ``drop_holdoff`` requires that nothing is
+       detected in the rest of the overflowing burst. It failed while the hold-off ended at the
+       threshold, because the payload's short energy sum dips to half the preamble power, and
+       passes since the hold-off ends at half the threshold.
    * - 11
      - A false detection just before a good preamble fails the peak test, and the hold-off rule
        then waits for the energy to fall, which the good burst prevents, so it is lost.
@@ -183,8 +184,11 @@ Where that test is not yet in the suite, the row says so.
        switches its loop to decisions.
      - The demodulator unit test's late-detection run (detection 0, 30, 60 and 100 symbols into the
        preamble, 6 dB, offsets up to 0.125 of the symbol rate) reaches the UW on every channel
-       with the frequency and phase in tolerance. After the UW two channels at +0.125 lose lock
-       and one averages 14 degrees of phase error, so the run fails and is a listed known issue.
+       with the frequency and phase in tolerance. After the UW two channels at +0.125 lost lock
+       while the loop kept running into the UW. With the hold from the first UW chip and the
+       wider gears after the UW for a burst without the load, the run passes in both builds, and
+       ``late_window`` decodes clean and 10 dB bursts whose window opens up to 119 symbols into
+       the preamble.
    * - 17
      - The preamble phase budget added correlated errors as independent and used 6 dB instead of
        the 4 dB minimum.

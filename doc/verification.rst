@@ -291,11 +291,10 @@ frequency at seed 11.
 
 ``drop_holdoff`` repeats the first run of ``drop_toa`` and requires that nothing is detected
 between the first drop and the end of the overflowing burst, since detection is held off after a
-drop. It is a known issue as well: at seed 11 the channel detects three times in the rest of that
-burst, about 550 samples apart, before it detects the next burst. The RTL follows the hold-off
-rule of the specification here. The rule ends the hold-off at the first group whose short sum S
-falls below the threshold, and a stretch of payload in which both rails alternate carries half
-the preamble's power, which the test's threshold sits at (see Acquisition, energy detector).
+drop. A stretch of payload in which both rails alternate carries half the preamble's power, which
+the test's threshold sits at, so the test failed while the hold-off ended at the threshold (three
+detections in the rest of that burst at seed 11). It passes with the hold-off ending at half the
+threshold (Interface, Detection).
 
 Three tests are too long for CI and run by name (``make top-<name>``).
 
@@ -526,10 +525,12 @@ demodulator never reaches the corners they check. Both run in ``make test``.
    * - ``timing_loop``
      - ``sw_timing_loop`` with 4,000 integrator values over the whole 24-bit range and a zero
        early-late error, one in eight before the UW, and one in eight with a saturating error
-       that pushes an integrator beyond 3/8 sample further out
+       that pushes an integrator beyond 3/8 sample further out, then streams of a full-scale
+       error at each end of the integrator's range and back
      - tau moves by the integrator (2\ :sup:`-24` sample per symbol) within 2\ :sup:`-16`
        sample with the integrator unchanged, by nothing before the UW, and by exactly half a
-       sample with the saturating error
+       sample with the saturating error. In the streams the integrator stops at its limit and
+       comes back when the error reverses, symbol by symbol against the bench's reference
 
 Rounding to nearest leaves the CORDIC without bias, so the 0.1 LSB limit catches an output that
 is rounded down, which moves every result by half an LSB and passes every other tolerance.
