@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and were given only
 the requirements and the plan. They worked concrete cases through it and reported faults they could
 show. A second reading later added the cases from 10 on, and a review of the changes to the
-carrier recovery, frame sync and memories added those from 16 on. Each row gives the failing case, its
+carrier recovery, frame sync and memories added those from 16 on. A review of the hold-off rule,
+the window hand-over and the late-detection hold added those from 21 on. Each row gives the failing case, its
 severity, the fix that the specification and RTL now carry, and the test or run that covers it.
 Where that test is not yet in the suite, the row says so.
 
@@ -218,3 +219,63 @@ Where that test is not yet in the suite, the row says so.
      - Low
      - Synthesis rerun.
      - ``make synth BUILD=large``, figures in the synthesis notes and the README.
+   * - 21
+     - At 0.125 of the symbol rate a payload stretch in which both rails alternate is a tone at
+       0.625 of the symbol rate, of which the matched filter passes about a tenth, so S falls to
+       about P/20 + N and the hold-off after ``hdr_fail`` ends inside the payload. The channel
+       then fails peak tests inside the burst, and a burst at minimum guard can be lost as a UW
+       miss (14 of 120 at 10 dB in the review's model). At 4 dB noise dips do the same.
+     - High
+     - None in this revision. The Interface page states the limit. The proposed fix holds off
+       until the burst's known last sample where the header was decoded.
+     - ``holdoff_edge``, a listed known issue.
+   * - 22
+     - After a burst much stronger than the next one, its tail keeps S above half the threshold
+       for about 6.5 symbols, so with the threshold near 2N the hold-off can outlast the minimum
+       guard and the next burst is lost.
+     - Medium
+     - The Interface page gives the threshold guidance (near 3N where this can happen) and its
+       cost at 4 dB.
+     - The review's model only. No test.
+   * - 23
+     - With ``CH_THRESHOLD`` of 0 or 1, half of it is 0 and the hold-off never ends.
+     - Low
+     - The Interface page requires a threshold of at least 2.
+     - No test.
+   * - 24
+     - The acquisition page cleared the seen flag only when the active set empties or a command
+       puts a window in, so a next window promoted by a pop seemed to inherit the flag.
+     - Low
+     - Every pop clears the flag in the RTL, which the acquisition page now states.
+     - The acquisition unit test and ``window_cases`` pop windows into the next one. A promoted
+       window that is already closed after a seen one has no test of its own.
+   * - 25
+     - A burst detected late enough to miss the preamble estimate starts its header with the walk
+       of the held frequency error, 25 to 31 degrees in the demodulator's late-detection run. At
+       4 dB that loses 11.5 to 12.2 % of the headers in the review's model, against 0.3 to 0.4 %
+       without a phase error.
+     - High
+     - None in this revision. The proposed fix estimates the frequency from the two halves of
+       the UW and applies it with the residual angle.
+     - ``late_window`` runs 6 dB and above and compares 6 dB with the floating-point receiver. No
+       test at 4 dB.
+   * - 26
+     - The Es/N0 moments start at the UW, inside the loop's transient after a late detection, so a
+       short late burst reads low (6.0 dB for 10 dB in the review's model).
+     - Medium
+     - None in this revision.
+     - ``late_esn0``, a listed known issue.
+   * - 27
+     - With detection 105 to 119 symbols into the preamble the first UW chips fall in the phase
+       gear, which still updates on the preamble symbols and turns the phase by up to 48 degrees.
+     - Low
+     - The Tracking section states it. Holding on decisions away from the preamble point from
+       symbol 1 was tried and slowed the phase gear, so a burst at 6 dB took a false
+       ``data_seen`` on the preamble, and it was not kept.
+     - ``make unit-demod`` with ``+late_sweep`` (detection up to 119 symbols).
+   * - 28
+     - The demodulator page could be read as adding the loop frequency to C only on symbols that
+       update the loop, which would bias the preamble estimate now that symbols are skipped.
+     - Low
+     - The RTL adds it on every symbol, which the page now states.
+     - The demodulator unit test's frequency check at the hold.

@@ -157,14 +157,31 @@ at that point, and detection follows the rule above from the next group on.
 Half the threshold is used because S does not stay at the preamble power during a payload. Where
 both rails alternate their symbols, each rail is a tone at half the symbol rate, the envelope is
 flat at the symbol amplitude and the signal power is half that of the preamble. With P the
-preamble's signal power and N the noise power, S of a payload therefore does not fall much below
-P/2 + N, while after the burst it falls to N. A preamble is detected only with the threshold below
-P + N, so half of it lies at least N/2 below the payload floor. With the threshold midway at
-N + P/2, for example, half of it is N/2 + P/4, which is P/4 + N/2 below the payload floor.
+preamble's signal power and N the noise power, S of such a stretch near the centre of the band is
+about P/2 + N, while after the burst it falls to N. A preamble is detected only with the threshold
+below P + N, so half of it lies below that payload level. With the threshold midway at N + P/2,
+for example, half of it is N/2 + P/4.
 
-Firmware must set ``CH_THRESHOLD`` above 2N, twice the S of the noise alone, for the hold-off to
-end within a few groups of the end of the burst. With a lower threshold it ends only when S of the
-noise happens to dip below half the threshold, which takes longer, but it still ends.
+The rule has two limits that firmware and the system design must allow for.
+
+* Away from the centre of the band the alternating stretch is a tone at half the symbol rate plus
+  the carrier offset, and the channelizer's matched filter passes less of it. At 0.125 of the
+  symbol rate S of such a stretch falls to about P/20 + N, so the hold-off can end inside a
+  payload, and the channel then detects and fails peak tests inside the abandoned burst. A burst
+  that follows at the minimum guard can be lost, counted in ``CH_UW_MISS``. At 4 dB the noise
+  alone makes S dip below half the threshold a few times in a thousand groups, with the same
+  effect.
+* Firmware must set ``CH_THRESHOLD`` to at least 2 and above twice the S of the noise alone
+  (2N). A threshold of 0 or 1 makes half of it 0, which no S falls below, so the hold-off would
+  not end. Near 2N the hold-off can outlast the minimum guard of 8 symbols after a burst much
+  stronger than the next one, because the tail of the strong burst keeps S above half the
+  threshold for about 6.5 symbols after its last symbol, and the next burst can then be lost. A
+  threshold near 3N avoids that, which leaves little room at 4 dB, where the preamble gives
+  P + N = 3.5N.
+
+These are listed among the known issues of the block. A rule that holds off until the abandoned
+burst's known last sample, where its header was decoded, would remove the first limit for
+truncated bursts.
 
 Tracking
 ~~~~~~~~
@@ -178,9 +195,12 @@ D + 928. The estimate is loaded only when the second block is clean preamble (de
 A burst can be detected anywhere in its preamble, for example when a scheduled window opens in
 the middle of it, and it decodes for any D from the preamble start up to 119 symbols into the
 preamble. Later than that the UW begins before the second tracked symbol and is not found. When D
-is late the loop reaches the UW before D + 928. From the first UW symbol whose decisions leave the
-preamble point it stops updating, and it holds for the rest of the UW at the frequency it had
-found on the preamble. The UW correlation is then taken at that fixed frequency, and its residual
+is late the loop reaches the UW before D + 928. From the 16th tracked symbol on, a symbol whose
+decisions leave the preamble point does not update the loop, and once the UW has been seen the
+loop holds for the rest of the UW at the frequency it had found on the preamble. With D from 105
+to 119 symbols into the preamble the first UW chips fall in tracked symbols 1 to 15, which still
+update the loop on the preamble symbols and can turn the phase by up to about 48 degrees before
+the hold. The UW correlation is then taken at that fixed frequency, and its residual
 angle is applied to the carrier at the start of the header as for any burst. A burst that reaches
 the UW without the preamble estimate follows its first 192 symbols after the UW with wider loop
 gains, which take out the frequency error left by the acquisition FFT (up to 0.3 of a bin).

@@ -73,6 +73,13 @@ channel then detected inside the burst and ran FFTs that failed the peak test. H
 test's Es/N0 of 10 dB. With the rule at half the threshold the same run detects nothing between the
 first drop (sample 4970) and the next burst, which is detected at sample 6744.
 
+The rule still fails at the edge of the acquisition range and at 4 dB (Interface, Detection). At
+0.125 of the symbol rate the alternating stretch sits at 0.625 of the symbol rate after the offset,
+where the matched filter passes about a tenth of its power, so the payload's S can fall below half
+the threshold. An energy rule cannot tell that stretch from the guard, and the fix is a hold-off to
+the burst's known last sample where the header was decoded. That needs the burst length in
+acquisition and is not built.
+
 Windows
 -------
 
@@ -85,8 +92,9 @@ pop before the channel's next step. A step asks for its channel's active window 
 pipeline (``cfg.window_read_channel``) and takes the counts from the control unit's window RAM one
 cycle later (``cfg.window_view``).
 
-The seen flag lives in a flop per channel. It is cleared when the active set empties and when a
-command puts a window into the active set (``cfg.window_new``), which covers ``ARM`` with ``CANCEL``
+The seen flag lives in a flop per channel. It is cleared by every pop, when the active set
+empties and when a command puts a window into the active set (``cfg.window_new``). The pop covers
+a next window that moves up, and ``cfg.window_new`` covers ``ARM`` with ``CANCEL``
 where the set never reads empty. Without the second case the replaced window's flag would carry
 over, and a new window whose close had already passed would be retired without being counted. A
 step in flight when the command lands skips its upkeep, and its retirement would carry a stale tag

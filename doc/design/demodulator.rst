@@ -166,8 +166,8 @@ loop keeps running while we measure, so the preamble point stays near 45 degrees
 that frame sync takes, and we take its own corrections back out of the estimate.
 
 The context keeps the correction C, the NCO phase minus the phase an NCO running at
-``coarse_freq`` alone would have. Every update adds the phase step of the loop and the next
-symbol of loop frequency to C, and the quadrant turn counts as a step. C is signed and wide
+``coarse_freq`` alone would have. Every symbol adds the phase step of the loop (zero on a hold
+symbol) and the next symbol of loop frequency to C, and the quadrant turn counts as a step. C is signed and wide
 enough for two cycles, so it never wraps within a preamble. The derotated point at tau,
 (I(tau), Q(tau)), is summed over block A (symbols 1 to 32) and block B (symbols 65 to 96), and C
 is summed over the same blocks. Symbol 0 stays out because it is measured before the quadrant
