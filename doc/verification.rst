@@ -395,12 +395,15 @@ BUILD=small SEED=11`` passes with the carrier loop's late-detection rule (see th
 page, Late detection). All 112 bursts end ``ok`` with every byte right, the 28 bursts at 10 dB
 have a TOA RMS error of 0.91/64 symbol and the worst report latency is 734 cycles. At 6 dB
 neither the block nor the model fails any of the 56 bursts (``make model-compare``), and their
-TOA errors differ by 0.76/64 symbol RMS. The simulation takes 272 s.
+TOA errors differ by 0.76/64 symbol RMS. The simulation takes 272 s. ``make top-late_window
+BUILD=large SEED=11`` gives the same figures in 407 s. The bursts are drawn alike in both builds
+and only move to channels 0, 4 and so on up to 28.
 
-On the carrier loop before that rule the same test failed, always with the window 80 or more
+On the carrier loop before that rule the same run failed, always with the window 80 or more
 symbols into the preamble. Two 10 dB bursts lost lock after the UW and ended ``truncated``, a
 third at the edge of the range ended ``rs_fail``, two noise-free bursts read an Es/N0 of 15 and
-11 dB, and at 6 dB the block failed three bursts that the model decoded.
+11 dB, and at 6 dB the block failed three bursts that the model decoded, one more than the limit
+of 2 allows.
 
 ``make top-sweep BUILD=small SEED=11`` passes since the preamble frequency estimate and the UW's
 residual angle went in. Before them, one 10 dB burst at rate 1/2 ended as ``hdr_fail`` after its

@@ -145,7 +145,8 @@ class tb_late_tests;
     env.regs.sw_window(b.channel, window_open[b.id], WindowSymbols);
   endtask
 
-  // Every window offset against every frequency point at each level, timing spread over a symbol
+  // Every window offset against every frequency point at each level, with the timing quarter
+  // turning over both
   function void plan();
     int rates[4] = '{64000, 512000, 128000, 256000};
     int points = $size(offsets) * FrequencyPoints;
