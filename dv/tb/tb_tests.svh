@@ -44,6 +44,8 @@ class tb_tests;
       "windows": windows();
       "window_close": window_close();
       "window_race": window_race();
+      "window_cancel_closed": window_cancel_closed();
+      "holdoff_payload": holdoff_payload();
       "pps": pps();
       "disable": disable_channel();
       "toa_rms": toa_rms();
@@ -512,6 +514,7 @@ class tb_tests;
     if (value != 2) tb_log::error($sformatf("CH_DETECT %0d after a burst in a free-running window", value));
   endtask
   `include "tb_tests_window_race.svh"
+  `include "tb_tests_holdoff.svh"
 
   // PPS edges land in the latch as the count of samples at E + 1
   task pps();
