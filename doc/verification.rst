@@ -215,6 +215,14 @@ random, and so are the symbol rate, UW select and ``ACQ_RANGE`` of every channel
        with silence in place of the first two bursts
      - a drop counted, ``truncated`` for the second burst, TOA and decoded fields of the good
        burst equal in both runs
+   * - ``holdoff_payload``
+     - a rate 1/2 burst of about 2,200 symbols whose data bytes are 0xAA in runs of 48 positions
+       per codeword, so both rails alternate there, ending in ``hdr_fail`` (bad CRC) or in a ring
+       overflow under held output, each noise-free and at 10 dB with the firmware threshold, then a
+       good burst at minimum guard. A fifth run sets ``CH_THRESHOLD`` to 1.75 times the noise power
+       and follows the ``hdr_fail`` burst with 96 symbols of noise
+     - exactly one detection in each burst's preamble and none in the rest of the failed burst,
+       ``CH_PEAK_FAIL`` and ``CH_UW_MISS`` at 0, the failure counted once
    * - ``false_detect``
      - 150 symbols of noise at preamble power, then a good burst at minimum guard, and again with
        silence in place of the noise
@@ -239,6 +247,14 @@ random, and so are the symbol rate, UW select and ``ACQ_RANGE`` of every channel
        the active window's close, a window armed after its close, then a burst outside any window
      - ``CH_WIN_DISCARD`` = 1, ``IRQ_STATUS.WINDOW`` set, both window sets empty afterwards,
        ``CH_DETECT`` = 3
+   * - ``window_cancel_closed``
+     - ``ARM`` with ``CANCEL`` of an already closed window: over an open scheduled window with the
+       new close exactly at the cursor, over a free-running window, while a burst is tracked (new
+       close before the burst, and inside it), and with a closed next window armed behind it. A
+       new close one sample past the cursor is the control. Then a burst in a later window
+     - ``CH_WIN_DISCARD`` one higher for each closed window and unchanged for the control,
+       ``IRQ_STATUS.WINDOW`` likewise, both sets empty, no detection after a replacement, the
+       tracked bursts and the last one reported
    * - ``firmware``
      - the station's calls at 256 ksym/s, UW 1 and an acquisition range of 0.125: a scheduled
        window around one burst, a burst after it closes, a free-running window, a PPS edge at a
