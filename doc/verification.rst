@@ -215,14 +215,6 @@ random, and so are the symbol rate, UW select and ``ACQ_RANGE`` of every channel
        with silence in place of the first two bursts
      - a drop counted, ``truncated`` for the second burst, TOA and decoded fields of the good
        burst equal in both runs
-   * - ``holdoff_payload``
-     - a rate 1/2 burst of about 2,200 symbols whose data bytes are 0xAA in runs of 48 positions
-       per codeword, so both rails alternate there, ending in ``hdr_fail`` (bad CRC) or in a ring
-       overflow under held output, each noise-free and at 10 dB with the firmware threshold, then a
-       good burst at minimum guard. A fifth run sets ``CH_THRESHOLD`` to 1.75 times the noise power
-       and follows the ``hdr_fail`` burst with 96 symbols of noise
-     - exactly one detection in each burst's preamble and none in the rest of the failed burst,
-       ``CH_PEAK_FAIL`` and ``CH_UW_MISS`` at 0, the failure counted once
    * - ``false_detect``
      - 150 symbols of noise at preamble power, then a good burst at minimum guard, and again with
        silence in place of the noise
@@ -312,6 +304,30 @@ burst, about 550 samples apart, before it detects the next burst. The RTL follow
 rule of the specification here. The rule ends the hold-off at the first group whose short sum S
 falls below the threshold, and a stretch of payload in which both rails alternate carries half
 the preamble's power, which the test's threshold sits at (see Acquisition, energy detector).
+
+``holdoff_payload`` follows a failed burst through to its end. The burst is at rate 1/2 with about
+2,200 payload symbols, and its data bytes are 0xAA in runs of 48 positions per codeword. At rate
+1/2 that makes both rails alternate, so S sits near half the preamble power plus the noise. The
+burst ends in ``hdr_fail`` (bad CRC) or in a ring overflow under held output, and a good burst
+follows at minimum guard, with the threshold midway between noise and preamble power. The header
+runs are noise-free and at 10 dB, each at an amplitude from 300 LSB and one from 700 or 850 LSB,
+and the overflow runs are noise-free and at 10 dB. A last run sets ``CH_THRESHOLD`` to 1.75 times
+the noise power, below the 2N the Interface page asks of firmware, and puts 96 symbols of noise
+after the ``hdr_fail`` burst to show that the hold-off still ends. Every run requires one detection
+in each burst's preamble and none elsewhere, ``CH_PEAK_FAIL`` and ``CH_UW_MISS`` at 0, the failure
+counted once and a correct report for the good burst. The test also recomputes S from the failed
+burst's own samples, at every sample so that all four group alignments are covered, and logs its
+lowest value and how often it falls below half the threshold.
+
+``holdoff_payload`` is a known issue too. With the hold-off ending at half the threshold, the
+overflow run at 10 dB of ``make top-holdoff_payload BUILD=small SEED=11`` (channel 5, amplitude 245,
+threshold 60,215) re-detects inside the abandoned burst from sample 5,734 on, with 13 failed peak
+tests. S of the samples sent falls to 19,616 LSB\ :sup:`2`, below half the threshold (30,107) at 16
+sample ends from sample 5,561 on, so the block follows the rule there. On an alternating stretch
+the signal is one tone at half the symbol rate, and the noise on that tone is hardly averaged over
+the four groups of S. At 10 dB this spreads S enough for the margin of P/4 + N/2 to be crossed a
+few times in a long payload. The other runs passed, but in the 10 dB header run at 303 LSB the
+lowest S (58,234) came within 5 % of half the threshold (55,425).
 
 Three tests are too long for CI and run by name (``make top-<name>``).
 

@@ -185,6 +185,36 @@
     end
   endfunction
 
+  // The detector's short sum recomputed from the burst's own samples, at every sample from start to
+  // the burst's last sample, so all four group alignments are covered. A dip below half the
+  // threshold means the rule itself lets the hold-off end inside the burst.
+  function void scan_short_sum(tb_burst b, longint start, int unsigned threshold, string what);
+    bit [31:0] words[$];
+    longint power[$];
+    longint sum = 0;
+    longint lowest = -1;
+    longint first_dip = -1;
+    int dips = 0;
+    int ends = 0;
+    longint index;
+    tb_channel::render(b, b.first_index, words);
+    foreach (words[n]) begin
+      power.push_back(longint'($signed(words[n][11:0])) ** 2 + longint'($signed(words[n][27:16])) ** 2);
+      sum += power[n];
+      if (n >= 16) sum -= power[n-16];
+      index = b.first_index + n;
+      if (n < 15 || index < start + 15 || index > b.last_sample_index) continue;
+      ends++;
+      if (lowest < 0 || sum < lowest) lowest = sum;
+      if (sum < 16 * longint'(threshold / 2)) begin
+        dips++;
+        if (first_dip < 0) first_dip = index;
+      end
+    end
+    tb_log::note($sformatf("%s: S of the sent samples from %0d to %0d is at least %0d, half the threshold %0d, below it at %0d sample ends (first at %0d)",
+                           what, start, b.last_sample_index, lowest / 16, threshold / 2, dips, first_dip));
+  endfunction
+
   task check_outcomes(int channel, int unsigned hdr_fails, int unsigned truncations, string what);
     bit [31:0] value;
     env.regs.read_channel(channel, tb_register_bfm::ChPeakFail, value);
@@ -199,9 +229,8 @@
 
   // A long burst with a bad header CRC, then a good burst after guard symbols. With low set, the
   // threshold is 1.75 times the noise power, below the 2N that firmware must stay above.
-  task holdoff_header(bit quiet, bit low, int guard, string what);
+  task holdoff_header(bit quiet, bit low, int guard, int level, string what);
     int channel = pick_channel();
-    int level = amplitude_level();
     tb_burst failed;
     tb_burst good;
     tb_burst list[$];
@@ -217,7 +246,8 @@
     noise = 2.0 * load.sigma_of(failed) ** 2;
     threshold = low ? int'(1.75 * noise) : load.threshold_for(channel, list);
     if (!low && threshold <= 2.0 * noise) tb_log::error($sformatf("%s: threshold %0d not above 2N", what, threshold));
-    tb_log::note($sformatf("%s: channel %0d, threshold %0d, noise power %0.0f", what, channel, threshold, noise));
+    tb_log::note($sformatf("%s: channel %0d, amplitude %0d, threshold %0d, noise power %0.0f", what, channel,
+                           failed.amplitude, threshold, noise));
 
     load.setup(channel, threshold);
     load.watch_detections(channel);
@@ -226,6 +256,7 @@
     load.post_noise(channel, 192, load.sigma_of(good), $urandom);
     env.wait_done();
     load.stop_watching(what);
+    scan_short_sum(failed, preamble_start(failed) + 4 * tb_tests_load::HeaderEndSymbols, threshold, what);
     check_detections(list, what);
     check_outcomes(channel, 1, 0, what);
   endtask
@@ -240,6 +271,7 @@
     tb_burst good;
     tb_burst list[$];
     longint victim_end;
+    int unsigned threshold;
     env.random_channel(channel);
     first = load.draw(channel, level, 16, 1, 40, quiet);
     first.guard_symbols = 8;
@@ -250,10 +282,11 @@
     good.lead_symbols = 0;
     list = '{first, victim, good};
 
+    threshold = load.threshold_for(channel, list);
     env.scoreboard.check_latency = 0;
     env.monitor.ready_percent = 0;
-    load.setup(channel, load.threshold_for(channel, list));
-    tb_log::note($sformatf("%s: channel %0d", what, channel));
+    load.setup(channel, threshold);
+    tb_log::note($sformatf("%s: channel %0d, amplitude %0d, threshold %0d", what, channel, victim.amplitude, threshold));
     load.watch_detections(channel);
     void'(load.post(first));
     void'(load.post(victim, 0));
@@ -270,18 +303,24 @@
     env.monitor.ready_percent = 100;
     env.wait_done();
     load.stop_watching(what);
+    scan_short_sum(victim, load.first_drop, threshold, what);
     check_detections(list, what);
     check_outcomes(channel, 0, 1, what);
   endtask
 
+  // S of the payload scales with the amplitude, so the header cases take both ends of its range
   task holdoff_payload();
-    holdoff_header(1, 0, 8, "hdr_fail, noise-free");
+    holdoff_header(1, 0, 8, 300, "hdr_fail, noise-free, low amplitude");
     load.restart();
-    holdoff_header(0, 0, 8, "hdr_fail, 10 dB");
+    holdoff_header(1, 0, 8, 850, "hdr_fail, noise-free, high amplitude");
+    load.restart();
+    holdoff_header(0, 0, 8, 300, "hdr_fail, 10 dB, low amplitude");
+    load.restart();
+    holdoff_header(0, 0, 8, 700, "hdr_fail, 10 dB, high amplitude");
     load.restart();
     holdoff_drop(1, "ring overflow, noise-free");
     load.restart();
     holdoff_drop(0, "ring overflow, 10 dB");
     load.restart();
-    holdoff_header(0, 1, 96, "hdr_fail, 10 dB, threshold below 2N");
+    holdoff_header(0, 1, 96, amplitude_level(), "hdr_fail, 10 dB, threshold below 2N");
   endtask
