@@ -327,7 +327,8 @@ sample ends from sample 5,561 on, so the block follows the rule there. On an alt
 the signal is one tone at half the symbol rate, and the noise on that tone is hardly averaged over
 the four groups of S. At 10 dB this spreads S enough for the margin of P/4 + N/2 to be crossed a
 few times in a long payload. The other runs passed, but in the 10 dB header run at 303 LSB the
-lowest S (58,234) came within 5 % of half the threshold (55,425).
+lowest S (58,234) came within 5 % of half the threshold (55,425). ``make top-holdoff_payload
+BUILD=large SEED=11`` gives the same detections and figures.
 
 Three tests are too long for CI and run by name (``make top-<name>``).
 
