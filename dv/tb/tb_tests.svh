@@ -2,6 +2,7 @@
 
 `include "tb_tests_per.svh"
 `include "tb_tests_late.svh"
+`include "tb_tests_review.svh"
 
 class tb_tests;
 
@@ -56,6 +57,8 @@ class tb_tests;
       "disable_regs": disable_regs();
       "reset_traffic": reset_traffic();
       "late_window": tb_late_tests::start(env);
+      "holdoff_edge": tb_review_tests::start(env, name);
+      "late_esn0": tb_review_tests::start(env, name);
       "per", "per_short", "sweep": begin
         tb_per_tests extra = new(env);
         extra.run(name);
