@@ -296,6 +296,46 @@ the test's threshold sits at, so the test failed while the hold-off ended at the
 detections in the rest of that burst at seed 11). It passes with the hold-off ending at half the
 threshold (Interface, Detection).
 
+Two tests cover the edge of the acquisition range (``ACQ_RANGE`` at 12.5 %, carrier offset at
++0.125 or -0.125 of the symbol rate on every burst). Both are in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``holdoff_edge``
+     - four pairs on each of eight channels at 64, 512, 128 and 256 ksym/s. A pair is a
+       ``hdr_fail`` burst (bad header CRC, rate 1/2, RS(255,223), I = 1, k' from 48 to 64, data
+       bytes 0xAA in three runs of 16 out of four, so both rails alternate) and a good burst of
+       k' up to 16 after 8 guard symbols, both at one edge. Pairs alternate between noise-free and
+       10 dB. ``CH_THRESHOLD`` is N + P/2, with N the noise power at 10 dB and P the weakest
+       preamble's signal power
+     - one report per burst (``hdr_fail`` for the first of a pair, exact payload for the second),
+       exactly one detection inside each preamble and none elsewhere, read from ``CH_DETECT`` as
+       the samples arrive, ``CH_OK`` and ``CH_HDR_FAIL`` equal to the pair count,
+       ``CH_PEAK_FAIL`` and ``CH_UW_MISS`` 0
+   * - ``late_esn0``
+     - 48 of the shortest legal bursts (rate 7/8, RS(255,239), I = 1, k' = 1) on eight channels,
+       each alone in a scheduled window of 32 symbols opening 100 symbols into the preamble,
+       two per channel at each of 10, 14 and 20 dB. Timing is placed as in ``late_window``
+     - every check of the common table, the Es/N0 limit of the Interface page included, and every
+       burst ``ok``. The mean reported Es/N0 per level is printed
+
+``make top-holdoff_edge BUILD=small SEED=11`` fails. The noise-free pairs behave as specified, but
+at 10 dB the hold-off ends inside 4 of the 16 ``hdr_fail`` bursts (channels 3 to 6). Each of them
+is then detected again 3 to 6 times, 544 samples apart, with a failed peak test every time
+(``CH_PEAK_FAIL`` 3 to 5). The last of these detections on channels 3, 4 and 6 falls up to 251
+samples before the good burst's preamble, whose acquisition still covers the preamble, so all
+32 good bursts decode with every byte right and every burst gets its one report. We expected lost
+bursts here, and at this seed there are none. The simulation takes 188 s.
+
+``make top-late_esn0 BUILD=small SEED=11`` fails. At 10 and 14 dB every burst reads within the limit
+(means 9.83 and 13.83 dB), but at 20 dB two of the 16 bursts read 17.75 and 18.25 dB, below the
+18.5 dB the limit allows. Both are on 512 ksym/s channels, and the mean at 20 dB is 19.20 dB. All
+48 bursts end ``ok`` with every byte right. The simulation takes 89 s.
+
 Three tests are too long for CI and run by name (``make top-<name>``).
 
 .. list-table::

@@ -82,24 +82,37 @@ class tb_review_holdoff;
     join_none
   endtask
 
-  // Exactly one detection per burst, and each one inside that burst's preamble
+  function bit in_preamble(longint point, tb_burst b);
+    return point >= preamble_start(b) && point <= preamble_start(b) + 4 * PreambleSymbols + 16;
+  endfunction
+
+  // Exactly one detection in each burst's preamble and none anywhere else
   function void check_detections(int channel);
     string line = "";
-    tb_burst b;
+    int found;
+    int owner;
     foreach (detections[channel][k]) line = {line, $sformatf(" %0d", detections[channel][k])};
     tb_log::note($sformatf("ch %0d: detections after samples%s", channel, line));
-    if (detections[channel].size() != sent[channel].size()) begin
-      tb_log::error($sformatf("ch %0d: %0d detections, expected %0d", channel, detections[channel].size(),
-                              sent[channel].size()));
+    foreach (sent[channel][j]) begin
+      found = 0;
+      foreach (detections[channel][k]) if (in_preamble(detections[channel][k], sent[channel][j])) found++;
+      if (found != 1) begin
+        tb_log::error($sformatf("ch %0d: %0d detections in the preamble of burst %0d (%0d to %0d)", channel, found,
+                                sent[channel][j].id, preamble_start(sent[channel][j]),
+                                preamble_start(sent[channel][j]) + 4 * PreambleSymbols));
+      end
     end
     foreach (detections[channel][k]) begin
-      if (k >= sent[channel].size()) break;
-      b = sent[channel][k];
-      if (detections[channel][k] < preamble_start(b) || detections[channel][k] > preamble_start(b) + 4 * PreambleSymbols + 16) begin
-        tb_log::error($sformatf("ch %0d: detection %0d after sample %0d, outside the preamble of burst %0d (%0d to %0d)",
-                                channel, k, detections[channel][k], b.id, preamble_start(b),
-                                preamble_start(b) + 4 * PreambleSymbols));
+      found = 0;
+      owner = -1;
+      foreach (sent[channel][j]) begin
+        if (in_preamble(detections[channel][k], sent[channel][j])) found = 1;
+        if (detections[channel][k] >= sent[channel][j].first_index && detections[channel][k] <= sent[channel][j].last_sample_index) begin
+          owner = sent[channel][j].id;
+        end
       end
+      if (!found) tb_log::error($sformatf("ch %0d: detection after sample %0d lies in no preamble (burst %0d)", channel,
+                                          detections[channel][k], owner));
     end
   endfunction
 
