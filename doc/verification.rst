@@ -328,8 +328,8 @@ at 10 dB the hold-off ends inside 4 of the 16 ``hdr_fail`` bursts (channels 3 to
 is then detected again 3 to 6 times, 544 samples apart, with a failed peak test every time
 (``CH_PEAK_FAIL`` 3 to 5). The last of these detections on channels 3, 4 and 6 falls up to 251
 samples before the good burst's preamble, whose acquisition still covers the preamble, so all
-32 good bursts decode with every byte right and every burst gets its one report. We expected lost
-bursts here, and at this seed there are none. The simulation takes 188 s.
+32 good bursts decode with every byte right and every burst gets its one report. No burst is lost
+at this seed. The simulation takes 188 s.
 
 ``make top-late_esn0 BUILD=small SEED=11`` fails. At 10 and 14 dB every burst reads within the limit
 (means 9.83 and 13.83 dB), but at 20 dB two of the 16 bursts read 17.75 and 18.25 dB, below the
