@@ -228,7 +228,10 @@ Where that test is not yet in the suite, the row says so.
      - High
      - None in this revision. The Interface page states the limit. The proposed fix holds off
        until the burst's known last sample where the header was decoded.
-     - ``holdoff_edge``, a listed known issue.
+     - ``holdoff_payload`` and ``holdoff_edge``, both listed known issues. At seed 11 the
+       hold-off ends inside 1 of 7 abandoned bursts at 10 dB near the centre of the band and 4 of
+       16 at the edge, with failed peak tests inside them. No following burst is lost at that
+       seed.
    * - 22
      - After a burst much stronger than the next one, its tail keeps S above half the threshold
        for about 6.5 symbols, so with the threshold near 2N the hold-off can outlast the minimum
@@ -264,7 +267,10 @@ Where that test is not yet in the suite, the row says so.
        short late burst reads low (6.0 dB for 10 dB in the review's model).
      - Medium
      - None in this revision.
-     - ``late_esn0``, a listed known issue.
+     - ``late_esn0``, a listed known issue. Its 48 shortest bursts with the window 100 symbols into
+       the preamble read 9.83, 13.83 and 19.20 dB on average at 10, 14 and 20 dB, and two at
+       20 dB read 17.75 and 18.25 dB, below the tolerance. The review model's deeper readings
+       were not seen.
    * - 27
      - With detection 105 to 119 symbols into the preamble the first UW chips fall in the phase
        gear, which still updates on the preamble symbols and turns the phase by up to 48 degrees.

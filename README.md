@@ -39,7 +39,8 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
 - Energy detection, a 128-point FFT over the preamble with parabolic interpolation for the coarse
   frequency, cubic Farrow timing recovery with an early-late gate on staggered rails, a CORDIC
   derotator with an OQPSK Costas loop, a data-aided frequency estimate over two blocks of the
-  preamble loaded before the UW, lock detector and Es/N0 estimator.
+  preamble loaded before the UW, lock detector and Es/N0 estimator. A burst whose window opens
+  late in its preamble (up to 119 symbols in) is demodulated with the loop held over the UW.
 - Unique-word correlation at four timing phases and all four carrier rotations, the residual
   carrier angle of the correlation applied with the rotation, time of arrival to 1/64 symbol,
   header with CRC-8.
@@ -89,13 +90,14 @@ the row says so.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 36 pass, 2 known issues fail (below) | `make test BUILD=small SEED=11` |
-| TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.408/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64) | `make top-toa_rms BUILD=small SEED=11` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 39 pass, 4 known issues fail (below) | `make test BUILD=small SEED=11` |
+| TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64) | `make top-toa_rms BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
+| Scheduled windows opening 0 to 119 symbols into the preamble, both edges of the range, clean, 10 dB and 6 dB, 112 bursts | every burst `ok` with every byte right, TOA RMS 0.91/64 symbol at 10 dB, no 6 dB failure in the block or the model | `make top-late_window BUILD=small SEED=11` |
 | Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 24 reports, worst latency 1,003 cycles, TOA RMS 0.839/64 symbol at 12 dB (limit 1.136/64), small build | `make top-full_load BUILD=small SEED=11` |
-| Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 96 reports, TOA RMS 1.075/64 symbol at 12 dB (limit 1.136/64), large build | `make top-full_load BUILD=large SEED=11`, on the carrier recovery changes before the frame sync ones were merged |
-| Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build | `make top-latency_worst BUILD=large SEED=11`, before this revision's RTL changes |
+| Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 96 reports, worst latency 1,164 cycles, TOA RMS 1.046/64 symbol at 12 dB (limit 1.136/64), large build | `make top-full_load BUILD=large SEED=11` |
+| Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build | `make top-latency_worst BUILD=large SEED=11` |
 | PER 1 % crossing, block against the floating-point receiver on the same bursts, 40 bursts per point | within 0.19 dB at every inner rate (1/2: 2.16 dB both, 2/3: 4.07 against 3.88, 3/4: 4.87 against 4.91, 5/6: 6.44 against 6.40, 7/8: 6.88 against 6.85), target 0.5 dB | `make per BUILD=small SEED=11 PER_BURSTS=40` |
 | Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.5 % branches, every unit above 99 %, every test-plan cover point seen, small build, from the data of `make test` | `make coverage BUILD=small SEED=11` |
 | Line and branch coverage, large build | 99.8 % lines, 99.5 % branches, every test-plan cover point seen; the target failed on `per_short`, whose idle channels got a threshold the firmware layer refuses (fixed since, not rerun) | `make coverage BUILD=large SEED=11`, one revision before the final one |
@@ -108,33 +110,37 @@ Layout (`make pnr`) has not been run.
 
 ## Known issues
 
-- `drop_holdoff` fails. After samples are dropped inside a long burst, the hold-off ends inside
-  that burst, because a stretch of OQPSK payload in which both rails alternate carries half the
-  preamble's power, and the specification's rule ends the hold-off at the first group whose short
-  sum S is below `CH_THRESHOLD`. The channel then runs a few FFTs that fail the peak test before
-  the next burst, which is still decoded. The rule needs hysteresis or a run of low groups.
+- The detection hold-off after a failed burst can end inside that burst's payload, because it ends
+  on an energy level (half of `CH_THRESHOLD`) and a payload stretch in which both rails alternate
+  is a single tone whose power the channelizer's matched filter partly removes, more so towards
+  the edge of the acquisition range. The channel then fails peak tests inside the abandoned burst,
+  and a good burst at minimum guard can be lost as a UW miss, although none was lost at seed 11.
+  `holdoff_payload` fails on it at 10 dB (one overflow run of seven, 13 failed peak tests), and so
+  does `holdoff_edge` at 0.125 of the symbol rate (the hold-off ends inside 4 of 16 `hdr_fail`
+  bursts at 10 dB). A hold-off to the burst's known last sample, where the header was decoded,
+  would remove it for truncated bursts.
+- A burst much stronger than the next one can keep the hold-off past the minimum guard of 8
+  symbols when `CH_THRESHOLD` is near twice the noise power, and `CH_THRESHOLD` of 0 or 1 never
+  ends it (Interface, Detection, which states both limits). Neither has a test.
 - `recover_alone` fails. A good burst after a `hdr_fail` burst or a carrier drop at minimum guard
   decodes exactly, but it can be detected up to 2 samples away from its detection after silence,
-  so its TOA differs by 1/64 symbol and its frequency by 1 to 2 Hz. The specification allows this.
+  so its TOA differs by 1/64 symbol and its frequency by 2 to 3 Hz. The specification allows this.
   The identity target concerns other channels' load and backpressure, which `identity` checks.
-- The demodulator unit test's late-detection run (`+late_detection`, see the demodulator design
-  notes) fails. With detection 60 or 100 symbols into the preamble at +0.125 of the symbol rate and
-  6 dB, two of eight channels lose lock after the UW, and one channel averages 14 degrees of phase
-  error against 10. Such a burst ends as `hdr_fail`, `rs_fail` or `truncated`.
-- The Es/N0 estimate misses its tolerance at the edge of the acquisition range above about 12 dB:
-  at 0.125 of the symbol rate, 5 of 32 bursts at 16 dB and 17 of 32 at 20 dB read more than 1.5 dB
-  off, and 3 of 32 at 24 dB read below 18 dB (demodulator unit test, `+esn0_sweep`). The cross-rail
-  ISI that the offset leaves after the matched filter varies with the data, and subtracting its
-  expected power, gated or not, does not remove that spread.
-- After `ARM` with `CANCEL`, the newly armed window takes over the seen flag of the cancelled one
-  in acquisition, so a new window whose close has already passed is retired without being counted
-  in `CH_WIN_DISCARD` and without the window interrupt. No test covers this yet.
-- The timing loop's integrator wraps instead of saturating if it is driven past full scale, which
-  needs a symbol clock offset near half a sample per symbol. No test drives the top level there.
+- A burst detected late enough to miss the preamble frequency estimate (more than 24 symbols into
+  the preamble) starts its header with up to about 30 degrees of phase error, which the loop then
+  pulls in. Clean, 10 dB and 6 dB bursts decode (`late_window`), but a design review's model loses
+  about 12 % of such headers at 4 dB against 0.4 % without the error. No test runs 4 dB late. An
+  estimate of the frequency from the two halves of the UW would remove most of it.
+- With detection 105 to 119 symbols into the preamble the first UW chips still update the carrier
+  loop on the preamble symbols. In the large build's demodulator late sweep (`make unit-demod
+  BUILD=large` with `+late_sweep`) one 10 dB burst at 119 symbols makes 28 decision errors against
+  the bench's limit of 16 (the reference receiver makes 5), so that run fails.
+- The Es/N0 estimate misses its tolerance in two places. At the edge of the acquisition range above
+  about 12 dB, 5 of 32 bursts at 16 dB and 17 of 32 at 20 dB read more than 1.5 dB off, and 3 of 32
+  at 24 dB read below 18 dB (demodulator unit test, `+esn0_sweep`). The cross-rail ISI that the
+  offset leaves after the matched filter varies with the data. A short burst detected late reads
+  low: `late_esn0` fails on two of 16 such bursts at 20 dB, which read 17.75 and 18.25 dB.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
-- One path misses 575 MHz by 8 ps in `make synth BUILD=large`: from a pipeline register of frame
-  sync into the first stage of a quadrature-metric multiply of the UW peak fit (35 cells). Its
-  operands need a register of their own.
 - `make pnr` has not been run. Hold slack is negative with ideal clocks before clock-tree synthesis.
