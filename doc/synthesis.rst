@@ -125,10 +125,8 @@ Results
 -------
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
-separate modules, on the RTL with the preamble frequency estimate, the UW residual angle and the
-window sets in a RAM. The window tag fix and the late-detection gate of the carrier loop came
-after this run and were not synthesized. The run takes about 75 minutes with ``NUM_CORES=4`` on a
-loaded machine, most of it in ABC. Area is the sum of cell and macro areas. Slack is the worst
+separate modules, on the RTL of this revision. The run takes about an hour with ``NUM_CORES=3``
+on a loaded machine, most of it in ABC. Area is the sum of cell and macro areas. Slack is the worst
 setup slack at the slow corner over the paths that end in the unit, and depth counts the cells
 between the launching register or port and the capturing one.
 
@@ -143,76 +141,75 @@ between the launching register or port and the capturing one.
      - Depth
      - Worst path
    * - ``sw_ingest``
-     - 59,383
-     - 23,630
+     - 59,366
+     - 23,631
      - 24
      - 242
      - 16
      - ``s_axis_tuser_i`` to a 48-bit sample counter
    * - ``sw_acq``
-     - 81,355
-     - 17,311
+     - 81,247
+     - 17,305
      - 27
-     - 264
+     - 255
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 101,277
-     - 13,584
+     - 102,423
+     - 13,717
      - 0
-     - 26
+     - 41
      - 34
      - ``flush`` to the first stage of the Es/N0 square
    * - ``sw_frame_sync``
-     - 78,081
-     - 14,500
+     - 77,159
+     - 14,395
      - 12
-     - -8
-     - 35
-     - A word of the ``early`` stage to the first stage of a quadrature-metric multiply in the UW peak fit
+     - 29
+     - 30
+     - UW correlator symbol count to an in-phase partial sum
    * - ``sw_viterbi``
-     - 84,665
-     - 23,291
+     - 85,082
+     - 23,304
      - 44
-     - 292
-     - 32
-     - Channel write pointer to the scheduler's grant register
+     - 347
+     - 31
+     - Channel progress to the scheduler's grant register
    * - ``sw_rs_decoder``
-     - 68,701
-     - 30,320
+     - 68,579
+     - 30,318
      - 76
      - 313
      - 5
      - Write-back read address to the payload slot macros
    * - ``sw_control``
-     - 82,666
-     - 12,381
+     - 84,079
+     - 12,544
      - 12
-     - 600
-     - 21
-     - Channel read address to the counter read data
+     - 293
+     - 20
+     - Acquisition's window release to the window-set macro
    * - Whole block
-     - 556,749
-     - 135,113
+     - 558,556
+     - 135,313
      - 195
-     - -8
+     - 29
      -
      -
 
-One path fails by 8 ps. It runs from a pipeline register of frame sync through 35 cells into the
-first stage of one of the six two-stage multiplies that fit the parabola on the quadrature UW
-metric. The fix is to register that multiply's operands, which moves the fit one cycle later in
-the frame sync pipeline. It has not been made yet and is listed as a known issue. The next worst
-path, from ``flush`` in ``sw_demod`` into the first stage of the Es/N0 square, has 26 ps. Hold
-slack with ideal clocks is -52 ps at worst, left to the hold repair after clock tree synthesis.
-Before buffering the worst setup slack was -703 ps, on high-fanout nets that placement will
-buffer.
+Every path meets 575 MHz at the slow corner. The worst, with 29 ps, runs in the UW correlator from
+its symbol count into a partial sum. The frame sync path that failed by 8 ps on an earlier
+revision ran from a pipeline register through a negation into the first stage of a
+quadrature-metric multiply of the UW peak fit. The negation cancels in the products, so the
+multiplier now takes the metrics as they are and only the angle's operand is negated. Hold slack
+with ideal clocks is -52 ps at worst, left to the hold repair after clock tree synthesis. Before
+buffering the worst setup slack was -703 ps, on high-fanout nets that placement will buffer.
 
-The control unit here includes its window registers (21,830 cells, two register-file macros),
-counters (26,480 cells, seven macros), channel registers (14,173 cells) and PPS latches (11,936
-cells). The largest blocks inside the other units are the FFT (51,621 cells, most of them in the
-twenty twiddle multipliers), the Viterbi job scheduler (49,661 cells), the UW correlator (32,220
-cells), the Farrow filter (26,390 cells) and the demodulator's record FIFO (23,458 cells).
+The control unit here includes its window registers (23,285 cells, two register-file macros),
+counters (26,438 cells, seven macros), channel registers (14,173 cells) and PPS latches (11,936
+cells). The largest blocks inside the other units are the FFT (51,453 cells, most of them in the
+twenty twiddle multipliers), the Viterbi job scheduler (49,266 cells), the UW correlator (31,359
+cells), the Farrow filter (26,390 cells) and the demodulator's record FIFO (23,580 cells).
 
 Layout
 ------

@@ -104,7 +104,7 @@ the row says so.
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants` |
 | CI on a clean clone with an empty `HOME` | pass; the steps took 3,234 s (`make test` 1,886 s, mutants 1,020 s) while synthesis and the PER run loaded the same machine | `.ci/run` |
-| Large build before placement | 556,749 cells, 135,113 um2, 195 macros; worst setup slack -8 ps at the slow corner at 575 MHz (one frame sync path), hold -52 ps with ideal clocks | `make synth BUILD=large`, before the window tag and late-detection changes |
+| Large build before placement | 558,556 cells, 135,313 um2, 195 macros; worst setup slack +29 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=large` |
 
 Layout (`make pnr`) has not been run.
 
