@@ -225,4 +225,18 @@ class tb_burst;
     return sym_i.size();
   endfunction
 
+  // Data bytes of 0xAA at rate 1/2 make both rails alternate, because the code turns alternating
+  // input bits into equal alternating X and Y. One run of 16 bytes in four stays random.
+  function void alternate_payload();
+    foreach (data[c]) begin
+      foreach (data[c][k]) begin
+        if ((k / 16) % 4 != 3) data[c][k] = 8'hAA;
+      end
+    end
+  endfunction
+
+  function longint preamble_start();
+    return first_index + 4 * lead_symbols;
+  endfunction
+
 endclass

@@ -135,17 +135,6 @@
 
   // Hold-off after a failed burst
 
-  // Both rails alternate wherever the data bytes are 0xAA at rate 1/2, because the code maps
-  // alternating input bits to equal alternating X and Y. Every fourth run of 16 positions per
-  // codeword stays random.
-  function void alternate_payload(tb_burst b);
-    foreach (b.data[c]) begin
-      foreach (b.data[c][j]) begin
-        if ((j / 16) % 4 != 3) b.data[c][j] = 8'hAA;
-      end
-    end
-  endfunction
-
   function tb_burst long_burst(int channel, int level, bit quiet);
     tb_burst b = env.new_burst(channel);
     if (!b.randomize() with {
@@ -162,12 +151,8 @@
     b.channel = 5'(channel);
     b.sym_rate = env.sym_rate[channel];
     b.uw_select = 2'(env.uw_select[channel]);
-    alternate_payload(b);
+    b.alternate_payload();
     return b;
-  endfunction
-
-  function longint preamble_start(tb_burst b);
-    return b.first_index + 4 * b.lead_symbols;
   endfunction
 
   // Exactly one detection in each burst's preamble, polled as the samples arrive
@@ -177,10 +162,10 @@
     end
     foreach (load.detections[k]) begin
       if (k >= bursts.size()) break;
-      if (load.detections[k] < preamble_start(bursts[k]) ||
-          load.detections[k] > preamble_start(bursts[k]) + 4 * PreambleSymbols) begin
+      if (load.detections[k] < bursts[k].preamble_start() ||
+          load.detections[k] > bursts[k].preamble_start() + 4 * PreambleSymbols) begin
         tb_log::error($sformatf("%s: detection %0d after sample %0d, outside the preamble of burst %0d at %0d",
-                                what, k, load.detections[k], bursts[k].id, preamble_start(bursts[k])));
+                                what, k, load.detections[k], bursts[k].id, bursts[k].preamble_start()));
       end
     end
   endfunction
@@ -256,7 +241,7 @@
     load.post_noise(channel, 192, load.sigma_of(good), $urandom);
     env.wait_done();
     load.stop_watching(what);
-    scan_short_sum(failed, preamble_start(failed) + 4 * tb_tests_load::HeaderEndSymbols, threshold, what);
+    scan_short_sum(failed, failed.preamble_start() + 4 * tb_tests_load::HeaderEndSymbols, threshold, what);
     check_detections(list, what);
     check_outcomes(channel, 1, 0, what);
   endtask

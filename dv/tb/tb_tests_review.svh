@@ -18,16 +18,6 @@ class tb_review_holdoff;
     load = new(env);
   endfunction
 
-  // Data bytes of 0xAA at rate 1/2 make both rails alternate, because the code turns alternating
-  // input bits into equal alternating X and Y. One run of 16 bytes in four stays random.
-  function void alternate_payload(tb_burst b);
-    foreach (b.data[c]) begin
-      foreach (b.data[c][j]) begin
-        if ((j / 16) % 4 != 3) b.data[c][j] = 8'hAA;
-      end
-    end
-  endfunction
-
   function tb_burst failed_burst(int channel, int level, bit quiet, int sign);
     tb_burst b = env.new_burst(channel);
     if (!b.randomize() with {
@@ -47,7 +37,7 @@ class tb_review_holdoff;
     b.freq_micro = sign * b.freq_limit_micro;
     b.header_fault = HeaderBadCrc;
     b.guard_symbols = 8;
-    alternate_payload(b);
+    b.alternate_payload();
     return b;
   endfunction
 
@@ -56,10 +46,6 @@ class tb_review_holdoff;
     b.freq_micro = sign * b.freq_limit_micro;
     b.lead_symbols = 0;
     return b;
-  endfunction
-
-  function longint preamble_start(tb_burst b);
-    return b.first_index + 4 * b.lead_symbols;
   endfunction
 
   // CH_DETECT of every channel, polled while the samples go out
@@ -83,7 +69,7 @@ class tb_review_holdoff;
   endtask
 
   function bit in_preamble(longint point, tb_burst b);
-    return point >= preamble_start(b) && point <= preamble_start(b) + 4 * PreambleSymbols + 16;
+    return point >= b.preamble_start() && point <= b.preamble_start() + 4 * PreambleSymbols + 16;
   endfunction
 
   // Exactly one detection in each burst's preamble and none anywhere else
@@ -98,8 +84,8 @@ class tb_review_holdoff;
       foreach (detections[channel][k]) if (in_preamble(detections[channel][k], sent[channel][j])) found++;
       if (found != 1) begin
         tb_log::error($sformatf("ch %0d: %0d detections in the preamble of burst %0d (%0d to %0d)", channel, found,
-                                sent[channel][j].id, preamble_start(sent[channel][j]),
-                                preamble_start(sent[channel][j]) + 4 * PreambleSymbols));
+                                sent[channel][j].id, sent[channel][j].preamble_start(),
+                                sent[channel][j].preamble_start() + 4 * PreambleSymbols));
       end
     end
     foreach (detections[channel][k]) begin
