@@ -39,6 +39,10 @@ UNITS := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
 # Known issues run with the others and report their verdict, but do not decide make test
 KNOWN_TESTS := $(shell grep -v '^\#' dv/tests/known_issues.txt 2>/dev/null | cut -d' ' -f1)
+# The longest tests start first, so that none of them is left running alone at the end
+FIRST_TESTS := $(shell grep -v '^\#' dv/tests/first_tests.txt 2>/dev/null)
+TOP_ORDER := $(filter $(TOP_TESTS) $(KNOWN_TESTS),$(FIRST_TESTS)) \
+  $(filter-out $(FIRST_TESTS),$(TOP_TESTS) $(KNOWN_TESTS))
 
 .PHONY: all lint test elab mutants unit top tbcheck top-rs synth pnr clean $(addprefix unit-,$(UNITS))
 
@@ -86,7 +90,17 @@ formal:
 
 # Tests
 
-test: unit top model-compare
+# The targets of TEST_SIDE run one after another beside the top-level build and tests. Their output
+# goes to test_side.log, of which only the verdicts and make's errors are printed.
+TEST_SIDE := unit
+
+test:
+	mkdir -p $(OUT)
+	$(MAKE) --no-print-directory -k $(TEST_SIDE) > $(OUT)/test_side.log 2>&1 & side=$$!; \
+	  $(MAKE) --no-print-directory top model-compare; status=$$?; \
+	  wait $$side || status=1; \
+	  grep -h -E '^(PASS|FAIL)|\*\*\*' $(OUT)/test_side.log; \
+	  test $$status -eq 0
 
 unit: $(addprefix unit-,$(UNITS))
 
@@ -100,7 +114,7 @@ $(addprefix unit-,$(UNITS)): unit-%:
 
 # Top tests run side by side, then the RS cross-check reads every test's codewords
 top: tbcheck $(OUT)/tb/obj/tb_top
-	printf '%s\n' $(TOP_TESTS) $(KNOWN_TESTS) | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory run-top-{} SHORT=1 > /dev/null; \
+	printf '%s\n' $(TOP_ORDER) | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory run-top-{} SHORT=1 > /dev/null; \
 	  status=0; \
 	  for test in $(TOP_TESTS); do \
 	    grep -h -E "^(PASS|FAIL)" $(OUT)/tests/$$test/sim.log || echo "FAIL $$test: no verdict"; \
@@ -216,7 +230,7 @@ coverage:
 	    if $(call STALE,$(OUT)/unit/$$unit,rtl dv/unit/$$unit); then units="$$units unit-$$unit"; fi; \
 	  done; \
 	  tests=; \
-	  for test in $(TOP_TESTS); do \
+	  for test in $(filter $(TOP_TESTS),$(TOP_ORDER)); do \
 	    if $(call STALE,$(OUT)/tests/$$test,rtl dv/tb); then tests="$$tests $$test"; fi; \
 	  done; \
 	  echo "Rerun for coverage:$${units:- no unit}$${tests:-, no top-level test}"; \

@@ -19,7 +19,10 @@ waits on the clock.
 
 ``make test BUILD=small SEED=11`` runs the unit tests, the testbench model check, every test named
 in ``dv/tests/top_tests.txt`` and finally the RS cross-check. ``BUILD=large`` runs the same tests on
-the large build. A test passes only when its log has a line starting with ``PASS``. Any error, a
+the large build. The unit benches build and run one after another beside the top-level build and
+tests, which run ``JOBS`` at a time. The tests of ``dv/tests/first_tests.txt`` start first, longest
+first, so that a long test does not start last and run alone at the end. A new test that runs
+longer than about a minute should be added there. A test passes only when its log has a line starting with ``PASS``. Any error, a
 check that could not run, or the watchdog gives a line starting with ``FAIL`` and the reason.
 
 Stimulus
@@ -833,10 +836,25 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs what is missing, puts numpy, galois and reedsolo in a virtual environment and
-runs the steps below on a clean clone. It passes with an empty ``HOME``, and each step prints its
-own time. The times below come from one run of this revision's clone on the shared eight-core
-machine while other builds kept its load near 20, with ``JOBS=2`` and ``MUTANT_JOBS=2`` set in
-the environment. They are not the figure of a dedicated CI machine with the default job counts.
+runs the steps below on a clean clone. It passes with an empty ``HOME``. Each step prints its
+verdict and its own time, and the run fails at the end if any step failed.
+
+The steps run in three lanes at once, because ``make test`` alone leaves cores idle while it
+builds and while its last tests finish. The first lane runs ``make test`` and then ``make
+coverage``, which only merges and reports the tests' data. The second runs lint and elab on both
+builds and then ``make formal``, all of them single-threaded and much shorter than the tests. The
+third runs ``make mutants`` with ``MUTANT_JOBS=8`` at the lowest priority (``nice -n 19``), so the
+mutant copies take only the cores the tests leave idle and then the whole machine once the tests
+end. A copy may wait for a core until the tests end, so the lane raises the mutants' time-out to
+45 minutes. The runner starts one row of each test first and the top-level rows last, so that later
+copies find their testbench's objects in the compiler cache, filled by make test or by an earlier
+copy. The second and third lanes write to ``build/ci/checks.log`` and ``build/ci/mutants.log``,
+which are printed when the run ends.
+
+The times below come from one earlier run of this revision's clone, with the steps one after
+another, on the shared eight-core machine while other builds kept its load near 20, with ``JOBS=2``
+and ``MUTANT_JOBS=2`` set in the environment. They are not the figure of a dedicated CI machine
+with the default job counts, and the three lanes have not had a full run yet.
 
 .. list-table::
    :header-rows: 1

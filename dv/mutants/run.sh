@@ -11,8 +11,8 @@ mkdir -p "$work"
 units=" $* "
 
 run_one() {
-  [ "$#" -eq 7 ] && [ -n "$1" ] && [ -n "$7" ] || return 0
-  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  [ "$#" -eq 8 ] && [ -n "$2" ] && [ -n "$8" ] || return 0
+  local rank=$1 id=$2 unit=$3 file=$4 line=$5 old=$6 new=$7 test=$8
   local copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -44,8 +44,12 @@ text = lines[number - 1]
 lines[number - 1] = text[:len(text) - len(text.lstrip())] + os.environ['MUTANT_NEW']
 open(path, 'w').write('\n'.join(lines))
 PY
-  timeout "${MUTANT_TIMEOUT:-1800}" make -C "$copy" "$test" BUILD=small SEED=11 JOBS=2 \
-    > "$copy/run.log" 2>&1
+  # The first row of a test fills the compiler cache, and the other rows of that test wait for it
+  # rather than compile the same testbench at the same time
+  local lock=-s
+  [ "$rank" -eq 0 ] && lock=-x
+  flock "$lock" "$work/$test.lock" timeout "${MUTANT_TIMEOUT:-1800}" make -C "$copy" "$test" \
+    BUILD=small SEED=11 JOBS=2 > "$copy/run.log" 2>&1
   local status=$?
   local log
   log=$(ls "$copy"/build/small/unit/*/sim.log "$copy"/build/small/tests/*/sim.log 2>/dev/null \
@@ -64,6 +68,8 @@ export -f run_one
 export work root
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
+# Rows run one of each test first and the top-level rows last, so that the top-level copies find
+# the top-level testbench's objects in the compiler cache, filled by make test
 grep -v -e "^#" -e "^id	" "$table" | while IFS=$'\t' read -r id unit file line kind old new test result; do
   if [ "$units" != "  " ] && [[ "$units" != *" $unit "* ]]; then
     continue
@@ -75,8 +81,10 @@ grep -v -e "^#" -e "^id	" "$table" | while IFS=$'\t' read -r id unit file line k
     echo "$id $unit $test waived" >&2
     continue
   fi
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$work/results.txt"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+done \
+  | awk -F'\t' '{ print ($7 ~ /^top-/) "\t" seen[$7]++ "\t" $0 }' | sort -s -n -k1,1 -k2,2 | cut -f2- \
+  | tr '\t\n' '\0\0' | xargs -0 -n 8 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$work/results.txt"
 
 # Anything but a kill fails the run, a build error or a vanished line means the row must go.
 # Rows whose result says "known survivor" are listed known issues and only reported.

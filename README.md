@@ -71,7 +71,7 @@ make per BUILD=small              # packet error rate against the floating-point
 The tests need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, ccache, a C compiler,
 and Python 3 with numpy, galois and reedsolo. `.ci/run` installs the Python packages in a virtual
 environment and runs lint and elab on both builds, the small build's tests, the coverage report
-from those tests, the proofs and the mutants. The tests are built with coverage, so `make
+from those tests, the proofs and the mutants, in three lanes side by side. The tests are built with coverage, so `make
 coverage` after `make test` only merges and reports.
 
 Some runs are too long for CI and run by name only: `make top-full_load`, `make
