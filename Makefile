@@ -179,8 +179,14 @@ PER_JOBS ?= 3
 PER_POINTS ?= $(foreach q,8 12 16 20 24,0_$(q)) $(foreach q,10 12 14 16 20,1_$(q)) \
   $(foreach q,14 16 18 20 24,2_$(q)) $(foreach q,18 20 22 24 28,3_$(q)) $(foreach q,22 24 26 28 32,4_$(q))
 PER_OUT := $(OUT)/per
+# Two points per inner rate, one either side of its 1 % crossing with a margin for the scatter of
+# both receivers, for the release figure at 200 bursts a point (make per-bracket)
+PER_BRACKET := 0_12 0_16 1_14 1_18 2_18 2_22 3_22 3_27 4_24 4_29
 
-.PHONY: per model-compare
+.PHONY: per per-bracket model-compare
+
+per-bracket:
+	$(MAKE) --no-print-directory per PER_POINTS="$(PER_BRACKET)" PER_BURSTS=200
 
 per: $(OUT)/tb/obj/tb_top
 	rm -rf $(PER_OUT) && mkdir -p $(PER_OUT)

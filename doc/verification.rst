@@ -501,6 +501,20 @@ target is a difference of at most 0.5 dB at every inner rate. When no point of a
 below 1 %, or none above it, the crossing is reported as outside the grid and the target fails.
 The tables also go to ``build/<build>/per/results.txt``.
 
+``make per-bracket BUILD=small`` is the release run. It takes 200 bursts at two points per inner
+rate (``PER_BRACKET``): 3.0 and 4.0 dB at rate 1/2, 3.5 and 4.5 dB at 2/3, 4.5 and 5.5 dB at 3/4,
+5.5 and 6.75 dB at 5/6, 6.0 and 7.25 dB at 7/8. The points come from the 40-burst run below and
+from the model alone (``simulate`` in ``bdm_model.py`` with k' = 64, 100 to 200 bursts a point),
+and each pair leaves room for the block and the model to differ. At rate 1/2 the 40-burst crossing
+of 2.16 dB is too low. The model alone fails 5 to 7 % of the bursts from 2.5 to 3.0 dB and 1 % at
+3.5 dB, and in ``make run-per-0_12 BUILD=small SEED=11 PER_BURSTS=200`` the block fails 4 of 200
+bursts and the model 7.
+
+That point took 695 s of CPU time for the simulation and 13 s for the model. A point's time
+depends on its slowest channel, because the 200 bursts are spread evenly over channels whose
+symbol rates are drawn per point, and the higher inner rates have shorter payloads. The ten points
+should take about 40 minutes with ``PER_JOBS=3`` on an idle machine.
+
 ``make per BUILD=small SEED=11 PER_BURSTS=40`` on the final RTL, with the preamble frequency
 estimate and the UW residual angle, meets the target at every inner rate. With 40 bursts per
 point the crossings carry about 0.2 dB of their own scatter.

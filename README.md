@@ -66,6 +66,7 @@ make formal                       # SymbiYosys proofs
 make mutants                      # deliberate one-line faults against their tests
 make synth BUILD=large            # ASAP7 synthesis and slow-corner timing
 make per BUILD=small              # packet error rate against the floating-point receiver
+make per-bracket BUILD=small      # the same with 200 bursts either side of each rate's 1 % point
 ```
 
 The tests need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, ccache, a C compiler,
