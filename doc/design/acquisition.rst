@@ -23,7 +23,10 @@ channel's first step after an enable is a fresh step that writes it.
    * - File
      - Contents
    * - ``sw_acq``
-     - Round-robin scheduler, pull port, step pipeline, decisions, event queues, FFT request queue
+     - Round-robin scheduler, pull port, channel flags, event queues, FFT request queue and input
+       buffer
+   * - ``sw_acq_step``
+     - Step pipeline, state RAM, decisions
    * - ``sw_acq_spectrum``
      - Frame slots, input buffer reads, FFT and peak search
    * - ``sw_acq_fft``, ``sw_acq_fft_stage``

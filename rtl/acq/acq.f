@@ -3,4 +3,5 @@ rtl/acq/sw_acq_fft_stage.sv
 rtl/acq/sw_acq_fft.sv
 rtl/acq/sw_acq_peak.sv
 rtl/acq/sw_acq_spectrum.sv
+rtl/acq/sw_acq_step.sv
 rtl/acq/sw_acq.sv

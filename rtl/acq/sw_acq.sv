@@ -20,68 +20,11 @@ module sw_acq #(
   localparam int unsigned ChannelIndexWidth = $clog2(NumChannels);
   localparam int unsigned BufferAddrWidth = ChannelIndexWidth + BinWidth;
   localparam int unsigned PairAddrWidth = BufferAddrWidth - 1;
-  localparam int unsigned HalfCountWidth = CountWidth / 2;
-  localparam int unsigned LastOffset = AcquireSamples - 1;
-  localparam int unsigned Stages = 8;
   localparam int unsigned SettleCycles = 2;
   localparam int unsigned ResultDepth = 4;
   localparam int unsigned EventDepth = 4;
   localparam int unsigned RequestWidth = ChannelIndexWidth + AcqRangeWidth;
   localparam int unsigned ResultWidth = ChannelIndexWidth + 1 + FreqWidth;
-
-  typedef enum logic [1:0] {
-    StepSample,
-    StepControl,
-    StepResult
-  } step_kind_e;
-
-  // Channel inputs and configuration seen by a step
-  typedef struct packed {
-    mode_e mode;
-    logic fresh;
-    logic rearm_wait;
-    logic disable_request;
-    logic overflow;
-    logic [ThresholdWidth-1:0] threshold;
-    logic window_valid;
-    logic [WindowTagWidth-1:0] window_tag;
-    logic window_free_run;
-    logic [CountWidth-1:0] open_at;
-    logic [CountWidth-1:0] close_at;
-    logic [SymRateWidth-1:0] sym_rate;
-    logic [1:0] uw_select;
-    logic [AcqRangeWidth-1:0] acq_range;
-  } view_t;
-
-  // One step, filled in as it moves down the pipeline
-  typedef struct packed {
-    step_kind_e kind;
-    logic [ChannelIndexWidth-1:0] channel;
-    sample_t sample;
-    logic [CountWidth-1:0] count;
-    logic count_carry;
-    logic result_pass;
-    logic signed [FreqWidth-1:0] result_freq;
-    view_t view;
-    logic [PowerWidth-1:0] power;
-    channel_state_t state;
-    logic [GroupSumWidth-1:0] group_sum;
-    fft_input_t decimated;
-    logic [ShortSumWidth-1:0] recent_pair;
-    logic [ShortSumWidth-1:0] older_pair;
-    logic signed [LongWidth:0] long_step;
-    logic [HalfCountWidth-1:0] open_low;
-    logic open_borrow;
-    logic [HalfCountWidth-1:0] close_low;
-    logic close_borrow;
-    logic [ShortSumWidth-1:0] short_sum;
-    logic [LongWidth-1:0] long_next;
-    logic at_or_after_open;
-    logic before_close;
-    logic close_reached;
-    logic long_above;
-    logic short_below_half;
-  } step_t;
 
   // Queue states that only the bound checker reads
   /* verilator lint_off UNUSEDSIGNAL */
@@ -212,341 +155,22 @@ module sw_acq #(
       .count_o    (result_count)
   );
 
-  // Step pipeline
-  logic signed [LongWidth:0] scaled_group;
-  logic signed [LongWidth:0] long_before;
-  logic signed [LongWidth:0] long_current;
-  logic [HalfCountWidth:0] open_difference;
-  logic [HalfCountWidth:0] close_difference;
-  // Each field of a step is used only at some stages
-  /* verilator lint_off UNUSEDSIGNAL */
-  step_t current;
-  /* verilator lint_on UNUSEDSIGNAL */
-  channel_state_t next_state;
-  logic active;
-  logic group_end;
-  logic holdoff_ends;
-  logic in_window;
-  logic upkeep;
-  logic seen_now;
-  logic state_write;
-  logic [ChannelIndexWidth-1:0] state_write_channel;
-  channel_state_t state_wdata;
-
-  logic decide_state_write;
-  logic decide_update;
-  mode_e decide_mode;
-  logic decide_flush;
-  logic decide_detect;
-  logic decide_peak_fail;
-  logic decide_pop;
-  logic decide_discarded;
-  logic decide_seen;
-  logic decide_buffer_write;
-  logic decide_request;
-  logic decide_wait;
-  logic decide_unwait;
-
-  logic [Stages-1:0] stage_valid;
-  step_t stage[Stages];
-  step_t entry;
+  // Step entry, a pulled sample or a step without one
   logic entry_valid;
-  logic signed [2*SampleWidth-1:0] square_i;
-  logic signed [2*SampleWidth-1:0] square_q;
-  channel_state_t state_rdata;
+  step_kind_e entry_kind;
+  logic [ChannelIndexWidth-1:0] entry_channel;
 
-  always_comb begin
-    entry = '0;
-    entry_valid = 1'b0;
-    if (acq.sample_valid) begin
-      entry_valid = 1'b1;
-      entry.kind = StepSample;
-      entry.channel = acq.sample_channel;
-      entry.sample = acq.sample;
-      entry.count = acq.sample_count;
-    end else if (request_enters) begin
-      entry_valid = 1'b1;
-      entry.kind = request_kind;
-      entry.channel = request_channel;
-      entry.result_pass = request_pass;
-      entry.result_freq = request_freq;
-    end
-  end
+  assign entry_valid = acq.sample_valid || request_enters;
+  assign entry_kind = acq.sample_valid ? StepSample : request_kind;
+  assign entry_channel = acq.sample_valid ? acq.sample_channel : request_channel;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      stage_valid <= '0;
-    end else begin
-      stage_valid <= {stage_valid[Stages-2:0], entry_valid};
-    end
-  end
-
-  sw_multiplier #(
-      .AWidth(SampleWidth),
-      .BWidth(SampleWidth)
-  ) u_square_i (
-      .clk_i    (clk_i),
-      .a_i      (stage[0].sample.i),
-      .b_i      (stage[0].sample.i),
-      .product_o(square_i)
-  );
-
-  sw_multiplier #(
-      .AWidth(SampleWidth),
-      .BWidth(SampleWidth)
-  ) u_square_q (
-      .clk_i    (clk_i),
-      .a_i      (stage[0].sample.q),
-      .b_i      (stage[0].sample.q),
-      .product_o(square_q)
-  );
-
-  sw_ram_1r1w #(
-      .Depth(NumChannels),
-      .Width(ChannelStateBits)
-  ) u_state (
-      .clk_i          (clk_i),
-      .read_i         (stage_valid[2]),
-      .read_address_i (stage[2].channel),
-      .rdata_o        (state_rdata),
-      .write_i        (state_write),
-      .write_address_i(state_write_channel),
-      .wdata_i        (state_wdata)
-  );
-
-  always_ff @(posedge clk_i) begin
-    stage[0] <= entry;
-
-    // Channel view
-    stage[1] <= stage[0];
-    stage[1].view.mode <= acq.mode[stage[0].channel];
-    stage[1].view.fresh <= acq.fresh[stage[0].channel];
-    stage[1].view.rearm_wait <= acq.rearm_wait[stage[0].channel];
-    stage[1].view.disable_request <= acq.disable_request[stage[0].channel];
-    stage[1].view.overflow <= acq.overflow[stage[0].channel];
-    stage[1].view.threshold <= cfg.threshold[stage[0].channel];
-    stage[1].view.sym_rate <= cfg.sym_rate[stage[0].channel];
-    stage[1].view.uw_select <= cfg.uw_select[stage[0].channel];
-    stage[1].view.acq_range <= cfg.acq_range[stage[0].channel];
-
-    // The window view arrives from the window RAM one cycle after the request at stage 0
-    stage[2] <= stage[1];
-    stage[2].view.window_valid <= cfg.window_view.valid;
-    stage[2].view.window_tag <= cfg.window_view_tag;
-    stage[2].view.window_free_run <= cfg.window_view.free_run;
-    stage[2].view.open_at <= cfg.window_view.open_at;
-    stage[2].view.close_at <= cfg.window_view.close_at;
-
-    // Sample power
-    stage[3] <= stage[2];
-    stage[3].power <= PowerWidth'(square_i) + PowerWidth'(square_q);
-
-    // Channel state, group sum and decimator sum
-    stage[4] <= stage[3];
-    stage[4].state <= state_rdata;
-    stage[4].group_sum <= state_rdata.group_sum + GroupSumWidth'(stage[3].power);
-    stage[4].decimated.i <= state_rdata.decimated.i + FftInWidth'(stage[3].sample.i);
-    stage[4].decimated.q <= state_rdata.decimated.q + FftInWidth'(stage[3].sample.q);
-    if (stage[3].kind == StepResult) begin
-      {stage[4].count_carry, stage[4].count[HalfCountWidth-1:0]} <=
-          {1'b0, state_rdata.detect_count[HalfCountWidth-1:0]} + (HalfCountWidth + 1)'(LastOffset);
-      stage[4].count[CountWidth-1:HalfCountWidth] <=
-          state_rdata.detect_count[CountWidth-1:HalfCountWidth];
-    end else begin
-      stage[4].count_carry <= 1'b0;
-    end
-
-    // Averages, and the upper half of the sample number
-    stage[5] <= stage[4];
-    stage[5].count[CountWidth-1:HalfCountWidth] <=
-        stage[4].count[CountWidth-1:HalfCountWidth] + HalfCountWidth'(stage[4].count_carry);
-    stage[5].recent_pair <= ShortSumWidth'(stage[4].state.history_0)
-        + ShortSumWidth'(stage[4].state.history_1);
-    stage[5].older_pair <= ShortSumWidth'(stage[4].state.history_2)
-        + ShortSumWidth'(stage[4].group_sum);
-    stage[5].long_step <= scaled_group - long_before;
-
-    // Lower halves of the window compares
-    stage[6] <= stage[5];
-    {stage[6].open_borrow, stage[6].open_low} <=
-        {1'b0, stage[5].count[HalfCountWidth-1:0]} - {1'b0, stage[5].view.open_at[HalfCountWidth-1:0]};
-    {stage[6].close_borrow, stage[6].close_low} <=
-        {1'b0, stage[5].count[HalfCountWidth-1:0]} - {1'b0, stage[5].view.close_at[HalfCountWidth-1:0]};
-    stage[6].short_sum <= stage[5].recent_pair + stage[5].older_pair;
-    stage[6].long_next <= LongWidth'(long_current + (stage[5].long_step >>> EnergyLongShift));
-
-    // Upper halves and the threshold compares
-    stage[7] <= stage[6];
-    stage[7].at_or_after_open <= !open_difference[HalfCountWidth];
-    stage[7].before_close <= close_difference[HalfCountWidth];
-    stage[7].close_reached <= !close_difference[HalfCountWidth]
-        || ((close_difference == '1) && (stage[6].close_low == '1));
-    stage[7].long_above <= stage[6].long_next >= (LongWidth'(stage[6].view.threshold) << LongFracWidth);
-    // The hold-off compares with half the threshold, because a payload stretch with both rails
-    // alternating carries half the preamble power and would end it inside the burst
-    stage[7].short_below_half <= stage[6].short_sum
-        < (ShortSumWidth'(stage[6].view.threshold >> 1) << (2 + EnergyShortShift));
-  end
-
-  // Long average in signed form
-  assign scaled_group = {1'b0, stage[4].group_sum, 4'b0000};
-  assign long_before = {1'b0, stage[4].state.long_average};
-  assign long_current = {1'b0, stage[5].state.long_average};
-
-  // Sample number minus open_at and close_at, upper halves
-  assign open_difference = {1'b0, stage[6].count[CountWidth-1:HalfCountWidth]}
-      - {1'b0, stage[6].view.open_at[CountWidth-1:HalfCountWidth]}
-      - (HalfCountWidth + 1)'(stage[6].open_borrow);
-  assign close_difference = {1'b0, stage[6].count[CountWidth-1:HalfCountWidth]}
-      - {1'b0, stage[6].view.close_at[CountWidth-1:HalfCountWidth]}
-      - (HalfCountWidth + 1)'(stage[6].close_borrow);
-
-  // Decision on the step
-  function automatic channel_state_t restart(channel_state_t previous, logic armed);
-    channel_state_t cleared;
-    cleared = previous;
-    cleared.group_position = '0;
-    cleared.group_count = '0;
-    cleared.armed = armed;
-    cleared.pending = 1'b0;
-    cleared.group_sum = '0;
-    cleared.history_0 = '0;
-    cleared.history_1 = '0;
-    cleared.history_2 = '0;
-    cleared.long_average = '0;
-    cleared.offset = '0;
-    cleared.decimated = '0;
-    return cleared;
-  endfunction
-
-  assign current = stage[7];
-  assign active = stage_valid[7]
-      && ((current.view.mode == ModeSearch) || (current.view.mode == ModeAcquire));
-  assign group_end = (current.state.group_position == 2'd3);
-  assign holdoff_ends = !current.state.armed && (current.view.mode == ModeSearch)
-      && (current.state.group_count >= GroupCountWidth'(HoldOffGroups - 1))
-      && current.short_below_half;
-  assign in_window = current.view.window_valid
-      && (current.view.window_free_run || (current.at_or_after_open && current.before_close));
-  assign seen_now = window_seen[current.channel] || current.view.window_free_run
-      || current.before_close;
-
-  always_comb begin
-    next_state = current.state;
-    decide_state_write = 1'b0;
-    decide_update = 1'b0;
-    decide_mode = ModeSearch;
-    decide_flush = 1'b0;
-    decide_detect = 1'b0;
-    decide_peak_fail = 1'b0;
-    decide_buffer_write = 1'b0;
-    decide_request = 1'b0;
-    decide_wait = 1'b0;
-    upkeep = 1'b0;
-
-    decide_unwait = stage_valid[Stages-1] && (current.kind == StepResult);
-
-    if (active && current.kind == StepResult) begin
-      decide_update = 1'b1;
-      if (current.view.disable_request) begin
-        decide_mode = ModeIdle;
-      end else if (current.view.overflow) begin
-        decide_flush = 1'b1;
-        next_state = restart(current.state, 1'b0);
-        decide_state_write = 1'b1;
-      end else if (current.result_pass) begin
-        decide_mode = ModeTrack;
-      end else begin
-        decide_peak_fail = 1'b1;
-        upkeep = 1'b1;
-      end
-    end else if (active && current.view.disable_request) begin
-      decide_update = 1'b1;
-      decide_mode   = ModeIdle;
-    end else if (active && current.view.overflow) begin
-      decide_update = 1'b1;
-      decide_flush = 1'b1;
-      next_state = restart(current.state, 1'b0);
-      decide_state_write = 1'b1;
-    end else if (active && current.view.fresh) begin
-      decide_update = 1'b1;
-      next_state = restart(current.state, !current.view.rearm_wait);
-      decide_state_write = 1'b1;
-    end else if (active && current.kind == StepSample) begin
-      decide_state_write = 1'b1;
-
-      // Energy detector
-      next_state.group_position = current.state.group_position + 1'b1;
-      next_state.pending = 1'b0;
-      if (group_end) begin
-        next_state.group_sum = '0;
-        next_state.history_0 = current.group_sum;
-        next_state.history_1 = current.state.history_0;
-        next_state.history_2 = current.state.history_1;
-        next_state.long_average = current.long_next;
-        next_state.pending = current.state.armed && current.long_above;
-        if (current.state.group_count != GroupCountWidth'(HoldOffGroups)) begin
-          next_state.group_count = current.state.group_count + 1'b1;
-        end
-        if (holdoff_ends) begin
-          next_state.armed = 1'b1;
-          next_state.long_average = '0;
-        end
-      end else begin
-        next_state.group_sum = current.group_sum;
-      end
-
-      if (current.view.mode == ModeSearch) begin
-        upkeep = 1'b1;
-
-        // Detection at the first sample after a group
-        if (current.state.pending && in_window) begin
-          decide_detect = 1'b1;
-          decide_update = 1'b1;
-          decide_mode = ModeAcquire;
-          next_state.detect_count = current.count;
-          next_state.sym_rate = current.view.sym_rate;
-          next_state.uw_select = current.view.uw_select;
-          next_state.acq_range = current.view.acq_range;
-          next_state.offset = OffsetWidth'(1);
-          next_state.decimated = '0;
-        end
-      end else begin
-        // Decimation after the skipped samples
-        next_state.offset = current.state.offset + 1'b1;
-        if (current.state.offset >= OffsetWidth'(SkipSamples)) begin
-          if (current.state.offset[1:0] == 2'd3) begin
-            decide_buffer_write  = current.state.offset[2];
-            next_state.decimated = '0;
-            next_state.even_bin  = current.decimated;
-          end else begin
-            next_state.decimated = current.decimated;
-          end
-        end
-        if (current.state.offset == OffsetWidth'(LastOffset)) begin
-          decide_request = 1'b1;
-          decide_wait = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Window upkeep, skipped if the window set changed while the step was in flight
-  always_comb begin
-    decide_pop = 1'b0;
-    decide_discarded = 1'b0;
-    decide_seen = window_seen[current.channel];
-    if (upkeep && current.view.window_valid && !window_changed[current.channel]) begin
-      decide_seen = seen_now;
-      if (!current.view.window_free_run && current.close_reached) begin
-        decide_pop = 1'b1;
-        decide_discarded = !seen_now;
-        decide_seen = 1'b0;
-      end
-    end
-  end
-
-  // Outputs of the decision
+  // Step pipeline and decision
+  logic window_read;
+  logic step_valid;
+  logic [ChannelIndexWidth-1:0] step_channel;
+  logic step_wait;
+  logic step_unwait;
+  logic step_seen;
   logic update_valid;
   logic [ChannelIndexWidth-1:0] update_channel;
   mode_e update_mode;
@@ -565,54 +189,76 @@ module sw_acq #(
   fft_pair_t buffer_wdata;
   logic fft_push;
   logic [RequestWidth-1:0] fft_push_data;
+
+  sw_acq_step #(
+      .NumChannels(NumChannels)
+  ) u_step (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .entry_valid_i         (entry_valid),
+      .entry_kind_i          (entry_kind),
+      .entry_channel_i       (entry_channel),
+      .entry_sample_i        (acq.sample),
+      .entry_count_i         (acq.sample_count),
+      .entry_pass_i          (request_pass),
+      .entry_freq_i          (request_freq),
+      .mode_i                (acq.mode),
+      .fresh_i               (acq.fresh),
+      .rearm_wait_i          (acq.rearm_wait),
+      .disable_request_i     (acq.disable_request),
+      .overflow_i            (acq.overflow),
+      .threshold_i           (cfg.threshold),
+      .sym_rate_i            (cfg.sym_rate),
+      .uw_select_i           (cfg.uw_select),
+      .acq_range_i           (cfg.acq_range),
+      .window_read_o         (window_read),
+      .window_read_channel_o (cfg.window_read_channel),
+      .window_view_valid_i   (cfg.window_view.valid),
+      .window_view_free_run_i(cfg.window_view.free_run),
+      .window_view_open_at_i (cfg.window_view.open_at),
+      .window_view_close_at_i(cfg.window_view.close_at),
+      .window_view_tag_i     (cfg.window_view_tag),
+      .window_seen_i         (window_seen),
+      .window_changed_i      (window_changed),
+      .step_valid_o          (step_valid),
+      .step_channel_o        (step_channel),
+      .step_wait_o           (step_wait),
+      .step_unwait_o         (step_unwait),
+      .step_seen_o           (step_seen),
+      .update_valid_o        (update_valid),
+      .update_channel_o      (update_channel),
+      .update_mode_o         (update_mode),
+      .update_flush_o        (update_flush),
+      .update_result_o       (update_result),
+      .pop_valid_o           (pop_valid),
+      .pop_channel_o         (pop_channel),
+      .pop_tag_o             (pop_tag),
+      .pop_discarded_o       (pop_discarded),
+      .outcome_push_o        (outcome_push),
+      .outcome_kind_o        (outcome_kind),
+      .discard_push_o        (discard_push),
+      .event_channel_o       (event_channel),
+      .buffer_write_o        (buffer_write),
+      .buffer_write_address_o(buffer_write_address),
+      .buffer_wdata_o        (buffer_wdata),
+      .fft_push_o            (fft_push),
+      .fft_push_data_o       (fft_push_data)
+  );
+
+  // Release of a channel a few cycles after its decision
   logic [SettleCycles:0] release_valid;
   logic [ChannelIndexWidth-1:0] release_channel[SettleCycles+1];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      update_valid  <= 1'b0;
-      pop_valid     <= 1'b0;
-      outcome_push  <= 1'b0;
-      discard_push  <= 1'b0;
-      state_write   <= 1'b0;
-      buffer_write  <= 1'b0;
-      fft_push      <= 1'b0;
       release_valid <= '0;
     end else begin
-      update_valid  <= decide_update;
-      pop_valid     <= decide_pop;
-      outcome_push  <= decide_detect || decide_peak_fail;
-      discard_push  <= decide_pop && decide_discarded;
-      state_write   <= decide_state_write;
-      buffer_write  <= decide_buffer_write;
-      fft_push      <= decide_request;
-      release_valid <= {release_valid[SettleCycles-1:0], stage_valid[Stages-1]};
+      release_valid <= {release_valid[SettleCycles-1:0], step_valid};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    update_channel <= current.channel;
-    update_mode <= decide_mode;
-    update_flush <= decide_flush;
-    update_result.coarse_freq <= current.result_freq;
-    update_result.detect_count <= current.state.detect_count;
-    update_result.uw_select <= current.state.uw_select;
-    update_result.sym_rate <= current.state.sym_rate;
-    pop_channel <= current.channel;
-    pop_tag <= current.view.window_tag;
-    pop_discarded <= decide_discarded;
-    outcome_kind <= decide_detect ? EventDetect : EventPeakFail;
-    event_channel <= current.channel;
-    state_write_channel <= current.channel;
-    state_wdata <= next_state;
-    buffer_write_address <= {
-      current.channel,
-      (BinWidth - 1)'(current.state.offset[OffsetWidth-1:3] - (SkipSamples / SamplesPerSymbol / 2))
-    };
-    buffer_wdata.odd <= current.decimated;
-    buffer_wdata.even <= current.state.even_bin;
-    fft_push_data <= {current.channel, current.state.acq_range};
-    release_channel[0] <= current.channel;
+    release_channel[0] <= step_channel;
     for (int index = 1; index <= SettleCycles; index++) begin
       release_channel[index] <= release_channel[index-1];
     end
@@ -623,7 +269,6 @@ module sw_acq #(
   assign acq.update_mode = update_mode;
   assign acq.update_flush = update_flush;
   assign acq.update_result = update_result;
-  assign cfg.window_read_channel = stage[0].channel;
   // A CANCEL in the last two cycles before the pop leaves no live window to retire
   assign cfg.window_pop = pop_valid && cfg.window_valid[pop_channel];
   assign cfg.window_pop_channel = pop_channel;
@@ -649,10 +294,10 @@ module sw_acq #(
           busy[channel] <= 1'b0;
         end
 
-        if (stage_valid[Stages-1] && (current.channel == ChannelIndexWidth'(channel))) begin
-          if (decide_wait) begin
+        if (step_valid && (step_channel == ChannelIndexWidth'(channel))) begin
+          if (step_wait) begin
             waiting[channel] <= 1'b1;
-          end else if (decide_unwait) begin
+          end else if (step_unwait) begin
             waiting[channel] <= 1'b0;
           end
         end
@@ -661,14 +306,13 @@ module sw_acq #(
         // the active set live throughout
         if (window_new[channel] || !window_valid[channel]) begin
           window_seen[channel] <= 1'b0;
-        end else if (stage_valid[Stages-1]
-            && (current.channel == ChannelIndexWidth'(channel))) begin
-          window_seen[channel] <= decide_seen;
+        end else if (step_valid && (step_channel == ChannelIndexWidth'(channel))) begin
+          window_seen[channel] <= step_seen;
         end
 
         // A step entering in the cycle of a command wins, because its view already shows the new
         // window
-        if (stage_valid[0] && (stage[0].channel == ChannelIndexWidth'(channel))
+        if (window_read && (cfg.window_read_channel == ChannelIndexWidth'(channel))
             && window_valid[channel]) begin
           window_changed[channel] <= 1'b0;
         end else if (window_new[channel] || !window_valid[channel]) begin

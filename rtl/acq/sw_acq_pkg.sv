@@ -13,6 +13,13 @@ package sw_acq_pkg;
   localparam int unsigned GroupCountWidth = 3;
   localparam int unsigned HoldOffGroups = 4;
 
+  // What a step of the acquisition pipeline carries
+  typedef enum logic [1:0] {
+    StepSample,
+    StepControl,
+    StepResult
+  } step_kind_e;
+
   // Acquisition window in samples from the detection point
   localparam int unsigned SkipSamples = FftStartSymbols * SamplesPerSymbol;
   localparam int unsigned AcquireSamples = TrackStartSymbols * SamplesPerSymbol;
