@@ -134,7 +134,8 @@ the sample where search began. For each group the mean sample power
 e = (sum of I\ :sup:`2` + Q\ :sup:`2`) / 4 updates a long average
 E\ :sub:`L` += (e - E\ :sub:`L`) / 16 and a short average S, the mean e of the last four groups.
 Both start from zero when the channel enters search. ``CH_THRESHOLD`` is compared with them in
-the same units (LSB\ :sup:`2`).
+the same units (LSB\ :sup:`2`). A ``CH_THRESHOLD`` of 0 or 1 acts as 2, and the register reads
+back the value written.
 
 A burst is detected after a group when E\ :sub:`L` >= ``CH_THRESHOLD`` and the detection point
 D, the first sample after that group, lies in the open window. Acquisition then sums the samples
@@ -148,11 +149,56 @@ sample, with both averages at zero. A failed peak test is counted in ``CH_PEAK_F
 the channel to search at sample D + 544 with the energy averages kept, so a new detection follows
 at once while the energy stays above the threshold.
 
-After ``hdr_fail``, a truncation, a UW miss or dropped samples the abandoned burst may still be on
-air, so detection is held off. Search resumes with the group count and both averages at zero. The
-hold-off ends with the first group, counting from the fourth group of the search on, whose S is
-below half the threshold, that is S < floor(``CH_THRESHOLD`` / 2). E\ :sub:`L` restarts from zero
-at that point, and detection follows the rule above from the next group on.
+Hold-off after a failed burst
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A burst that ends in ``hdr_fail``, a UW miss or a truncation may still be on air, and a detection
+inside it could only fail peak tests and hide the next burst. Detection is therefore held off
+after such a burst and after dropped samples. Where the burst's length is known, the hold-off
+lasts exactly to its last sample. Otherwise it ends on the short average S.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failed burst
+     - Hold-off ends
+   * - Truncated after its header was checked, by carrier loss or dropped samples in the payload
+       (the ``truncated`` report carries the header)
+     - At the burst's last sample L
+   * - ``hdr_fail``, UW miss, truncated before its header was checked, samples dropped in search
+       or acquire
+     - With the first group, from the fourth on, whose S is below half the threshold
+
+Known length
+^^^^^^^^^^^^
+
+L is the sample nearest the Q-rail instant of the last payload symbol, projected from the symbol at
+which the burst was abandoned at exactly four samples per symbol. With tau the I-rail instant of
+that symbol in samples (integer and fraction) and r the number of payload symbols from it to the
+end, counting it, L = floor(tau + 4 (r - 1) + 2.5). For a burst that runs to its end this is the
+last sample given under Tracking. The channel returns to search at its cursor, or after dropped
+samples at the next sample to arrive, and steps its samples with detection held off. The step of
+the first sample at or after L + 1 restarts the group count and both averages from zero, exactly
+as a normal end at L would, and detection follows the usual rule from that sample on. If the
+cursor is already past L + 1, the restart comes with its first sample. Samples dropped during the
+hold-off do not change L.
+
+For example, a payload of 2,000 symbols that loses its carrier at payload symbol 1,200 is
+truncated when the lock detector drops, some 20 symbols later at 10 dB, with r of about 780. The
+channel then steps the remaining 3,100 or so samples without detecting and restarts at L + 1. A
+burst that follows at the minimum guard of 8 symbols is detected as after a normal end. The
+hold-off never ends inside the burst, whatever its data, its frequency offset or the Es/N0, and no
+register setting takes part in it.
+
+Unknown length
+^^^^^^^^^^^^^^
+
+After ``hdr_fail``, a UW miss, a truncation before the header was checked, or samples dropped in
+search or acquire outside a hold-off of known length, search resumes with the group count and
+both averages at zero. The hold-off ends with the first group, counting from the fourth group of
+the search on, whose S is below half the threshold, that is S < floor(``CH_THRESHOLD`` / 2).
+E\ :sub:`L` restarts from zero at that point, and detection follows the rule above from the next
+group on.
 
 Half the threshold is used because S does not stay at the preamble power during a payload. Where
 both rails alternate their symbols, each rail is a tone at half the symbol rate, the envelope is
@@ -160,9 +206,10 @@ flat at the symbol amplitude and the signal power is half that of the preamble. 
 preamble's signal power and N the noise power, S of such a stretch near the centre of the band is
 about P/2 + N, while after the burst it falls to N. A preamble is detected only with the threshold
 below P + N, so half of it lies below that payload level. With the threshold midway at N + P/2,
-for example, half of it is N/2 + P/4.
+for example, half of it is N/2 + P/4. The threshold of at least 2 keeps half of it above zero, so
+the hold-off can always end.
 
-The rule has two limits that firmware and the system design must allow for.
+The rule has limits that firmware and the system design must allow for.
 
 * Away from the centre of the band the alternating stretch is a tone at half the symbol rate plus
   the carrier offset, and the channelizer's matched filter passes less of it. At 0.125 of the
@@ -171,17 +218,13 @@ The rule has two limits that firmware and the system design must allow for.
   that follows at the minimum guard can be lost, counted in ``CH_UW_MISS``. At 4 dB the noise
   alone makes S dip below half the threshold a few times in a thousand groups, with the same
   effect.
-* Firmware must set ``CH_THRESHOLD`` to at least 2 and above twice the S of the noise alone
-  (2N). A threshold of 0 or 1 makes half of it 0, which no S falls below, so the hold-off would
-  not end. Near 2N the hold-off can outlast the minimum guard of 8 symbols after a burst much
-  stronger than the next one, because the tail of the strong burst keeps S above half the
-  threshold for about 6.5 symbols after its last symbol, and the next burst can then be lost. A
-  threshold near 3N avoids that, which leaves little room at 4 dB, where the preamble gives
-  P + N = 3.5N.
+* Firmware must set ``CH_THRESHOLD`` above twice the S of the noise alone (2N). Near 2N the
+  hold-off can outlast the minimum guard of 8 symbols after a burst much stronger than the next
+  one, because the tail of the strong burst keeps S above half the threshold for about 6.5 symbols
+  after its last symbol, and the next burst can then be lost. A threshold near 3N avoids that,
+  which leaves little room at 4 dB, where the preamble gives P + N = 3.5N.
 
-These are listed among the known issues of the block. A rule that holds off until the abandoned
-burst's known last sample, where its header was decoded, would remove the first limit for
-truncated bursts.
+These are listed among the known issues of the block.
 
 Tracking
 ~~~~~~~~
@@ -206,7 +249,8 @@ the UW without the preamble estimate follows its first 192 symbols after the UW 
 gains, which take out the frequency error left by the acquisition FFT (up to 0.3 of a bin).
 
 The UW must end within 400 symbols of D. Otherwise the burst is counted in ``CH_UW_MISS``, gives
-no report, and the channel returns to search with detection held off as above.
+no report, and the channel returns to search with detection held off (Hold-off after a failed
+burst).
 
 The UW is found at any of the four carrier phase rotations. The header follows it. A header with a
 CRC error or an invalid field gives a ``hdr_fail`` report without bytes. Otherwise the payload is
@@ -245,9 +289,10 @@ Dropped samples
 Each channel's ring holds 256 samples. A sample that arrives while its channel's ring is full is
 dropped and counted in ``CH_DROPPED``. From the first drop on, every further sample of the channel
 is dropped too, until the burst in progress has been abandoned. A burst past its UW ends as
-``truncated``, an earlier one ends without a report. The ring is then emptied and the cursor
-restarts at the next sample to arrive, and the channel searches with detection held off. Sample
-numbering is never disturbed, so later TOAs and windows stay exact.
+``truncated``, an earlier one ends without a report. The ring is then emptied, the cursor
+restarts at the next sample to arrive, and the channel searches. Detection is held off to the
+burst's last sample if its header had been checked, and otherwise until S falls below half the
+threshold (Hold-off after a failed burst). Sample numbering is never disturbed, so later TOAs and windows stay exact.
 
 Disabling a channel
 ~~~~~~~~~~~~~~~~~~~
@@ -419,7 +464,7 @@ OKAY. Reads of ``CH_WIN_CMD`` return 0.
      - ``CH_THRESHOLD``
      - RW
      - 0
-     - Bits 23:0, detection threshold in LSB\ :sup:`2`
+     - Bits 23:0, detection threshold in LSB\ :sup:`2`, 0 and 1 acting as 2
    * - 0x0C
      - ``CH_STATUS``
      - RO

@@ -11,7 +11,7 @@ We step all channels through one pipeline and allow at most one step per channel
 step is a pulled sample, a result from the spectrum engine, or a control step for a channel with
 ``fresh``, ``overflow`` or ``disable_request`` set, which needs no sample. Because a channel never
 has two steps in flight, its detector, decimator and detection snapshot can live in a small state
-RAM (one ``sw_ram_1r1w`` word of 295 bits per channel) that is read at stage 2 and written after
+RAM (one ``sw_ram_1r1w`` word of 296 bits per channel) that is read at stage 2 and written after
 stage 7 without any bypass. A channel stays busy for two cycles after its decision so that the
 ingest table shows the new mode and flags before the channel is picked again. Reset clears the
 scheduler, the pipeline, the queues and the spectrum engine. The state RAM is not reset, because a
@@ -48,8 +48,9 @@ LSB\ :sup:`2` and update it exactly as
    E\ :sub:`64` := E\ :sub:`64` + floor((16 G - E\ :sub:`64`) / 16)
 
 and compare E\ :sub:`64` >= 64 ``CH_THRESHOLD``. The short sum is the sum of the last four group
-sums (16 S), and only the hold-off uses it, compared as sum < 16 floor(``CH_THRESHOLD`` / 2). Both
-the group count and the averages restart from zero on a fresh step or an overflow.
+sums (16 S), and only the hold-off uses it, compared as sum < 16 floor(``CH_THRESHOLD`` / 2). The
+register block hands over a threshold of at least 2, so half of it is never 0. Both the group
+count and the averages restart from zero on a fresh step or an overflow.
 
 A group whose E\ :sub:`L` is above the threshold leaves a pending flag in the channel state, and
 the detection itself is decided at the next sample, D, which is the detection point. It is taken
@@ -60,9 +61,29 @@ D. The same rule gives the immediate re-detection after a failed peak test, beca
 of the acquisition (ending at D + 543) leaves its pending flag and sample D + 544 is the first one
 processed in search again.
 
-With ``rearm_wait`` latched on a fresh step, no group arms detection until at least four groups
-have been seen since search began and the short sum is below half the threshold. E\ :sub:`L` is
-then set to zero. An overflow always restarts with detection held off.
+Hold-off
+--------
+
+A fresh step with ``rearm_wait`` writes the state with ``armed`` clear, so no group sets the
+pending flag, and with ``rearm_known`` copied from the channel table. The two flags give the two
+hold-offs of the Interface page.
+
+Without ``rearm_known`` the energy rule applies. No group arms detection until at least four
+groups have been seen since search began and the short sum is below half the threshold.
+E\ :sub:`L` is then set to zero.
+
+With ``rearm_known`` the channel waits for the sample ``rearm_at`` after the burst's last one,
+which frame sync projects and the ingest keeps per channel. Every step compares its sample number
+with ``rearm_at``, the low 24 bits at stage 2 and the high ones with the borrow at stage 3. The
+first sample step in search at or after ``rearm_at`` that finds ``armed`` clear and
+``rearm_known`` set in the state it has just read restarts the detector at stage 4, before its
+own sample is added, so the groups start at that sample exactly as after a normal end of burst. A
+channel whose cursor is already past ``rearm_at``, after dropped samples, restarts with its first
+sample.
+
+An overflow restarts the detector with detection held off. It keeps ``rearm_known`` if the
+channel was still waiting for ``rearm_at``, because the burst's end has not moved, and otherwise
+starts the energy rule.
 
 We end the hold-off at half the threshold because S is not steady over an offset-QPSK payload.
 Where both rails alternate their symbols, the raised-cosine pulses turn into a sine on one rail and
@@ -76,12 +97,15 @@ channel then detected inside the burst and ran FFTs that failed the peak test. H
 test's Es/N0 of 10 dB. With the rule at half the threshold the same run detects nothing between the
 first drop (sample 4970) and the next burst, which is detected at sample 6744.
 
-The rule still fails at the edge of the acquisition range and at 4 dB (Interface, Detection). At
-0.125 of the symbol rate the alternating stretch sits at 0.625 of the symbol rate after the offset,
-where the matched filter passes about a tenth of its power, so the payload's S can fall below half
-the threshold. An energy rule cannot tell that stretch from the guard, and the fix is a hold-off to
-the burst's known last sample where the header was decoded. That needs the burst length in
-acquisition and is not built.
+The energy rule still fails at the edge of the acquisition range and at 4 dB (Interface,
+Detection). At 0.125 of the symbol rate the alternating stretch sits at 0.625 of the symbol rate
+after the offset, where the matched filter passes about a tenth of its power, so the payload's S
+can fall below half the threshold. An energy rule cannot tell that stretch from the guard. That is
+why a burst truncated after its header is held off to its known last sample instead. After
+``hdr_fail`` and a UW miss the length is unknown. Following such a burst in track mode until its
+own symbol level falls was weighed and not built, because below about 8 dB the noise alone keeps
+that level up through an 8-symbol guard, and the next burst's preamble then keeps it up for good,
+so the next burst would be lost where the energy rule only detects it late.
 
 Windows
 -------
@@ -195,12 +219,13 @@ eight channel scenarios: a free-running and a scheduled window, a burst caught b
 an empty window discarded at once and then an open window replaced by ``ARM`` with ``CANCEL`` with
 one that has already closed, a noise burst that fails the peak test repeatedly, a hold-off inside a
 burst whose tail carries half the preamble power at a threshold midway between noise and preamble,
-a disable while acquiring and an overflow while searching. The expected updates,
+the same burst held off to its last sample with the next burst 32 samples later, a hold-off to a
+sample that has already passed, a disable while acquiring and an overflow while searching. The expected updates,
 events and pops come from a sample-exact Python model of the rules above. The bound checkers
-``sw_acq_chk``, ``sw_acq_spectrum_chk`` and ``sw_acq_peak_chk`` cover queue overflow, the pull
-handshake, one step and one update per channel, updates only from search and acquire, the hold-off
-ending exactly where the rule says with E\ :sub:`L` cleared, a new window starting unseen, and
-post-processing finishing before the next frame.
+``sw_acq_chk``, ``sw_acq_step_chk``, ``sw_acq_spectrum_chk`` and ``sw_acq_peak_chk`` cover queue
+overflow, the pull handshake, one step and one update per channel, updates only from search and
+acquire, both hold-offs ending exactly where their rules say with E\ :sub:`L` cleared, no detection
+while held off, a new window starting unseen, and post-processing finishing before the next frame.
 
 A reset of the whole unit in mid-scenario and back-pressure on the pull port longer than a few
 cycles are not covered by this test.

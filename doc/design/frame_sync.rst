@@ -311,7 +311,7 @@ Failures and flushes
    * - Lock lost or flush in the payload
      - ``PostAbort``
      - ``truncated``, header kept
-     - search, ``rearm_wait``, ``flush`` on a flush
+     - search, ``rearm_wait``, ``rearm_known`` with ``rearm_at``, ``flush`` on a flush
 
 A flush can reach a channel that waits for its header result. The burst is reported and its
 marker posted at once, as in the table. If the result is not back yet, the write-back keeps the
@@ -321,6 +321,17 @@ and leaves with ``flush`` and ``rearm_wait``. We hold the channel because the Vi
 header job per channel and merges a second post into a job still queued. If the next burst could
 post its header before the old result was back, the two would come back as one result, and
 nothing could tell whose it was.
+
+A burst truncated in its payload carries its length, so acquisition can hold detection off to its
+last sample. The write-back gives ``rearm_known`` and ``rearm_at``, the sample after the last one.
+With tau the record's instant and r = ``remaining`` (the payload symbols from this one on, 1 on
+the last one), it is
+
+   rearm_at = floor(tau) + 4 (r - 1) + 3 + (fraction of tau >= 1/2)
+
+which is the sample that the end step of a complete burst moves the cursor to. The 48-bit add is
+split at bit 24 over t = 16 and 17. Every other failure leaves with ``rearm_wait`` alone, which
+gives the energy rule.
 
 Pipeline
 --------

@@ -96,6 +96,12 @@ then counts back up to zero as those samples arrive.
    * - ``fresh``, ``rearm_wait``
      - 1 each
      - The channel entered search, and whether detection is held off
+   * - ``rearm_known``
+     - 1
+     - The hold-off lasts to ``rearm_at``, the sample after the failed burst's known last sample
+   * - ``rearm_at``
+     - 48
+     - Not reset, because it is read only with ``rearm_known``
    * - ``overflow``
      - 1
      - A sample was dropped, every further sample is dropped until a flush
@@ -118,16 +124,18 @@ cursor, and these add up within a cycle.
      - Effect
    * - Enable
      - ``cfg.enable[ch]`` and mode idle
-     - Mode search, flush, ``fresh`` set, ``rearm_wait`` cleared
+     - Mode search, flush, ``fresh`` set, ``rearm_wait`` and ``rearm_known`` cleared
    * - ``acq.update``
      - channel in search or acquire
-     - Mode from the update, ``fresh`` and ``rearm_wait`` cleared, flush with ``update_flush``. To
+     - Mode from the update, ``fresh``, ``rearm_wait`` and ``rearm_known`` cleared, flush with
+       ``update_flush``. To
        track: stores the result, sets ``first_pending``, step (0, 0, 8), clears both wait flags
    * - Write-back
      - one cycle after ``writeback.valid``
      - Mode from the write-back, or idle with ``flush`` and a pending disable. Cursor and fill move
-       by ``step.advance``, or flush. Stores step, wait flags and ``rearm_wait``, sets ``fresh`` for
-       search, clears ``in_flight`` and ``first_pending``
+       by ``step.advance``, or flush. Stores step, wait flags, ``rearm_wait`` and ``rearm_known``, and
+       ``rearm_at`` with ``rearm_known``, sets ``fresh`` for search, clears ``in_flight`` and
+       ``first_pending``
 
 The context itself is written into the store in the cycle of ``writeback.valid``. The rest of the
 write-back is registered first to keep the 48-bit cursor add off the frame sync outputs.

@@ -205,6 +205,8 @@ module sw_acq #(
       .mode_i                (acq.mode),
       .fresh_i               (acq.fresh),
       .rearm_wait_i          (acq.rearm_wait),
+      .rearm_known_i         (acq.rearm_known),
+      .rearm_at_i            (acq.rearm_at),
       .disable_request_i     (acq.disable_request),
       .overflow_i            (acq.overflow),
       .threshold_i           (cfg.threshold),

@@ -63,6 +63,7 @@ package sw_acq_pkg;
     logic [1:0] group_position;
     logic [GroupCountWidth-1:0] group_count;
     logic armed;
+    logic rearm_known;
     logic pending;
     logic [GroupSumWidth-1:0] group_sum;
     logic [GroupSumWidth-1:0] history_0;

@@ -28,6 +28,8 @@ module sw_acq_step
     input mode_e                      mode_i           [NumChannels],
     input logic  [   NumChannels-1:0] fresh_i,
     input logic  [   NumChannels-1:0] rearm_wait_i,
+    input logic  [   NumChannels-1:0] rearm_known_i,
+    input logic  [    CountWidth-1:0] rearm_at_i       [NumChannels],
     input logic  [   NumChannels-1:0] disable_request_i,
     input logic  [   NumChannels-1:0] overflow_i,
     input logic  [ThresholdWidth-1:0] threshold_i      [NumChannels],
@@ -83,6 +85,8 @@ module sw_acq_step
     mode_e mode;
     logic fresh;
     logic rearm_wait;
+    logic rearm_known;
+    logic [CountWidth-1:0] rearm_at;
     logic disable_request;
     logic overflow;
     logic [ThresholdWidth-1:0] threshold;
@@ -110,6 +114,10 @@ module sw_acq_step
     channel_state_t state;
     logic [GroupSumWidth-1:0] group_sum;
     fft_input_t decimated;
+    logic rearm_borrow;
+    logic rearm_reached;
+    logic held;
+    logic rearmed;
     logic [ShortSumWidth-1:0] recent_pair;
     logic [ShortSumWidth-1:0] older_pair;
     logic signed [LongWidth:0] long_step;
@@ -139,6 +147,7 @@ module sw_acq_step
   logic active;
   logic group_end;
   logic holdoff_ends;
+  logic rearm_here;
   logic in_window;
   logic upkeep;
   logic seen_now;
@@ -166,6 +175,36 @@ module sw_acq_step
   logic signed [2*SampleWidth-1:0] square_i;
   logic signed [2*SampleWidth-1:0] square_q;
   channel_state_t state_rdata;
+  channel_state_t state_read;
+  logic [HalfCountWidth:0] rearm_difference;
+
+  // Detector state as a new search leaves it
+  function automatic channel_state_t restart(channel_state_t previous, logic armed);
+    channel_state_t cleared;
+    cleared = previous;
+    cleared.group_position = '0;
+    cleared.group_count = '0;
+    cleared.armed = armed;
+    cleared.rearm_known = 1'b0;
+    cleared.pending = 1'b0;
+    cleared.group_sum = '0;
+    cleared.history_0 = '0;
+    cleared.history_1 = '0;
+    cleared.history_2 = '0;
+    cleared.long_average = '0;
+    cleared.offset = '0;
+    cleared.decimated = '0;
+    return cleared;
+  endfunction
+
+  // A channel held off after a burst of known length restarts its detector at the step of the
+  // sample at rearm_at, as a normal end of burst just before that sample would
+  assign rearm_difference = {1'b0, stage[2].count[CountWidth-1:HalfCountWidth]}
+      - {1'b0, stage[2].view.rearm_at[CountWidth-1:HalfCountWidth]}
+      - (HalfCountWidth + 1)'(stage[2].rearm_borrow);
+  assign rearm_here = (stage[3].kind == StepSample) && (stage[3].view.mode == ModeSearch)
+      && !state_rdata.armed && state_rdata.rearm_known && stage[3].rearm_reached;
+  assign state_read = rearm_here ? restart(state_rdata, 1'b1) : state_rdata;
 
   always_comb begin
     entry = '0;
@@ -229,6 +268,8 @@ module sw_acq_step
     stage[1].view.mode <= mode_i[stage[0].channel];
     stage[1].view.fresh <= fresh_i[stage[0].channel];
     stage[1].view.rearm_wait <= rearm_wait_i[stage[0].channel];
+    stage[1].view.rearm_known <= rearm_known_i[stage[0].channel];
+    stage[1].view.rearm_at <= rearm_at_i[stage[0].channel];
     stage[1].view.disable_request <= disable_request_i[stage[0].channel];
     stage[1].view.overflow <= overflow_i[stage[0].channel];
     stage[1].view.threshold <= threshold_i[stage[0].channel];
@@ -243,17 +284,23 @@ module sw_acq_step
     stage[2].view.window_free_run <= window_view_free_run_i;
     stage[2].view.open_at <= window_view_open_at_i;
     stage[2].view.close_at <= window_view_close_at_i;
+    stage[2].rearm_borrow <= stage[1].count[HalfCountWidth-1:0]
+        < stage[1].view.rearm_at[HalfCountWidth-1:0];
 
     // Sample power
     stage[3] <= stage[2];
     stage[3].power <= PowerWidth'(square_i) + PowerWidth'(square_q);
+    stage[3].rearm_reached <= !rearm_difference[HalfCountWidth];
 
-    // Channel state, group sum and decimator sum
+    // Channel state, group sum and decimator sum, from a cleared state where a hold-off to a
+    // known sample ends
     stage[4] <= stage[3];
-    stage[4].state <= state_rdata;
-    stage[4].group_sum <= state_rdata.group_sum + GroupSumWidth'(stage[3].power);
-    stage[4].decimated.i <= state_rdata.decimated.i + FftInWidth'(stage[3].sample.i);
-    stage[4].decimated.q <= state_rdata.decimated.q + FftInWidth'(stage[3].sample.q);
+    stage[4].state <= state_read;
+    stage[4].held <= !state_rdata.armed && state_rdata.rearm_known;
+    stage[4].rearmed <= rearm_here;
+    stage[4].group_sum <= state_read.group_sum + GroupSumWidth'(stage[3].power);
+    stage[4].decimated.i <= state_read.decimated.i + FftInWidth'(stage[3].sample.i);
+    stage[4].decimated.q <= state_read.decimated.q + FftInWidth'(stage[3].sample.q);
     if (stage[3].kind == StepResult) begin
       {stage[4].count_carry, stage[4].count[HalfCountWidth-1:0]} <=
           {1'b0, state_rdata.detect_count[HalfCountWidth-1:0]} + (HalfCountWidth + 1)'(LastOffset);
@@ -309,28 +356,13 @@ module sw_acq_step
       - (HalfCountWidth + 1)'(stage[6].close_borrow);
 
   // Decision on the step
-  function automatic channel_state_t restart(channel_state_t previous, logic armed);
-    channel_state_t cleared;
-    cleared = previous;
-    cleared.group_position = '0;
-    cleared.group_count = '0;
-    cleared.armed = armed;
-    cleared.pending = 1'b0;
-    cleared.group_sum = '0;
-    cleared.history_0 = '0;
-    cleared.history_1 = '0;
-    cleared.history_2 = '0;
-    cleared.long_average = '0;
-    cleared.offset = '0;
-    cleared.decimated = '0;
-    return cleared;
-  endfunction
 
   assign current = stage[7];
   assign active = stage_valid[7]
       && ((current.view.mode == ModeSearch) || (current.view.mode == ModeAcquire));
   assign group_end = (current.state.group_position == 2'd3);
-  assign holdoff_ends = !current.state.armed && (current.view.mode == ModeSearch)
+  assign holdoff_ends = !current.state.armed && !current.state.rearm_known
+      && (current.view.mode == ModeSearch)
       && (current.state.group_count >= GroupCountWidth'(HoldOffGroups - 1))
       && current.short_below_half;
   assign in_window = current.view.window_valid
@@ -360,6 +392,7 @@ module sw_acq_step
       end else if (current.view.overflow) begin
         decide_flush = 1'b1;
         next_state = restart(current.state, 1'b0);
+        next_state.rearm_known = !current.state.armed && current.state.rearm_known;
         decide_state_write = 1'b1;
       end else if (current.result_pass) begin
         decide_mode = ModeTrack;
@@ -374,10 +407,12 @@ module sw_acq_step
       decide_update = 1'b1;
       decide_flush = 1'b1;
       next_state = restart(current.state, 1'b0);
+      next_state.rearm_known = !current.state.armed && current.state.rearm_known;
       decide_state_write = 1'b1;
     end else if (active && current.view.fresh) begin
       decide_update = 1'b1;
       next_state = restart(current.state, !current.view.rearm_wait);
+      next_state.rearm_known = current.view.rearm_wait && current.view.rearm_known;
       decide_state_write = 1'b1;
     end else if (active && current.kind == StepSample) begin
       decide_state_write = 1'b1;

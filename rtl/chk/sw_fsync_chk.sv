@@ -14,6 +14,7 @@ module sw_fsync_chk
     input logic                          writeback_valid_i,
     input logic  [ChannelIndexWidth-1:0] writeback_channel_i,
     input mode_e                         writeback_mode_i,
+    input logic                          rearm_known_i,
 
     input logic                         soft_valid_i,
     input logic [ChannelIndexWidth-1:0] soft_channel_i,
@@ -37,6 +38,7 @@ module sw_fsync_chk
     input logic    [ChannelIndexWidth-1:0] write_channel_i,
     input logic                            write_slot_i,
     input status_e                         write_status_i,
+    input logic                            write_header_ok_i,
 
     input logic divide_start_i,
     input logic divide_busy_i,
@@ -203,6 +205,16 @@ module sw_fsync_chk
       take_channel_i
   ));
 
+  // A hold-off to a known last sample follows only a truncated report that carries the header,
+  // written the cycle before
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i && rearm_known_i |-> writeback_mode_i == ModeSearch &&
+      $past(
+      write_i && write_header_ok_i && write_status_i == StatusTruncated
+  ) && $past(
+      write_channel_i
+  ) == writeback_channel_i);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start_i |-> !divide_busy_i);
 
   // The divider's fraction holds only for a numerator below the denominator
@@ -220,6 +232,7 @@ bind sw_frame_sync sw_fsync_chk #(
     .writeback_valid_i  (writeback.valid),
     .writeback_channel_i(writeback.channel),
     .writeback_mode_i   (writeback.mode),
+    .rearm_known_i      (writeback.rearm_known),
     .soft_valid_i       (soft_ring.valid),
     .soft_channel_i     (soft_ring.channel),
     .soft_room_i        (soft_ring.room),
@@ -239,6 +252,7 @@ bind sw_frame_sync sw_fsync_chk #(
     .write_channel_i    (descriptor.write_channel),
     .write_slot_i       (descriptor.write_slot),
     .write_status_i     (descriptor.write_data.status),
+    .write_header_ok_i  (descriptor.write_data.header_ok),
     .divide_start_i     (u_peak.divide_start),
     .divide_busy_i      (u_peak.u_divider.busy_o),
     .divide_in_range_i  (u_peak.numerator < u_peak.denominator)

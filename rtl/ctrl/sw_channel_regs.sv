@@ -36,6 +36,8 @@ module sw_channel_regs #(
   import sw_pkg::*;
   import sw_ctrl_pkg::*;
 
+  logic [ThresholdWidth-1:0] threshold_q[NumChannels];
+
   // Configuration writes
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_channel
     logic selected;
@@ -48,7 +50,7 @@ module sw_channel_regs #(
         sym_rate_o[ch]  <= '0;
         uw_select_o[ch] <= '0;
         acq_range_o[ch] <= '0;
-        threshold_o[ch] <= '0;
+        threshold_q[ch] <= '0;
       end else if (selected) begin
         case (write_index_i)
           ChCfg: begin
@@ -58,11 +60,16 @@ module sw_channel_regs #(
             acq_range_o[ch] <= write_data_i[CfgAcqRangeLsb+:AcqRangeWidth];
           end
           ChSymRate:   sym_rate_o[ch] <= write_data_i[SymRateWidth-1:0];
-          ChThreshold: threshold_o[ch] <= write_data_i[ThresholdWidth-1:0];
+          ChThreshold: threshold_q[ch] <= write_data_i[ThresholdWidth-1:0];
           default:     ;
         endcase
       end
     end
+
+    // A threshold of 0 or 1 acts as 2, because the hold-off after a failed burst ends only when
+    // the short average falls below half of it. Reads return the value written.
+    assign threshold_o[ch] = (threshold_q[ch][ThresholdWidth-1:1] == '0) ?
+        ThresholdWidth'(MinThreshold) : threshold_q[ch];
   end
 
   // Register reads
@@ -91,7 +98,7 @@ module sw_channel_regs #(
       case (read_index_i)
         ChCfg:       read_data_o <= config_word;
         ChSymRate:   read_data_o <= DataWidth'(sym_rate_o[read_channel_i]);
-        ChThreshold: read_data_o <= DataWidth'(threshold_o[read_channel_i]);
+        ChThreshold: read_data_o <= DataWidth'(threshold_q[read_channel_i]);
         ChStatus:    read_data_o <= status_word;
         default:     read_data_o <= '0;
       endcase

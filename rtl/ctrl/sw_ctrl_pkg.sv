@@ -62,6 +62,9 @@ package sw_ctrl_pkg;
   localparam int unsigned NumCounters = NumStatusCounters + 5;
   localparam int unsigned FirstCounterReg = 12;
 
+  // Smallest detection threshold the datapath is given
+  localparam int unsigned MinThreshold = 2;
+
   // Field positions
   localparam int unsigned CfgEnableBit = 0;
   localparam int unsigned CfgUwSelectLsb = 4;

@@ -31,6 +31,7 @@ module sw_frame_sync
 
   localparam int unsigned ChannelIndexWidth = $clog2(NumChannels);
   localparam int unsigned Stages = 23;
+  localparam int unsigned HalfCount = CountWidth / 2;
 
   typedef post.post_e post_kind_e;
 
@@ -72,6 +73,7 @@ module sw_frame_sync
     mode_e mode;
     logic flush;
     logic rearm_wait;
+    logic rearm_known;
     logic wait_header;
     logic wait_descriptor;
     step_t step;
@@ -125,6 +127,10 @@ module sw_frame_sync
 
   // Flushed while its header job was still out
   logic holding;
+
+  // Sample after the last one of a payload, for the hold-off after a truncation
+  logic [CountWidth-1:0] rearm_at;
+  logic rearm_carry;
 
   // The fetch base is also in tau_position, which is what we use
   /* verilator lint_off UNUSEDSIGNAL */
@@ -303,6 +309,24 @@ module sw_frame_sync
     end
   end
 
+  // The payload's last sample is nearest the Q-rail instant of its last symbol, projected from
+  // this symbol at four samples per symbol. The 48-bit add is split over two cycles.
+  always_ff @(posedge clk_i) begin
+    logic [HalfCount:0] low;
+    if (stage[16]) begin
+      low = {1'b0, late.tau_position[MuWidth+:HalfCount]} +
+          (HalfCount + 1)'({late.ctx.fsync.remaining - 1'b1, 2'b11}) +
+          (HalfCount + 1)'(late.tau_position[MuWidth-1]);
+      rearm_carry <= low[HalfCount];
+      rearm_at[HalfCount-1:0] <= low[HalfCount-1:0];
+    end
+    if (stage[17]) begin
+      rearm_at[CountWidth-1:HalfCount] <=
+          late.tau_position[MuWidth+HalfCount+:CountWidth-HalfCount] +
+          (CountWidth - HalfCount)'(rearm_carry);
+    end
+  end
+
   sw_uw_timing u_timing (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -462,6 +486,7 @@ module sw_frame_sync
       decision.report_freq_now = !payload_posted;
       decision.mode = ModeSearch;
       decision.rearm_wait = 1'b1;
+      decision.rearm_known = payload_posted;
       step_select = StepLeave;
     end
 
@@ -630,6 +655,8 @@ module sw_frame_sync
       writeback.step <= step;
       writeback.flush <= outcome.flush && !holding;
       writeback.rearm_wait <= outcome.rearm_wait && !holding;
+      writeback.rearm_known <= outcome.rearm_known && !holding;
+      writeback.rearm_at <= rearm_at;
       writeback.wait_header <= outcome.wait_header || holding;
       writeback.wait_descriptor <= outcome.wait_descriptor;
     end

@@ -12,6 +12,8 @@ interface sw_acq_if #(
   logic [NumChannels-1:0] sample_ready;
   logic [NumChannels-1:0] fresh;
   logic [NumChannels-1:0] rearm_wait;
+  logic [NumChannels-1:0] rearm_known;
+  logic [CountWidth-1:0] rearm_at[NumChannels];
   logic [NumChannels-1:0] disable_request;
   logic [NumChannels-1:0] overflow;
 
@@ -38,6 +40,8 @@ interface sw_acq_if #(
       output sample_ready,
       output fresh,
       output rearm_wait,
+      output rearm_known,
+      output rearm_at,
       output disable_request,
       output overflow,
       input pull_valid,
@@ -59,6 +63,8 @@ interface sw_acq_if #(
       input sample_ready,
       input fresh,
       input rearm_wait,
+      input rearm_known,
+      input rearm_at,
       input disable_request,
       input overflow,
       output pull_valid,

@@ -13,6 +13,8 @@ interface sw_writeback_if #(
   step_t step;
   logic flush;
   logic rearm_wait;
+  logic rearm_known;
+  logic [CountWidth-1:0] rearm_at;
   logic wait_header;
   logic wait_descriptor;
 
@@ -24,6 +26,8 @@ interface sw_writeback_if #(
       output step,
       output flush,
       output rearm_wait,
+      output rearm_known,
+      output rearm_at,
       output wait_header,
       output wait_descriptor
   );
@@ -36,6 +40,8 @@ interface sw_writeback_if #(
       input step,
       input flush,
       input rearm_wait,
+      input rearm_known,
+      input rearm_at,
       input wait_header,
       input wait_descriptor
   );

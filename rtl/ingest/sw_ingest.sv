@@ -71,8 +71,10 @@ module sw_ingest
   logic [NumChannels-1:0] wait_header_q;
   logic [NumChannels-1:0] wait_descriptor_q;
   logic [NumChannels-1:0] rearm_wait_q;
+  logic [NumChannels-1:0] rearm_known_q;
   logic [NumChannels-1:0] fresh_q;
   logic [NumChannels-1:0] overflow_q;
+  logic [CountWidth-1:0] rearm_at_q[NumChannels];
   logic [CountWidth-1:0] sample_count_q[NumChannels];
 
   mode_e mode_d[NumChannels];
@@ -85,6 +87,7 @@ module sw_ingest
   logic [NumChannels-1:0] wait_header_d;
   logic [NumChannels-1:0] wait_descriptor_d;
   logic [NumChannels-1:0] rearm_wait_d;
+  logic [NumChannels-1:0] rearm_known_d;
   logic [NumChannels-1:0] fresh_d;
   logic [NumChannels-1:0] overflow_d;
 
@@ -136,6 +139,8 @@ module sw_ingest
   step_t writeback_step_q;
   logic writeback_flush_q;
   logic writeback_rearm_wait_q;
+  logic writeback_rearm_known_q;
+  logic [CountWidth-1:0] writeback_rearm_at_q;
   logic writeback_wait_header_q;
   logic writeback_wait_descriptor_q;
   logic [CountWidth-1:0] writeback_next_cursor;
@@ -205,6 +210,8 @@ module sw_ingest
 
   assign acq.fresh = fresh_q;
   assign acq.rearm_wait = rearm_wait_q;
+  assign acq.rearm_known = rearm_known_q;
+  assign acq.rearm_at = rearm_at_q;
   assign acq.disable_request = disable_request;
   assign acq.overflow = overflow_q;
 
@@ -326,6 +333,8 @@ module sw_ingest
       writeback_step_q            <= writeback.step;
       writeback_flush_q           <= writeback.flush;
       writeback_rearm_wait_q      <= writeback.rearm_wait;
+      writeback_rearm_known_q     <= writeback.rearm_known;
+      writeback_rearm_at_q        <= writeback.rearm_at;
       writeback_wait_header_q     <= writeback.wait_header;
       writeback_wait_descriptor_q <= writeback.wait_descriptor;
     end
@@ -360,6 +369,7 @@ module sw_ingest
       wait_header_d[ch] = wait_header_q[ch];
       wait_descriptor_d[ch] = wait_descriptor_q[ch];
       rearm_wait_d[ch] = rearm_wait_q[ch];
+      rearm_known_d[ch] = rearm_known_q[ch];
       fresh_d[ch] = fresh_q[ch];
 
       // Enable
@@ -367,6 +377,7 @@ module sw_ingest
         mode_d[ch] = ModeSearch;
         fresh_d[ch] = 1'b1;
         rearm_wait_d[ch] = 1'b0;
+        rearm_known_d[ch] = 1'b0;
         flush = 1'b1;
       end
 
@@ -375,6 +386,7 @@ module sw_ingest
         mode_d[ch] = acq.update_mode;
         fresh_d[ch] = 1'b0;
         rearm_wait_d[ch] = 1'b0;
+        rearm_known_d[ch] = 1'b0;
         flush = flush || acq.update_flush;
         if (acq.update_mode == ModeTrack) begin
           result_d[ch] = acq.update_result;
@@ -392,6 +404,7 @@ module sw_ingest
         wait_header_d[ch] = writeback_wait_header_q;
         wait_descriptor_d[ch] = writeback_wait_descriptor_q;
         rearm_wait_d[ch] = writeback_rearm_wait_q;
+        rearm_known_d[ch] = writeback_rearm_known_q;
         fresh_d[ch] = mode_d[ch] == ModeSearch;
         in_flight_d[ch] = 1'b0;
         first_pending_d[ch] = 1'b0;
@@ -436,6 +449,7 @@ module sw_ingest
       wait_header_q     <= '0;
       wait_descriptor_q <= '0;
       rearm_wait_q      <= '0;
+      rearm_known_q     <= '0;
       fresh_q           <= '0;
       overflow_q        <= '0;
     end else begin
@@ -448,6 +462,7 @@ module sw_ingest
       wait_header_q     <= wait_header_d;
       wait_descriptor_q <= wait_descriptor_d;
       rearm_wait_q      <= rearm_wait_d;
+      rearm_known_q     <= rearm_known_d;
       fresh_q           <= fresh_d;
       overflow_q        <= overflow_d;
     end
@@ -455,6 +470,17 @@ module sw_ingest
 
   always_ff @(posedge clk_i) begin
     result_q <= result_d;
+  end
+
+  // Sample at which a channel held off after a truncated burst may detect again. It is read
+  // only while rearm_known is set, which the same write-back sets.
+  always_ff @(posedge clk_i) begin
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      if (writeback_valid_q && writeback_channel_q == ChannelIndexWidth'(ch)
+          && writeback_rearm_known_q) begin
+        rearm_at_q[ch] <= writeback_rearm_at_q;
+      end
+    end
   end
 
   // Issue

@@ -99,6 +99,8 @@ NOISE = 30.0
 UPDATE_ACK, UPDATE_ACQUIRE, UPDATE_SEARCH, UPDATE_TRACK, UPDATE_IDLE, UPDATE_FLUSH = range(6)
 EVENT_PEAK_FAIL, EVENT_DISCARD, EVENT_DETECT = 1, 3, 4
 SPECIAL_NONE, SPECIAL_DISABLE, SPECIAL_OVERFLOW, SPECIAL_REPLACE = range(4)
+# Hold-off on entry: none, the energy rule, or up to a known sample (any value from 0 on)
+REARM_NONE, REARM_ENERGY = -1, -2
 # ARM with CANCEL lands just before the step for this sample
 REPLACE_SAMPLE = 300
 
@@ -114,6 +116,7 @@ class Window:
 
 
 def model_channel(i, q, threshold, acq_range, windows, rearm, replace_at=None):
+    """rearm is REARM_NONE, REARM_ENERGY or the sample at which a known hold-off ends."""
     updates = [(UPDATE_ACK, 0, 0, 0)]
     events = []
     pops = []
@@ -121,7 +124,8 @@ def model_channel(i, q, threshold, acq_range, windows, rearm, replace_at=None):
     active = windows.pop(0) if windows else None
     seen = False
     position = count = 0
-    armed = not rearm
+    armed = rearm == REARM_NONE
+    known = rearm >= 0
     pending = False
     group_sum = 0
     history = [0, 0, 0]
@@ -149,6 +153,11 @@ def model_channel(i, q, threshold, acq_range, windows, rearm, replace_at=None):
         if n == replace_at:
             active = windows.pop(0) if windows else None
             seen = False
+        # A hold-off to a known sample restarts the detector at that sample or the first one after
+        if mode == "search" and not armed and known and n >= rearm:
+            armed, known, pending = True, False, False
+            position = count = group_sum = long_average = 0
+            history = [0, 0, 0]
         power = int(i[n]) ** 2 + int(q[n]) ** 2
         check = pending and mode == "search" and active is not None and active.holds(n)
         group_sum += power
@@ -162,7 +171,7 @@ def model_channel(i, q, threshold, acq_range, windows, rearm, replace_at=None):
             count = min(count + 1, 4)
             # The hold-off ends when S = short_sum / 16 is below half the threshold
             below_half = short_sum < (threshold >> 1) << 4
-            if mode == "search" and not armed and count >= 4 and below_half:
+            if mode == "search" and not armed and not known and count >= 4 and below_half:
                 armed = True
                 long_average = 0
             group_sum = 0
@@ -217,22 +226,31 @@ def make_scenario(rng):
     free = Window(True, 0, 0)
     threshold = 20000
     channels = []
-    # Free-run window, one burst
-    channels.append((stream(rng, [(700, 1400, 600, 0.051)]), threshold, 32, [free], 0, SPECIAL_NONE))
-    # Scheduled window around the burst start, offset near the range edge
+    # Search entered inside a burst with detection held off to its last sample. The burst's tail
+    # carries half its power, like a payload stretch with both rails alternating, and the next
+    # burst follows at the minimum guard of 32 samples.
+    level = 400
+    tail = int(level / np.sqrt(2))
+    midway = int(2 * NOISE ** 2 + level ** 2 / 2)
+    channels.append((stream(rng, [(0, 700, level, 0.051), (700, 800, tail, 0.051),
+                                  (1532, 1400, level, -0.03)]), midway, 32, [free], 1500,
+                     SPECIAL_NONE))
+    # Scheduled window around the burst start, offset near the range edge, and a hold-off to a
+    # known sample that has already passed
     channels.append((stream(rng, [(1500, 1400, 500, -0.118)]), threshold, 16,
                      [Window(False, 1000, 2400)], 0, SPECIAL_NONE))
     # First window closes before the burst, the queued one catches it
     channels.append((stream(rng, [(2000, 1400, 700, 0.02)]), threshold, 8,
-                     [Window(False, 100, 1800), Window(False, 2300, 4000)], 0, SPECIAL_NONE))
+                     [Window(False, 100, 1800), Window(False, 2300, 4000)], REARM_NONE,
+                     SPECIAL_NONE))
     # Empty window discarded at once, then free run. ARM with CANCEL then replaces the free run,
     # which has been open, with a window that closed long ago, and a free run is queued behind it
     channels.append((stream(rng, [(900, 1400, 400, -0.07)]), threshold, 32,
-                     [Window(False, 0, 0), free, Window(False, 100, 200), free], 0,
+                     [Window(False, 0, 0), free, Window(False, 100, 200), free], REARM_NONE,
                      SPECIAL_REPLACE))
     # Noise burst fails the peak test until it ends, then a tone burst
     channels.append((stream(rng, [(300, 1500, 400, None), (3200, 1400, 500, 0.09)]), threshold, 32,
-                     [free], 0, SPECIAL_NONE))
+                     [free], REARM_NONE, SPECIAL_NONE))
     # Search entered inside a burst with detection held off. The burst's tail carries half its
     # power, like a payload stretch with both rails alternating, and the threshold sits midway
     # between the noise and the preamble, so S of the tail stays above half the threshold.
@@ -240,13 +258,13 @@ def make_scenario(rng):
     tail = int(level / np.sqrt(2))
     midway = int(2 * NOISE ** 2 + level ** 2 / 2)
     channels.append((stream(rng, [(0, 600, level, 0.03), (600, 900, tail, 0.03),
-                                  (2500, 1400, level, -0.03)]), midway, 32, [free], 1,
+                                  (2500, 1400, level, -0.03)]), midway, 32, [free], REARM_ENERGY,
                      SPECIAL_NONE))
     # Disabled while acquiring
-    channels.append((stream(rng, [(800, 1400, 600, 0.01)]), threshold, 32, [free], 0,
+    channels.append((stream(rng, [(800, 1400, 600, 0.01)]), threshold, 32, [free], REARM_NONE,
                      SPECIAL_DISABLE))
     # Ring overflow while searching noise
-    channels.append((stream(rng, []), threshold, 32, [free], 0, SPECIAL_OVERFLOW))
+    channels.append((stream(rng, []), threshold, 32, [free], REARM_NONE, SPECIAL_OVERFLOW))
     return channels
 
 

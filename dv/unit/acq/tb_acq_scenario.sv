@@ -73,7 +73,8 @@ module tb_acq_scenario #(
   int sample_count;
   int threshold[MaxScenario];
   int acq_range[MaxScenario];
-  int rearm[MaxScenario];
+  // Hold-off on entry: -1 none, -2 the energy rule, otherwise the sample at which it ends
+  longint rearm[MaxScenario];
   int special[MaxScenario];
   int window_count[MaxScenario];
   longint window_free[MaxScenario][MaxWindows];
@@ -218,7 +219,7 @@ module tb_acq_scenario #(
         for (int channel = 0; channel < channel_count; channel++) begin
           mode[channel] = ModeSearch;
           fresh[channel] = 1'b1;
-          rearm_wait[channel] = rearm[channel] != 0;
+          rearm_wait[channel] = rearm[channel] != -1;
           cursor[channel] = 0;
         end
       end
@@ -350,6 +351,10 @@ module tb_acq_scenario #(
       acq.mode[channel] <= mode[channel];
       acq.fresh[channel] <= fresh[channel];
       acq.rearm_wait[channel] <= rearm_wait[channel];
+      acq.rearm_known[channel] <= rearm_wait[channel] && channel < channel_count
+          && rearm[channel] >= 0;
+      acq.rearm_at[channel] <= (channel < channel_count && rearm[channel] >= 0)
+          ? CountWidth'(rearm[channel]) : '0;
       acq.overflow[channel] <= overflow[channel];
       acq.disable_request[channel] <= disable_request[channel];
       acq.sample_ready[channel] <= (mode[channel] != ModeIdle) && (cursor[channel] < available(

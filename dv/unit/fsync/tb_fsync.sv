@@ -132,6 +132,8 @@ module tb_fsync
   bit in_flight[NumChannels];
   bit first_pending[NumChannels];
   longint cursor[NumChannels];
+  bit rearm_known[NumChannels];
+  longint rearm_at[NumChannels];
   step_t step[NumChannels];
   ctx_t stored_ctx[NumChannels];
   bit wait_header[NumChannels];
@@ -628,6 +630,8 @@ module tb_fsync
         cursor[channel] += longint'(writeback.step.advance);
       end
       if (writeback.mode == ModeSearch) begin
+        rearm_known[channel] = writeback.rearm_known;
+        rearm_at[channel] = longint'(writeback.rearm_at);
         check_burst(channel, writeback.flush, writeback.rearm_wait);
         start_next(channel);
       end else if (writeback.mode != ModeTrack) begin
@@ -741,7 +745,7 @@ module tb_fsync
         end else if (report.header != header_t'(s.header40[39:8]) || report.header_ok) begin
           fail({name, ": hdr_fail header"});
         end
-        if (!rearm || v.burst_posted) fail({name, ": hdr_fail handling"});
+        if (!rearm || rearm_known[channel] || v.burst_posted) fail({name, ": hdr_fail handling"});
       end
       Truncated: begin
         bit posted;
@@ -754,15 +758,27 @@ module tb_fsync
                      report.header != (posted ? header_t'(s.header40[39:8]) : '0)) begin
           fail({name, ": truncated header fields"});
         end
-        if (!rearm || flushed != (s.event_kind == EventFlush)) fail({name, ": truncation flags"});
+        if (!rearm || rearm_known[channel] != posted || flushed != (s.event_kind == EventFlush)) begin
+          fail({name, ": truncation flags"});
+        end
+        // The hold-off after a truncation in the payload ends where the burst would have ended
+        if (posted && rearm_known[channel]) begin
+          longint distance;
+          distance = rearm_at[channel] - s.end_cursor;
+          if ((s.end_exact != 0 && distance != 0) || distance > 1 || distance < -1) begin
+            fail($sformatf("%s: hold-off end off by %0d", name, distance));
+          end
+        end
       end
       UwMiss: begin
-        if (!v.missed || v.allocated || v.described || !rearm) fail({name, ": UW miss handling"});
+        if (!v.missed || v.allocated || v.described || !rearm || rearm_known[channel]) begin
+          fail({name, ": UW miss handling"});
+        end
         if (v.visits != LastCandidate + 2)
           fail($sformatf("%s: miss after %0d visits", name, v.visits));
       end
       default: begin
-        if (v.missed || v.allocated || v.described || !rearm || !flushed) begin
+        if (v.missed || v.allocated || v.described || !rearm || !flushed || rearm_known[channel]) begin
           fail({name, ": early flush handling"});
         end
       end
