@@ -248,7 +248,7 @@ angle is applied to the carrier at the start of the header as for any burst. A b
 the UW without the preamble estimate follows its first 192 symbols after the UW with wider loop
 gains, which take out the frequency error left by the acquisition FFT (up to 0.3 of a bin).
 
-The UW must end within 400 symbols of D. Otherwise the burst is counted in ``CH_UW_MISS``, gives
+The UW must end within 432 symbols of D. Otherwise the burst is counted in ``CH_UW_MISS``, gives
 no report, and the channel returns to search with detection held off (Hold-off after a failed
 burst).
 

@@ -126,9 +126,16 @@ visit *n* when its magnitude is at least the threshold and larger than every met
 The threshold is half the noise-free in-phase peak, 64 times the scaled amplitude. We keep the
 candidate choice and the confirmation on \|M\| alone. A residual angle of up to 45 degrees
 lowers \|M\| by at most 3 dB, and the next rotation takes over beyond 45 degrees. Candidates are
-taken from visits 64 to 263 after the start of tracking, which puts the last possible UW end near
-D + 400 symbols. A visit 264 that confirms nothing ends the search with ``EventUwMiss``, mode
+taken from visits 64 to 295 after the start of tracking, which puts the last possible UW end near
+D + 432 symbols. A visit 296 that confirms nothing ends the search with ``EventUwMiss``, mode
 search and ``rearm_wait``.
+
+The limit is set for a detection that comes before the preamble. After a failed burst whose
+hold-off ends in its payload, the channel runs a chain of failed peak tests 136 symbols apart, and
+a link can land up to about 92 symbols before the next preamble and still pass the peak test on
+the preamble in the second part of its FFT window. Its UW then ends up to D + 412 symbols. Links
+further ahead fail the peak test, and the next one lands inside the preamble. With room up to
+D + 432 every link either fails or decodes the burst.
 
 The sign and alignment give the rotation. A burst whose residual angle is near 45 degrees can
 come out at either neighbouring rotation. Both are correct, because the residual angle then
