@@ -503,7 +503,9 @@ Context
 
 On a ``first`` issue the timing and carrier sections are cleared and filled from ``init``, and
 ``uw_found`` is read as clear because the frame sync section is not valid yet. A ``flush`` issue
-goes through the same pipeline and leaves with its context untouched and every computed field 0.
+goes through the same pipeline and leaves with its context untouched and every computed field 0
+except ``tau_position``, the instant the symbol would have had. Frame sync projects the end of a
+payload truncated by the flush from it.
 The frame sync section always passes through unchanged.
 
 Verification

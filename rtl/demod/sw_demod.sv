@@ -439,8 +439,10 @@ module sw_demod
       record.base_count = entry.base_count;
       record.init = entry.init;
       record.ctx = entry.ctx;
+      // A flush record keeps the instant its symbol would have had, from which frame sync
+      // projects the end of a truncated payload
+      record.tau_position = {entry.tau_sample, entry.ctx.timing.mu};
       if (!entry.flush) begin
-        record.tau_position = {entry.tau_sample, entry.ctx.timing.mu};
         record.interp = measure.interp;
         record.decision = decision;
         record.locked = locked;
