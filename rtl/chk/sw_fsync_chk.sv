@@ -15,6 +15,8 @@ module sw_fsync_chk
     input logic  [ChannelIndexWidth-1:0] writeback_channel_i,
     input mode_e                         writeback_mode_i,
     input logic                          rearm_known_i,
+    input logic  [       CountWidth-1:0] rearm_at_i,
+    input logic  [       CountWidth-1:0] tau_sample_i,
 
     input logic                         soft_valid_i,
     input logic [ChannelIndexWidth-1:0] soft_channel_i,
@@ -215,6 +217,10 @@ module sw_fsync_chk
       write_channel_i
   ) == writeback_channel_i);
 
+  // The known end lies after the abandoned symbol, a flush record included
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i && rearm_known_i |-> rearm_at_i > tau_sample_i);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start_i |-> !divide_busy_i);
 
   // The divider's fraction holds only for a numerator below the denominator
@@ -233,6 +239,8 @@ bind sw_frame_sync sw_fsync_chk #(
     .writeback_channel_i(writeback.channel),
     .writeback_mode_i   (writeback.mode),
     .rearm_known_i      (writeback.rearm_known),
+    .rearm_at_i         (writeback.rearm_at),
+    .tau_sample_i       (late.tau_position[CountWidth+MuWidth-1:MuWidth]),
     .soft_valid_i       (soft_ring.valid),
     .soft_channel_i     (soft_ring.channel),
     .soft_room_i        (soft_ring.room),
