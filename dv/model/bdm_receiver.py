@@ -56,6 +56,7 @@ LOCK_SURPLUS_SYMBOLS = 128
 LOCK_LEVEL_FRACTION = 5.0 / 8.0
 
 SOFT_LIMIT = 7
+MIN_THRESHOLD = 2
 STATUS_NAMES = ["ok", "rs_fail", "hdr_fail", "truncated"]
 
 
@@ -115,9 +116,17 @@ class EnergyDetector:
 
     def __init__(self, power, threshold, start):
         self.power = power
-        self.threshold = threshold
+        self.threshold = max(threshold, MIN_THRESHOLD)
+        self.restart(start)
+
+    def restart(self, start, held=False):
+        """Search from start with both averages at zero, held off after a failed burst of
+        unknown length."""
         self.position = start
         self.long_average = 0.0
+        self.recent = []
+        self.groups = 0
+        self.held = held
 
     def next_detection(self, not_before, before=None):
         """Detection point D, the first sample after a group whose long average reaches the
@@ -126,8 +135,18 @@ class EnergyDetector:
             if before is not None and self.position + 4 >= before:
                 return None
             group = float(self.power[self.position:self.position + 4].sum()) / 4.0
-            self.long_average += (group - self.long_average) / 16.0
+            self.recent = (self.recent + [group])[-4:]
+            self.groups += 1
             self.position += 4
+
+            # A hold-off ends with the first group from the fourth on whose short average S is
+            # below half the threshold, and E_L starts again from zero there
+            if self.held:
+                if self.groups >= 4 and sum(self.recent) / 4.0 < self.threshold // 2:
+                    self.held = False
+                    self.long_average = 0.0
+                continue
+            self.long_average += (group - self.long_average) / 16.0
             if self.long_average >= self.threshold and self.position >= not_before:
                 return self.position
         return None
@@ -481,7 +500,36 @@ def receive(samples, threshold, acq_bins, uw_select, max_depth=8, window=None, g
     return track(samples, detection, coarse, uw_select, max_depth)
 
 
+def receive_all(samples, threshold, acq_bins, uw_select, max_depth=8, window=None, group_start=0):
+    """Every report of a stretch of one channel's samples, in order, with detection held off
+    after each failed burst as the block does. Arguments as for receive."""
+    samples = np.concatenate([np.asarray(samples, dtype=complex), np.zeros(4 * (LAST_VISIT + 2) + 8)])
+    power = samples.real ** 2 + samples.imag ** 2
+    detector = EnergyDetector(power, threshold, group_start % 4)
+    not_before, close = (0, None) if window is None else window
+    reports = []
+    while True:
+        detection = detector.next_detection(not_before, close)
+        if detection is None or detection + TRACK_START + 4 * (LAST_VISIT + 2) + 8 > len(samples):
+            return reports
+        coarse, passed = acquire(samples, detection, acq_bins)
+        if not passed:
+            not_before = detection + TRACK_START
+            continue
+        report, resume, held = follow(samples, detection, coarse, uw_select, max_depth)
+        if report is not None:
+            reports.append(report)
+        detector.restart(resume, held)
+        not_before = max(not_before, resume)
+
+
 def track(samples, detection, coarse, uw_select, max_depth):
+    return follow(samples, detection, coarse, uw_select, max_depth)[0]
+
+
+def follow(samples, detection, coarse, uw_select, max_depth):
+    """The report of one burst, or None for a UW miss, the sample where search resumes, and
+    whether detection is held off there because the burst's end is unknown."""
     tracker = Tracker(samples.tolist(), detection, coarse)
     search = UwSearch(uw_select)
     states = []
@@ -493,7 +541,7 @@ def track(samples, detection, coarse, uw_select, max_depth):
     found = search.find()
     report = dict(detection=detection, coarse=coarse)
     if found is None:
-        return None
+        return None, tracker.base + 4, True
 
     # Preset from the candidate, then continue from the state after the confirming visit
     visit, alignment, phase, sign, offset, theta = found
@@ -513,17 +561,17 @@ def track(samples, detection, coarse, uw_select, max_depth):
     soft = []
     for _ in range(model.HEADER_SYMBOLS):
         if not tracker.fits():
-            return dict(report, status="truncated")
+            return dict(report, status="truncated"), tracker.base + 4, True
         values = tracker.record()
         tracker.update(values)
         if not lock.update(values):
-            return dict(report, status="truncated")
+            return dict(report, status="truncated"), tracker.base + 4, True
         soft += [soft_decision(values[1].real, tracker.amplitude), soft_decision(values[3].imag, tracker.amplitude)]
     bits = model.viterbi(np.array(soft, dtype=float), 0, 46)
     word, crc = header_fields(bits)
     report["header"] = word
     if not header_valid(word, crc, max_depth):
-        return dict(report, status="hdr_fail")
+        return dict(report, status="hdr_fail"), tracker.base + 4, True
 
     # Payload
     rate = word >> 29
@@ -532,15 +580,19 @@ def track(samples, detection, coarse, uw_select, max_depth):
     depth = ((word >> 17) & 7) + 1
     t = 8 if rs_code else 16
     coded, symbols = payload_symbols(rate, 8 * depth * (kprime + 2 * t) + 6)
+    # A payload abandoned part way has a known end L, projected at four samples per symbol from
+    # the symbol at which it was abandoned. Search restarts at L + 1, as after a normal end at L.
     soft = []
-    for _ in range(symbols):
+    for index in range(symbols):
+        tau = tracker.tau()
+        last = math.floor(tau + 4.0 * (symbols - index - 1) + 2.5)
         if not tracker.fits():
-            return dict(report, status="truncated")
+            return dict(report, status="truncated"), max(last + 1, tracker.base + 4), False
         values = tracker.record()
         tracker.update(values)
         if not lock.update(values):
-            return dict(report, status="truncated")
+            return dict(report, status="truncated"), max(last + 1, tracker.base + 4), False
         soft += [soft_decision(values[1].real, tracker.amplitude), soft_decision(values[3].imag, tracker.amplitude)]
     delivered, corrected = decode_payload(np.array(soft[:coded], dtype=float), rate, rs_code, kprime, depth)
     status = "rs_fail" if 0xFF in corrected else "ok"
-    return dict(report, status=status, bytes=delivered, corrected=corrected)
+    return dict(report, status=status, bytes=delivered, corrected=corrected), last + 1, False

@@ -41,8 +41,12 @@ def read_run(directory):
         burst = dict(zip(names, map(int, fields[1:17])))
         burst["toa_true"] = float(fields[17])
         if len(fields) >= 21:
-            burst["window"] = tuple(int(value) - burst["first_index"] for value in fields[18:20])
+            # A close below the open stands for a free-running window
+            opening, close = (int(value) - burst["first_index"] for value in fields[18:20])
+            burst["window"] = (opening, close if close >= opening else None)
             burst["group_start"] = int(fields[20]) - burst["first_index"]
+        if len(fields) >= 22:
+            burst["max_depth"] = int(fields[21])
         burst["data"] = list(bytes.fromhex(lines[index + 1].strip()))
         burst["samples"] = lines[index + 2].strip()
         burst["run"] = directory
@@ -59,16 +63,17 @@ def read_run(directory):
     return list(bursts.values())
 
 
-def model_outcome(burst, max_depth=8):
-    """Outcome and TOA error in 1/64 symbol of the floating-point receiver."""
+def model_outcome(burst):
+    """Outcome and TOA error in 1/64 symbol of the floating-point receiver. A stretch may hold
+    failed bursts ahead of the dumped one, whose reports are passed over."""
     samples = read_samples(burst["samples"])
-    report = bdm_receiver.receive(samples, burst["threshold"], burst["acq_bins"], burst["uw"], max_depth,
-                                  burst.get("window"), burst.get("group_start", 0))
-    if report is None:
+    reports = bdm_receiver.receive_all(samples, burst["threshold"], burst["acq_bins"], burst["uw"],
+                                       burst.get("max_depth", 8), burst.get("window"), burst.get("group_start", 0))
+    errors = [16.0 * burst["first_index"] + report["toa"] - burst["toa_true"] for report in reports]
+    matched = [(report, error) for report, error in zip(reports, errors) if abs(error) <= TOA_WINDOW]
+    if not matched:
         return NO_REPORT, None
-    error = 16.0 * burst["first_index"] + report["toa"] - burst["toa_true"]
-    if abs(error) > TOA_WINDOW:
-        return NO_REPORT, None
+    report, error = matched[0]
     if report["status"] != "ok":
         return bdm_receiver.STATUS_NAMES.index(report["status"]), error
     return (0 if report["bytes"] == burst["data"] else BAD_PAYLOAD), error

@@ -226,11 +226,12 @@ class tb_burst;
   endfunction
 
   // Data bytes of 0xAA at rate 1/2 make both rails alternate, because the code turns alternating
-  // input bits into equal alternating X and Y. One run of 16 bytes in four stays random.
-  function void alternate_payload();
+  // input bits into equal alternating X and Y. One run of 16 bytes in four stays random unless
+  // every_byte is set.
+  function void alternate_payload(bit every_byte = 0);
     foreach (data[c]) begin
       foreach (data[c][k]) begin
-        if ((k / 16) % 4 != 3) data[c][k] = 8'hAA;
+        if (every_byte || (k / 16) % 4 != 3) data[c][k] = 8'hAA;
       end
     end
   endfunction

@@ -3,6 +3,7 @@
 `include "tb_tests_per.svh"
 `include "tb_tests_late.svh"
 `include "tb_tests_review.svh"
+`include "tb_tests_holdoff_sweep.svh"
 
 class tb_tests;
 
@@ -61,6 +62,7 @@ class tb_tests;
       "late_window": tb_late_tests::start(env);
       "holdoff_edge": tb_review_tests::start(env, name);
       "late_esn0": tb_review_tests::start(env, name);
+      "holdoff_hdr_fail", "holdoff_uw_miss", "holdoff_truncated", "holdoff_6db": tb_holdoff_sweep::start(env, name);
       "per", "per_short", "sweep": begin
         tb_per_tests extra = new(env);
         extra.run(name);
