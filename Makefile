@@ -182,14 +182,18 @@ run-per-%:
 	  grep -h "^PER\|^PASS\|^FAIL" sim.log
 	grep -q "^PASS" $(PER_OUT)/$*/sim.log
 
-# The block against the floating-point receiver on the noisy bursts these tests dumped. A test in
-# the known-issue list prints its verdict without deciding make test.
+# The block against the floating-point receiver on the noisy bursts these tests dumped. The hold-off
+# tests dump only good bursts, each behind a failed one, and compare all of them. A test in the
+# known-issue list prints its verdict without deciding make test.
 MODEL_TESTS := per_short sweep late_window
+MODEL_ALL_TESTS := holdoff_hdr_fail holdoff_uw_miss holdoff_truncated holdoff_6db
 
 model-compare:
 	status=0; \
-	  for test in $(MODEL_TESTS); do \
-	    $(PYTHON) dv/model/per.py counts --noisy-only $(OUT)/tests/$$test > $(OUT)/tests/$$test/model.log 2>&1; \
+	  for test in $(MODEL_TESTS) $(MODEL_ALL_TESTS); do \
+	    scope=--noisy-only; \
+	    case " $(MODEL_ALL_TESTS) " in *" $$test "*) scope= ;; esac; \
+	    $(PYTHON) dv/model/per.py counts $$scope $(OUT)/tests/$$test > $(OUT)/tests/$$test/model.log 2>&1; \
 	    verdict=$$(grep -h -E "^(PASS|FAIL)" $(OUT)/tests/$$test/model.log || echo "FAIL no verdict"); \
 	    if echo " $(KNOWN_TESTS) " | grep -q " $$test "; then \
 	      echo "KNOWN ISSUE $$test against the model: $$verdict"; \

@@ -369,6 +369,57 @@ at this seed. The simulation takes 188 s.
 18.5 dB the limit allows. Both are on 512 ksym/s channels, and the mean at 20 dB is 19.20 dB. All
 48 bursts end ``ok`` with every byte right. The simulation takes 89 s.
 
+Four tests put a good burst at the minimum guard of 8 symbols behind every failed burst, so
+they cover both ways the hold-off of the Interface page ends (Interface, Hold-off after a failed
+burst). Each runs eight channels at 64, 512, 128 and 256 ksym/s with ``ACQ_RANGE`` at 12.5 % of
+the symbol rate, four pairs per channel. The failed burst is at rate 1/2 with RS(255,239), I = 1
+and k' from 32 to 48, and its data bytes are random or all 0xAA. With 0xAA both rails alternate
+from the header to the last 128 symbols, which are parity. The good burst has a random inner rate
+(rate 1/2 at 6 dB), a random RS code, I = 1 and k' up to 16. Both bursts of a pair sit at one
+carrier offset, zero or either edge of the range. Pair k of a channel takes combination k + 4 g
+of the six offsets and payloads, where g counts the channels before it at the same Es/N0, so at
+every Es/N0 of a test each offset meets both payloads.
+
+``CH_THRESHOLD`` is 0 or 1 on the noise-free channels, the lowest values the register takes,
+which act as 2. On the noisy channels it is 2N + 1 or 3N, with N the noise power. On the channels marked 20 dB, every second
+failed burst has ten times the good burst's amplitude at the same noise power, and the good
+bursts there are at 100 to 112 LSB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failed burst
+     - Channels 0 to 7 (Es/N0, threshold, 20 dB pairs)
+   * - ``holdoff_hdr_fail``
+     - a header with a bad CRC, rate, k' or depth, ``hdr_fail``
+     - noise-free 0, noise-free 1 with 20 dB, 10 dB 2N, 10 dB 3N with 20 dB, 10 dB 2N with 20 dB,
+       10 dB 3N, noise-free 1, noise-free 0 with 20 dB
+   * - ``holdoff_uw_miss``
+     - a UW other than the channel's, so the UW is missed and there is no report
+     - as ``holdoff_hdr_fail``
+   * - ``holdoff_truncated``
+     - the carrier dropped at a random payload symbol, at least 64 from either end, ``truncated``
+       with the header
+     - noise-free 0, noise-free 1 with 20 dB, 10 dB 2N, 10 dB 3N with 20 dB, 6 dB 2N, 6 dB 3N
+       with 20 dB, 10 dB 2N with 20 dB, 6 dB 2N with 20 dB
+   * - ``holdoff_6db``
+     - ``hdr_fail`` on the even channels and a UW miss on the odd ones
+     - all at 6 dB, 2N on channels 0 to 3 and 3N on 4 to 7, 20 dB pairs on channels 2, 3, 6 and 7
+
+Every report must be as the reference model predicts, and every good burst must end ``ok`` with
+every byte right. ``CH_DETECT`` is read as the samples arrive. Each pair must show exactly one
+detection from the channel's search start to the end of the failed burst's preamble, none from
+there to the failed burst's last sample, and exactly one from then to the end of the good burst's
+preamble. With a threshold of 0 or 1 a detection can fall on the tail of the burst before, ahead
+of the next preamble, so the first and last windows begin there. At the end ``CH_OK`` and the
+failure's own counter must read 4 on every channel, and ``CH_PEAK_FAIL`` and ``CH_DROPPED`` 0.
+The log has one ``HOLDOFF`` line per pair with its stimulus, outcome and detection points.
+
+The ``hdr_fail`` and UW-miss cases at 6 dB have a test of their own because the Interface page
+gives no guarantee for them there, so a failure at 6 dB does not hide the noise-free and 10 dB
+results of the other tests.
+
 Three tests are too long for CI and run by name (``make top-<name>``).
 
 .. list-table::
@@ -458,11 +509,23 @@ Every burst of these tests has a random carrier phase, timing offset and UW sele
 channel keeps one amplitude range (160 to 850 LSB, 12.5 % wide) so that its detection threshold
 suits all its bursts. ``per_short``, ``sweep`` and ``late_window`` are in ``top_tests.txt``.
 ``make test`` runs them with the other top-level tests and then ``make model-compare``, which runs
-``per.py counts`` on their noisy bursts. ``per`` runs only under ``make per`` (see Packet error
-rate).
+``per.py counts`` on their noisy bursts and on every good burst of the four hold-off tests.
+``per`` runs only under ``make per`` (see Packet error rate).
+
+The floating-point receiver demodulates every burst of the stretch it is given, in order, and
+restarts its search after each one as the Interface page says (Detection, and Hold-off after a
+failed burst). After a truncation past the header it restarts at the projected last sample L + 1.
+After ``hdr_fail``, a UW miss or a truncation before the header it holds detection off until S
+falls below half the threshold, with a threshold of 0 or 1 taken as 2. ``per.py`` then takes the
+first report within four symbols of the dumped burst's true TOA.
 
 ``late_window`` dumps each burst's window and the sample where the channel's search began, so
-the model detects inside the same window with the same groups of four. ``make top-late_window
+the model detects inside the same window with the same groups of four. The hold-off tests of
+the previous section dump only their good bursts, each with every sample from the point where
+its channel's search began, so the floating-point receiver meets the failed burst first and
+follows the hold-off rule of the Interface page before it can detect the good one. ``make
+model-compare`` compares all of their good bursts, not only the noisy ones, with the same limit
+of 2 m + 2. ``make top-late_window
 BUILD=small SEED=11`` passes with the carrier loop's late-detection rule (see the Demodulator
 page, Late detection). All 112 bursts end ``ok`` with every byte right, the 28 bursts at 10 dB
 have a TOA RMS error of 0.91/64 symbol and the worst report latency is 734 cycles. At 6 dB

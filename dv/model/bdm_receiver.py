@@ -48,7 +48,7 @@ WINDOW_AMPLITUDE = 15.0
 WINDOW_LIMIT = 31
 UW_OFFSET_LIMIT = 63.0 / 64.0
 FIRST_VISIT = 64
-LAST_VISIT = 264
+LAST_VISIT = 296
 
 # Lock detector windows and the level that drops lock
 LOCK_LEVEL_SYMBOLS = 32
