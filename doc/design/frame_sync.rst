@@ -126,9 +126,16 @@ visit *n* when its magnitude is at least the threshold and larger than every met
 The threshold is half the noise-free in-phase peak, 64 times the scaled amplitude. We keep the
 candidate choice and the confirmation on \|M\| alone. A residual angle of up to 45 degrees
 lowers \|M\| by at most 3 dB, and the next rotation takes over beyond 45 degrees. Candidates are
-taken from visits 64 to 263 after the start of tracking, which puts the last possible UW end near
-D + 400 symbols. A visit 264 that confirms nothing ends the search with ``EventUwMiss``, mode
+taken from visits 64 to 295 after the start of tracking, which puts the last possible UW end near
+D + 432 symbols. A visit 296 that confirms nothing ends the search with ``EventUwMiss``, mode
 search and ``rearm_wait``.
+
+The limit is set for a detection that comes before the preamble. After a failed burst whose
+hold-off ends in its payload, the channel runs a chain of failed peak tests 136 symbols apart, and
+a link can land up to about 92 symbols before the next preamble and still pass the peak test on
+the preamble in the second part of its FFT window. Its UW then ends up to D + 412 symbols. Links
+further ahead fail the peak test, and the next one lands inside the preamble. With room up to
+D + 432 every link either fails or decodes the burst.
 
 The sign and alignment give the rotation. A burst whose residual angle is near 45 degrees can
 come out at either neighbouring rotation. Both are correct, because the residual angle then
@@ -311,7 +318,7 @@ Failures and flushes
    * - Lock lost or flush in the payload
      - ``PostAbort``
      - ``truncated``, header kept
-     - search, ``rearm_wait``, ``flush`` on a flush
+     - search, ``rearm_wait``, ``rearm_known`` with ``rearm_at``, ``flush`` on a flush
 
 A flush can reach a channel that waits for its header result. The burst is reported and its
 marker posted at once, as in the table. If the result is not back yet, the write-back keeps the
@@ -321,6 +328,17 @@ and leaves with ``flush`` and ``rearm_wait``. We hold the channel because the Vi
 header job per channel and merges a second post into a job still queued. If the next burst could
 post its header before the old result was back, the two would come back as one result, and
 nothing could tell whose it was.
+
+A burst truncated in its payload carries its length, so acquisition can hold detection off to its
+last sample. The write-back gives ``rearm_known`` and ``rearm_at``, the sample after the last one.
+With tau the record's instant and r = ``remaining`` (the payload symbols from this one on, 1 on
+the last one), it is
+
+   rearm_at = floor(tau) + 4 (r - 1) + 3 + (fraction of tau >= 1/2)
+
+which is the sample that the end step of a complete burst moves the cursor to. The 48-bit add is
+split at bit 24 over t = 16 and 17. Every other failure leaves with ``rearm_wait`` alone, which
+gives the energy rule.
 
 Pipeline
 --------

@@ -13,6 +13,13 @@ package sw_acq_pkg;
   localparam int unsigned GroupCountWidth = 3;
   localparam int unsigned HoldOffGroups = 4;
 
+  // What a step of the acquisition pipeline carries
+  typedef enum logic [1:0] {
+    StepSample,
+    StepControl,
+    StepResult
+  } step_kind_e;
+
   // Acquisition window in samples from the detection point
   localparam int unsigned SkipSamples = FftStartSymbols * SamplesPerSymbol;
   localparam int unsigned AcquireSamples = TrackStartSymbols * SamplesPerSymbol;
@@ -56,6 +63,7 @@ package sw_acq_pkg;
     logic [1:0] group_position;
     logic [GroupCountWidth-1:0] group_count;
     logic armed;
+    logic rearm_known;
     logic pending;
     logic [GroupSumWidth-1:0] group_sum;
     logic [GroupSumWidth-1:0] history_0;
