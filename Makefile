@@ -132,6 +132,7 @@ $(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/ob
 
 # A statistical test runs shorter in make test and in full by name (make top-<name>)
 SHORT_ARGS_toa_rms := +bursts=16
+SHORT_ARGS_late_4db := +rounds=2
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it
 run-top-%:
@@ -184,7 +185,7 @@ run-per-%:
 
 # The block against the floating-point receiver on the noisy bursts these tests dumped. A test in
 # the known-issue list prints its verdict without deciding make test.
-MODEL_TESTS := per_short sweep late_window
+MODEL_TESTS := per_short sweep late_window late_4db
 
 model-compare:
 	status=0; \

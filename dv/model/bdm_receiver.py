@@ -336,12 +336,13 @@ class UwSearch:
         self.carry = quantize(values[3].real)
         self.taus.append(tau)
 
-    def metrics(self):
-        """M and Y per alignment (symbol, half), phase and visit."""
+    def metrics(self, symbols=model.UW_SYMBOLS):
+        """M and Y per alignment (symbol, half), phase and visit, over the first symbols of the UW."""
         visits = len(self.taus)
         rail_i = np.array(self.rail_i + [self.carry])
         rail_q = np.array(self.rail_q)
-        a, b = self.a, self.b
+        used = np.arange(model.UW_SYMBOLS) < symbols
+        a, b = self.a * used, self.b * used
         last = model.UW_SYMBOLS - 1
 
         def strided(rail, shift):
@@ -365,8 +366,10 @@ class UwSearch:
         return m, y
 
     def find(self):
-        """Confirmed candidate as (visit, alignment, phase, sign, d, theta), or None."""
+        """Confirmed candidate as (visit, alignment, phase, sign, d, theta, theta of the first
+        half), or None."""
         m, y = self.metrics()
+        m_half, y_half = self.metrics(model.UW_SYMBOLS // 2)
         visits = m.shape[2]
         strength = np.abs(m).reshape(8, visits)
         threshold = 64.0 * WINDOW_AMPLITUDE
@@ -388,7 +391,9 @@ class UwSearch:
             products = [(centre.conjugate() * other).real for other in (minus, centre, plus)]
             estimate = parabola(*products, limit=UW_OFFSET_LIMIT)
             offset = float(np.interp(estimate, *UW_BIAS))
-            return visit, alignment, phase, sign, offset, math.atan2(centre.imag, centre.real)
+            half = sign * complex(m_half[alignment, phase, visit], y_half[alignment, phase, visit])
+            return (visit, alignment, phase, sign, offset, math.atan2(centre.imag, centre.real),
+                    math.atan2(half.imag, half.real))
         return None
 
 
@@ -496,13 +501,21 @@ def track(samples, detection, coarse, uw_select, max_depth):
         return None
 
     # Preset from the candidate, then continue from the state after the confirming visit
-    visit, alignment, phase, sign, offset, theta = found
+    visit, alignment, phase, sign, offset, theta, theta_half = found
     rotation = {(0, 1.0): 0, (1, 1.0): 1, (0, -1.0): 2, (1, -1.0): 3}[(alignment, sign)]
     uw_end = search.taus[visit] + phase - 2 - 2 * alignment + offset
     tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded = states[visit + 1]
     tracker.count = visit + 2
     move = uw_end + 4.0 - tracker.tau()
     tracker.phase += rotation / 4.0 + theta / (2.0 * math.pi) + (coarse + tracker.freq) * move / 4.0
+
+    # Without the preamble estimate the two UW halves give the frequency. The whole UW's angle
+    # holds at its middle, so the phase walks 2e over the 32 symbols between the half centres and
+    # on to the header. The last 1/32 of that walk comes from the next NCO step at the new frequency.
+    if not tracker.loaded:
+        drift = wrap((theta - theta_half) / (2.0 * math.pi))
+        tracker.phase += 2.0 * drift * 63.0 / 64.0
+        tracker.freq += drift / 16.0
     tracker.advance(move)
     tracker.after_uw = 0
     report.update(toa=16.0 * uw_end, rotation=rotation, theta=theta,

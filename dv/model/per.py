@@ -16,6 +16,7 @@ BAD_PAYLOAD = 5
 TOA_WINDOW = 256.0
 TARGET_PER = 0.01
 TARGET_DB = 0.5
+LAST_ON_TIME = 24
 
 
 def read_samples(text):
@@ -53,33 +54,45 @@ def read_run(directory):
             if fields:
                 bursts[int(fields[0])]["rtl"] = int(fields[1])
                 bursts[int(fields[0])]["rtl_toa"] = float(fields[2])
+                if len(fields) > 3:
+                    bursts[int(fields[0])]["rtl_header"] = int(fields[3])
     missing = [b for b in bursts.values() if "rtl" not in b]
     if missing:
         raise SystemExit(f"FAIL per: {directory} has {len(missing)} bursts without a block outcome")
     return list(bursts.values())
 
 
+def header_kept(burst, word):
+    """The decoded header names the sent code. The spare bits are not dumped, so they are not
+    compared."""
+    return (word >> 29 == burst["rate"] and (word >> 28) & 1 == burst["rs_code"]
+            and (word >> 20) & 0xFF == burst["kprime"] and ((word >> 17) & 7) + 1 == burst["depth"])
+
+
 def model_outcome(burst, max_depth=8):
-    """Outcome and TOA error in 1/64 symbol of the floating-point receiver."""
+    """Outcome, TOA error in 1/64 symbol and whether the header was kept, for the floating-point
+    receiver."""
     samples = read_samples(burst["samples"])
     report = bdm_receiver.receive(samples, burst["threshold"], burst["acq_bins"], burst["uw"], max_depth,
                                   burst.get("window"), burst.get("group_start", 0))
     if report is None:
-        return NO_REPORT, None
+        return NO_REPORT, None, False
     error = 16.0 * burst["first_index"] + report["toa"] - burst["toa_true"]
     if abs(error) > TOA_WINDOW:
-        return NO_REPORT, None
+        return NO_REPORT, None, False
+    kept = report["status"] != "hdr_fail" and header_kept(burst, report["header"])
     if report["status"] != "ok":
-        return bdm_receiver.STATUS_NAMES.index(report["status"]), error
-    return (0 if report["bytes"] == burst["data"] else BAD_PAYLOAD), error
+        return bdm_receiver.STATUS_NAMES.index(report["status"]), error, kept
+    return (0 if report["bytes"] == burst["data"] else BAD_PAYLOAD), error, kept
 
 
 def run_model(bursts, processes):
     with Pool(processes) as pool:
         results = pool.map(model_outcome, bursts, chunksize=4)
-    for burst, (outcome, error) in zip(bursts, results):
+    for burst, (outcome, error, kept) in zip(bursts, results):
         burst["model"] = outcome
         burst["model_toa"] = error
+        burst["model_header"] = kept
 
 
 def crossing(points):
@@ -184,12 +197,33 @@ def compare_counts(bursts, label):
         print(f"TOA error in 1/64 symbol over {len(toa)} bursts: block RMS {np.sqrt(np.mean(toa[:, 0] ** 2)):.2f}, "
               f"model RMS {np.sqrt(np.mean(toa[:, 1] ** 2)):.2f}, "
               f"RMS difference {np.sqrt(np.mean((toa[:, 0] - toa[:, 1]) ** 2)):.2f}")
+    late_headers(bursts)
     for burst in bursts:
         if burst["rtl"] != burst["model"]:
             print(f"  burst {burst['id']} rate {burst['rate']} Es/N0 {burst['esn0_qdb'] / 4:.2f} dB "
                   f"f {burst['freq_micro']} ppm timing {burst['timing_step']}: block {OUTCOMES[burst['rtl']]}, "
                   f"model {OUTCOMES[burst['model']]}")
     return len(bursts) > 0 and rtl <= limit
+
+
+def window_offset(burst):
+    """Symbols from the preamble start to the window's opening, None for a free-running search."""
+    if "window" not in burst:
+        return None
+    return burst["window"][0] / 4.0 - burst["lead"]
+
+
+def late_headers(bursts):
+    """Lost headers of windows opening late in the preamble against those opening on time, for
+    the block and the model alike."""
+    windowed = [b for b in bursts if window_offset(b) is not None and "rtl_header" in b]
+    late = [b for b in windowed if window_offset(b) > LAST_ON_TIME]
+    early = [b for b in windowed if window_offset(b) <= LAST_ON_TIME]
+    if not late or not early:
+        return
+    for side, key in (("block", "rtl_header"), ("model", "model_header")):
+        print(f"Headers lost by the {side}: {sum(not b[key] for b in late)} of {len(late)} in late windows, "
+              f"{sum(not b[key] for b in early)} of {len(early)} in on-time windows")
 
 
 def main():

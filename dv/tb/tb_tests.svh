@@ -59,6 +59,7 @@ class tb_tests;
       "disable_regs": disable_regs();
       "reset_traffic": reset_traffic();
       "late_window": tb_late_tests::start(env);
+      "late_4db": tb_late_low::start(env);
       "holdoff_edge": tb_review_tests::start(env, name);
       "late_esn0": tb_review_tests::start(env, name);
       "per", "per_short", "sweep": begin

@@ -7,6 +7,7 @@ class tb_late_scoreboard extends tb_outcome_scoreboard;
   tb_scoreboard strict;
   tb_expect expect_of[int];
   outcome_e outcome_of[int];
+  bit header_of[int];
 
   function new();
     super.new();
@@ -22,9 +23,10 @@ class tb_late_scoreboard extends tb_outcome_scoreboard;
     return b.noise_free || int'(b.esn0_qdb) >= strict_level;
   endfunction
 
-  function void settle(tb_burst b, outcome_e outcome, real toa_error);
+  function void settle(tb_burst b, outcome_e outcome, real toa_error, bit header);
     outcome_of[b.id] = outcome;
-    record(b, outcome, toa_error);
+    header_of[b.id] = header;
+    record(b, outcome, toa_error, header);
   endfunction
 
   virtual function void check(tb_report r);
@@ -42,10 +44,10 @@ class tb_late_scoreboard extends tb_outcome_scoreboard;
       if (error < -ToaWindow) break;
       void'(waiting[channel].pop_front());
       if (error > ToaWindow) begin
-        settle(b, OutcomeNoReport, 0.0);
+        settle(b, OutcomeNoReport, 0.0, 0);
         continue;
       end
-      settle(b, judge(b, r), error);
+      settle(b, judge(b, r), error, header_kept(b, r));
       if (strict_burst(b)) begin
         strict.expect_report(expect_of[b.id]);
         strict.check(r);
@@ -63,7 +65,7 @@ class tb_late_scoreboard extends tb_outcome_scoreboard;
 
   function void close_late();
     for (int c = 0; c < 32; c++) begin
-      while (waiting[c].size() != 0) settle(waiting[c].pop_front(), OutcomeNoReport, 0.0);
+      while (waiting[c].size() != 0) settle(waiting[c].pop_front(), OutcomeNoReport, 0.0, 0);
     end
     $fclose(result_file);
   endfunction
@@ -255,9 +257,32 @@ class tb_late_tests;
     $fclose(dump_file);
   endtask
 
-  task summarize();
+  // One line per failed burst, with its stimulus
+  task print_cases();
     outcome_e outcome;
+    for (int s = 0; s < active; s++) begin
+      foreach (bursts[s][k]) begin
+        outcome = outcomes.outcome_of[bursts[s][k].id];
+        if (outcome == OutcomeOk) continue;
+        $display("LATE CASE burst %0d ch %0d window %0d symbols (open at %0d) f %0d ppm timing %0d/1024 quarter %0d %s rate %0d: %s",
+                 bursts[s][k].id, bursts[s][k].channel, offset_of[bursts[s][k].id], window_open[bursts[s][k].id],
+                 bursts[s][k].freq_micro, bursts[s][k].timing_step, quarter_of[bursts[s][k].id],
+                 bursts[s][k].noise_free ? "noise-free" : $sformatf("%0.2f dB", bursts[s][k].esn0_db()),
+                 bursts[s][k].rate, outcome.name());
+      end
+    end
+  endtask
+
+  // Every window was used, so none may have been discarded
+  task check_discards();
     bit [31:0] value;
+    for (int s = 0; s < active; s++) begin
+      env.regs.read_channel(channel_of[s], tb_register_bfm::ChWinDiscard, value);
+      if (value != 0) tb_log::error($sformatf("ch %0d: CH_WIN_DISCARD %0d", channel_of[s], value));
+    end
+  endtask
+
+  task summarize();
     int failed;
     int total;
     foreach (levels[l]) begin
@@ -278,24 +303,8 @@ class tb_late_tests;
       end
     end
 
-    // One line per failed burst, with its stimulus
-    for (int s = 0; s < active; s++) begin
-      foreach (bursts[s][k]) begin
-        outcome = outcomes.outcome_of[bursts[s][k].id];
-        if (outcome == OutcomeOk) continue;
-        $display("LATE CASE burst %0d ch %0d window %0d symbols (open at %0d) f %0d ppm timing %0d/1024 quarter %0d %s rate %0d: %s",
-                 bursts[s][k].id, bursts[s][k].channel, offset_of[bursts[s][k].id], window_open[bursts[s][k].id],
-                 bursts[s][k].freq_micro, bursts[s][k].timing_step, quarter_of[bursts[s][k].id],
-                 bursts[s][k].noise_free ? "noise-free" : $sformatf("%0.2f dB", bursts[s][k].esn0_db()),
-                 bursts[s][k].rate, outcome.name());
-      end
-    end
-
-    // Every window was used, so none may have been discarded
-    for (int s = 0; s < active; s++) begin
-      env.regs.read_channel(channel_of[s], tb_register_bfm::ChWinDiscard, value);
-      if (value != 0) tb_log::error($sformatf("ch %0d: CH_WIN_DISCARD %0d", channel_of[s], value));
-    end
+    print_cases();
+    check_discards();
     $display("TOA 10.00 dB: %0d bursts, RMS %0.3f (1/64 symbol)", outcomes.strict.toa_error_count[40],
              outcomes.strict.toa_rms(40));
     outcomes.payload_checked = outcomes.strict.payload_checked;
@@ -318,6 +327,171 @@ class tb_late_tests;
     drain();
     summarize();
     env.require(outcomes.bursts == $size(levels) * $size(offsets) * FrequencyPoints, "burst count");
+  endtask
+
+endclass
+
+// Late and on-time windows at 4 dB, held to the same header losses
+class tb_late_low extends tb_late_tests;
+
+  localparam int LevelQdb = 16;
+  localparam int LastOnTime = 24;
+  localparam real Z = 1.959964;
+
+  // Four on-time and four late offsets, the last three late ones at the edges of the range
+  // where the first UW chips reach the tracked symbols
+  int low_offsets[8] = '{0, 8, 16, 24, 32, 72, 105, 119};
+  int rounds = 8;
+
+  function new(tb_env env);
+    super.new(env);
+    outcomes.check_latency = 0;
+  endfunction
+
+  static task start(tb_env env);
+    tb_late_low test = new(env);
+    test.late_4db();
+  endtask
+
+  // Rate 1/2 with the shortest codeword, so the run is spent on headers
+  function tb_burst draw(int slot, int level_qdb);
+    tb_burst b = env.new_burst(channel_of[slot]);
+    if (!b.randomize() with {
+          rate == 0;
+          rs_code == 1;
+          depth == 1;
+          kprime inside {[1 : 4]};
+          noise_free == 0;
+          lead_symbols == 16;
+          amplitude == amplitude_low[slot];
+        }) begin
+      env.fail_now("burst randomize failed");
+    end
+    b.esn0_qdb = level_qdb;
+    return b;
+  endfunction
+
+  // Each round has every offset at both edges of the range, zero and a random offset
+  function void plan();
+    int rates[4] = '{64000, 512000, 128000, 256000};
+    int slot = 0;
+    tb_burst b;
+    for (int s = 0; s < active; s++) begin
+      channel_of[s] = s * env.channels / active;
+      env.set_channel(channel_of[s], rates[s%4], $urandom_range(3, 0), 16);
+      amplitude_low[s] = $urandom_range(850, 160);
+    end
+    for (int round = 0; round < rounds; round++) begin
+      foreach (low_offsets[o]) begin
+        for (int point = 0; point < FrequencyPoints; point++) begin
+          b = draw(slot, LevelQdb);
+          case (point)
+            0: b.freq_micro = b.freq_limit_micro;
+            1: b.freq_micro = -b.freq_limit_micro;
+            2: b.freq_micro = 0;
+            default: ;
+          endcase
+          quarter_of[b.id] = (point + o + round) % 4;
+          offset_of[b.id] = low_offsets[o];
+          slot_of[b.id] = slot;
+          env.plan_burst(b, channel_of[slot]);
+          bursts[slot].push_back(b);
+          slot = (slot + 1) % active;
+        end
+      end
+    end
+  endfunction
+
+  static function void wilson(int count, int total, output real low, output real high);
+    real p = real'(count) / total;
+    real centre = (p + Z ** 2 / (2.0 * total)) / (1.0 + Z ** 2 / total);
+    real half = Z * $sqrt(p * (1.0 - p) / total + Z ** 2 / (4.0 * total ** 2)) / (1.0 + Z ** 2 / total);
+    low = centre - half;
+    high = centre + half;
+  endfunction
+
+  static function string percent(real fraction);
+    return $sformatf("%s%0.2f %%", fraction < 0.0 ? "-" : "+", 100.0 * (fraction < 0.0 ? -fraction : fraction));
+  endfunction
+
+  // Lost headers per offset, then late against on-time. The interval is Newcombe's for a
+  // difference of two proportions, built from both Wilson intervals, and the late windows fail
+  // only when it lies wholly above zero.
+  task summarize_headers();
+    int lost[int];
+    int failed[int];
+    int total[int];
+    int late_lost = 0;
+    int late_total = 0;
+    int early_lost = 0;
+    int early_total = 0;
+    real late_low, late_high, early_low, early_high;
+    real late_rate, early_rate;
+    real low, high;
+    tb_burst b;
+
+    foreach (low_offsets[o]) begin
+      lost[low_offsets[o]] = 0;
+      failed[low_offsets[o]] = 0;
+      total[low_offsets[o]] = 0;
+    end
+    for (int s = 0; s < active; s++) begin
+      foreach (bursts[s][k]) begin
+        b = bursts[s][k];
+        total[offset_of[b.id]]++;
+        if (outcomes.outcome_of[b.id] != OutcomeOk) failed[offset_of[b.id]]++;
+        if (!outcomes.header_of[b.id]) lost[offset_of[b.id]]++;
+      end
+    end
+    foreach (low_offsets[o]) begin
+      $display("LATE 4.00 dB, window %0d symbols into the preamble: %0d of %0d headers lost, %0d bursts not ok",
+               low_offsets[o], lost[low_offsets[o]], total[low_offsets[o]], failed[low_offsets[o]]);
+      if (low_offsets[o] > LastOnTime) begin
+        late_lost += lost[low_offsets[o]];
+        late_total += total[low_offsets[o]];
+      end else begin
+        early_lost += lost[low_offsets[o]];
+        early_total += total[low_offsets[o]];
+      end
+    end
+
+    print_cases();
+    check_discards();
+
+    wilson(late_lost, late_total, late_low, late_high);
+    wilson(early_lost, early_total, early_low, early_high);
+    late_rate = real'(late_lost) / late_total;
+    early_rate = real'(early_lost) / early_total;
+    low = late_rate - early_rate - $sqrt((late_rate - late_low) ** 2 + (early_high - early_rate) ** 2);
+    high = late_rate - early_rate + $sqrt((late_high - late_rate) ** 2 + (early_rate - early_low) ** 2);
+    $display("LATE HEADERS 4.00 dB: late windows lost %0d of %0d, on-time windows %0d of %0d, difference %s, 95 %% interval %s to %s",
+             late_lost, late_total, early_lost, early_total, percent(late_rate - early_rate), percent(low), percent(high));
+    env.require(low <= 0.0, "late windows lose more headers than on-time windows");
+  endtask
+
+  // At 4 dB the preamble gives S = P + N = 3.5 N, so the usual midway threshold would fall near
+  // the 2 N firmware floor. We keep one amplitude per channel and set 2.5 N instead.
+  function int unsigned low_threshold(int slot);
+    real noise = 2.0 * amplitude_low[slot] ** 2 / 10.0 ** (LevelQdb / 40.0);
+    return int'(2.5 * noise);
+  endfunction
+
+  task late_4db();
+    void'($value$plusargs("rounds=%d", rounds));
+    active = env.channels < 8 ? env.channels : 8;
+    plan();
+    for (int s = 0; s < active; s++) begin
+      thresholds[s] = low_threshold(s);
+      env.regs.sw_threshold(channel_of[s], thresholds[s]);
+      env.regs.sw_chan_cfg(channel_of[s], env.sym_rate[channel_of[s]], env.uw_select[channel_of[s]], 0.125);
+    end
+    env.driver.min_gap = 9 * active;
+    env.driver.max_gap = 12 * active;
+    send_all();
+    arm_rest();
+    drain();
+    summarize_headers();
+    env.require(outcomes.bursts == rounds * $size(low_offsets) * FrequencyPoints, "burst count");
   endtask
 
 endclass

@@ -36,7 +36,7 @@ class tb_outcome_scoreboard extends tb_scoreboard;
     return b.noise_free ? -1 : int'(b.esn0_qdb);
   endfunction
 
-  function void record(tb_burst b, outcome_e outcome, real toa_error);
+  function void record(tb_burst b, outcome_e outcome, real toa_error, bit header);
     int key = level(b);
     bursts++;
     bursts_by_level[key]++;
@@ -44,7 +44,7 @@ class tb_outcome_scoreboard extends tb_scoreboard;
       failures++;
       failures_by_level[key]++;
     end
-    $fdisplay(result_file, "%0d %0d %0.3f", b.id, outcome, toa_error);
+    $fdisplay(result_file, "%0d %0d %0.3f %0d", b.id, outcome, toa_error, header);
 
     // Clean and 10 dB bursts must always decode
     if (outcome != OutcomeOk && (b.noise_free || int'(b.esn0_qdb) >= strict_level) && strict_level >= 0) begin
@@ -65,6 +65,12 @@ class tb_outcome_scoreboard extends tb_scoreboard;
     return OutcomeOk;
   endfunction
 
+  // A header counts as kept when the report names the sent code, even if the burst failed later
+  function bit header_kept(tb_burst b, tb_report r);
+    if (r.status() == int'(StatusHdrFail)) return 0;
+    return r.rate() == b.rate && r.rs_code() == b.rs_code && r.kprime() == b.kprime && r.depth() == b.depth;
+  endfunction
+
   virtual function void check(tb_report r);
     int channel = r.channel();
     real error;
@@ -80,10 +86,10 @@ class tb_outcome_scoreboard extends tb_scoreboard;
       if (error < -ToaWindow) break;
       void'(waiting[channel].pop_front());
       if (error > ToaWindow) begin
-        record(b, OutcomeNoReport, 0.0);
+        record(b, OutcomeNoReport, 0.0, 0);
         continue;
       end
-      record(b, judge(b, r), error);
+      record(b, judge(b, r), error, header_kept(b, r));
       return;
     end
     spurious++;
@@ -93,7 +99,7 @@ class tb_outcome_scoreboard extends tb_scoreboard;
   // Bursts still waiting once the input has drained never found their UW
   function void close();
     for (int c = 0; c < 32; c++) begin
-      while (waiting[c].size() != 0) record(waiting[c].pop_front(), OutcomeNoReport, 0.0);
+      while (waiting[c].size() != 0) record(waiting[c].pop_front(), OutcomeNoReport, 0.0, 0);
     end
     $fclose(result_file);
   endfunction
