@@ -201,9 +201,16 @@ loop holds for the rest of the UW at the frequency it had found on the preamble.
 to 119 symbols into the preamble the first UW chips fall in tracked symbols 1 to 15, which still
 update the loop on the preamble symbols and can turn the phase by up to about 48 degrees before
 the hold. The UW correlation is then taken at that fixed frequency, and its residual
-angle is applied to the carrier at the start of the header as for any burst. A burst that reaches
-the UW without the preamble estimate follows its first 192 symbols after the UW with wider loop
-gains, which take out the frequency error left by the acquisition FFT (up to 0.3 of a bin).
+angle is applied to the carrier at the start of the header as for any burst.
+
+A burst that reaches the UW without the preamble estimate can carry the frequency error left by
+the acquisition FFT (up to 0.3 of a bin) through the UW, and the phase then walks across it.
+For such a burst the frequency error is also measured from the UW, as the phase difference
+between its first half and the whole UW, and both the carrier frequency and the phase at the
+first header symbol are corrected by it. The header then starts with the noise of that estimate
+only, about 7.6 degrees RMS at 4 dB and 0.125 of the symbol rate. The reported ``dfreq`` includes
+the correction. The loop then follows the first 192 symbols after the UW with wider gains. A
+burst with the preamble estimate gets the residual angle alone.
 
 The UW must end within 400 symbols of D. Otherwise the burst is counted in ``CH_UW_MISS``, gives
 no report, and the channel returns to search with detection held off as above.

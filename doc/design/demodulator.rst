@@ -342,9 +342,11 @@ We fixed it in three steps, each applied only where it is needed:
 * The load sets ``carrier.loaded``. A burst that reaches the UW without it runs the entry gear with
   a frequency gain of 2\ :sup:`1` and the recover gear with 2\ :sup:`-1` up to symbol 191 after
   the UW, instead of none and 2\ :sup:`-2` up to symbol 95.
-* Frame sync is unchanged. The header therefore starts with the phase walk from the middle of the
-  held span to the end of the UW, which the entry gear pulls in while its integrator takes out the
-  frequency error.
+* Frame sync measures the frequency error from the UW of such a burst (the phase of the first
+  half against the whole UW) and adds it to ``carrier.freq``, and it adds the walk from the middle
+  of the UW to the header to the phase with the residual angle (frame sync page, UW frequency
+  estimate). The header then starts with the noise of that estimate instead of the walk, and the
+  entry gear's integrator takes out what is left of the frequency error.
 
 With a frequency gain of 2\ :sup:`1` the entry gear is a second-order loop with a damping of
 about 0.7 and a natural frequency of about 0.05 radian per symbol, so it removes most of an error
@@ -357,8 +359,8 @@ held symbols. The largest we measured is 50.0 degrees, at 10 dB with detection 1
 the preamble and the hold from tracked symbol 27 (``make unit-demod`` with ``+late_sweep``, see
 Verification). At 6 dB the late-detection run reaches 43.2 degrees. For comparison, the FFT's
 worst residual of 0.0023 cycle per symbol held over the whole 64-symbol UW gives 53 degrees.
-Frame sync removes the mean of that walk, so the header starts with about half of it (up to 33.1
-degrees in the sweep).
+The residual angle removes the mean of that walk, and the UW frequency estimate removes the rest
+up to its own noise.
 
 Amplitude, lock and Es/N0
 -------------------------
@@ -553,7 +555,9 @@ request FIFO and the slot of the block sum after the fifth interpolant.
 A third set, run on its own with ``+late_detection`` on the simulator command line, moves the
 detection point late into the preamble, at 6 dB and the edge of the range. Here the frame sync
 stand-in turns the NCO by the mean phase error over the UW, as frame sync does with the rotation
-and residual angle of its correlation. On the other channels of the large build the detection point
+and residual angle of its correlation. Where the load was skipped it also applies the UW frequency
+estimate of frame sync, with the mean error over the first 32 UW symbols in place of the
+first-half angle. On the other channels of the large build the detection point
 is random between the preamble start and 110 symbols into it, at 6 to 12 dB and offsets of 0.1 to
 0.125 of the symbol rate.
 

@@ -48,13 +48,14 @@ that every step of a record fits in the 8 cycles before the next record needs th
    * - ``sw_frame_sync``
      - Record pipeline, visit outcome, posts, descriptor, header take, write-back
    * - ``sw_uw_correlator``
-     - Level, 4-bit quantizer, UW window RAMs and the correlation sums
+     - Level, 6-bit quantizer, UW window RAMs, the correlation sums and their first halves
    * - ``sw_uw_peak``
-     - Strongest metric, peak confirmation, derotated parabola, ratio and bias table
+     - Strongest metric, peak confirmation, derotated parabola, ratio and bias table, the
+       candidate's first-half metrics
    * - ``sw_uw_angle``
-     - Vectoring CORDIC for the residual carrier angle
+     - Vectoring CORDIC for the residual carrier angle, used twice
    * - ``sw_uw_timing``
-     - TOA, timing preset, carrier phase turn and residual angle
+     - TOA, timing preset, carrier phase turn, residual angle and UW frequency step
    * - ``sw_fsync_header``
      - CRC-8, field ranges, payload length
    * - ``sw_multiplier`` (common)
@@ -227,7 +228,8 @@ is fetched one symbol later. The confirming write-back sets ``timing.mu`` and th
 ``fetch_offset`` 0, need 8) for that instant, adds the rotation in quarter cycles and the
 residual angle to ``carrier.phase`` and also turns the phase by the loop frequency times the
 distance between the new fetch and the nominal one, (``init.coarse_freq`` + ``carrier.freq``) x
-move / 4 symbols. It then allocates the channel's next descriptor slot and sets ``uw_found``.
+move / 4 symbols. A burst without the preamble estimate also gets the UW frequency step (see UW
+frequency estimate). It then allocates the channel's next descriptor slot and sets ``uw_found``.
 
 UW phase estimate
 -----------------
@@ -248,14 +250,65 @@ within 1/8 symbol of the true timing. At Es/N0 = 6 dB the unit test measures an 
 about 2.5 degrees at the first header symbol, and no more than 8.3 degrees in bursts that
 reach the UW 30 or 40 degrees off (see Verification).
 
-We do not correct the frequency at the UW. A frequency error left after the carrier loop holds
-still turns the phase by the error times the 32 symbols from the middle of the UW to the first
-header symbol. This holds for a late detection too. There the carrier loop stops updating at the
-first UW chip that leaves the preamble point and holds from then on, so the correlation is taken
-at a fixed frequency and theta is the phase error at the middle of the UW. With the FFT's residual
-of up to 0.0023 cycle per symbol the header then starts up to about 30 degrees off (33.1 degrees at
-most in the demodulator's late sweep), and the demodulator's entry gear takes that out (see the
-demodulator page, Late detection).
+UW frequency estimate
+---------------------
+
+A burst that missed the preamble estimate (``carrier.loaded`` clear) reaches the UW with the
+frequency its loop found before the hold, which can be up to the FFT's residual of 0.0023 cycle
+per symbol off. The loop holds over the UW, so the NCO runs at a fixed frequency there and the
+phase error grows linearly across it. The residual angle theta is the error at the middle of the
+UW, and without a further step the header would start with the walk from there to the first
+header symbol on top (up to about 30 degrees). We therefore measure that walk from the UW itself.
+
+The correlator also forms every metric over the first half of the UW alone (UW symbols 0 to 31,
+both rails, with the same terms as the whole metric). The candidate's first-half pair M_1 + jY_1
+goes through a second vectoring CORDIC (``sw_uw_angle``, the same design) beside the one for
+M_0 + jY_0, with the same orientation for the sign of the peak, and gives phi_1. The halves have
+centres 32 symbols apart. Since M_0 + jY_0 is the sum of both halves, theta lies halfway between
+phi_1 and the second half's angle, so the phase moves by 2e over the 32 symbols, with
+
+  e = theta - phi_1
+
+in 2\ :sup:`-16` cycle, taken modulo one cycle. The frequency error is then 2e / 32 cycle per
+symbol, which is 16 e in the 2\ :sup:`-24` cycle per symbol of ``carrier.freq``, and the first
+header symbol lies 32.5 symbols after the middle of the UW. When ``carrier.loaded`` is clear in
+the confirming record, the write-back therefore does two more things than usual:
+
+* It adds 2e - floor(2e / 64) to ``carrier.phase`` on top of the rotation, theta and the move
+  term. That is the walk of 31.5/32 x 2e from the middle of the UW to the confirming symbol.
+* It adds 16 e to ``carrier.freq``. The next record advances the NCO by one symbol of the new
+  total frequency, which supplies the last symbol of the walk.
+
+A burst with the preamble estimate keeps theta alone and its frequency. Its error at the UW is
+already small (2.9e-4 cycle per symbol at 4 dB, 3.4 degrees of walk), and the estimate from the
+UW is noisier than that. Each half is a sum over 32 symbols, so its phase has a standard
+deviation of 0.0828 rad at 4 dB at the edge of the range, as for one preamble block, and e has
+one of 0.0586 rad. The frequency error after the step then has a standard deviation of 5.8e-4
+cycle per symbol, and the phase at the first header symbol, which is close to 1.5 phi_2 - 0.5
+phi_1, one of 0.13 rad (7.6 degrees). Both are well inside what the entry gear takes out.
+
+For example, a noise-free burst 0.002 cycle per symbol off reaches the UW with the error growing
+by 0.72 degrees per symbol. The first half reads 11.5 degrees less than theta, so e is 2097 and
+the step adds 4129 (22.7 degrees) to the phase and 33,552 (0.0020 cycle per symbol) to the
+frequency.
+
+The angle difference uses the whole metric and the first half rather than the two halves, so no
+subtraction of metrics sits in front of the CORDICs. The two readings agree when both halves have
+the same magnitude, and noise makes them differ by a few percent of e. The first-half CORDIC needs
+M_1 at least 0, which holds because theta stays within about 50 degrees of the chosen rotation
+and phi_1 lies within e of theta.
+
+Where the loop still moved on the first UW chips (detection more than 104 symbols into the
+preamble, see the demodulator page) the phase jumps early in the first half and then runs
+straight. The estimate then absorbs most of the jump, because theta and phi_1 both see it and the
+second half sees all of it.
+
+The first-half metrics of the candidate are kept from its visit to the confirming one like the
+whole metrics. The context keeps the candidate's M_1 (``first_m``), its Y_1 where that is already
+known (``first_y``), and the first-half symbol metrics of phases 2 and 3 of the visit before
+(``first_history``), which are Y_1 of a half-symbol candidate at phase 0 or 1. The Y_1 of a
+symbol-alignment candidate at phase 2 or 3 is the half-symbol first-half metric of the confirming
+visit at phase p - 2, taken at t = 7 like the whole metric.
 
 We rely on three properties of the demodulator. Before the UW the timing runs at exactly 4
 samples per symbol, so the candidate's tau is the confirming tau minus 4 samples. The stored
