@@ -86,7 +86,7 @@ formal:
 
 # Tests
 
-test: unit top model-compare
+test: unit late-sweep top model-compare
 
 unit: $(addprefix unit-,$(UNITS))
 
@@ -97,6 +97,29 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	  --top-module tb_$* -o tb_$*
 	cd $(OUT)/unit/$* && ./obj/tb_$* $(SIM_ARGS) +vectors=. | tee sim.log
 	grep -q "^PASS" $(OUT)/unit/$*/sim.log
+
+# Demodulator late sweep in both builds. This build's run reuses the unit test's binary and
+# vectors, and the other build gets its own binary with the late sweep vectors alone.
+OTHER_BUILD := $(if $(filter small,$(BUILD)),large,small)
+
+.PHONY: late-sweep late-sweep-build late-sweep-run
+
+late-sweep: unit-demod
+	$(MAKE) --no-print-directory late-sweep-run
+	$(MAKE) --no-print-directory late-sweep-build late-sweep-run BUILD=$(OTHER_BUILD)
+
+late-sweep-build:
+	mkdir -p $(OUT)/unit/demod
+	$(PYTHON) dv/unit/demod/gen.py --out $(OUT)/unit/demod --seed $(SEED) --channels $(CHANNELS) \
+	  --depth $(DEPTH) --late-sweep-only
+	verilator $(VERILATOR_FLAGS) -Mdir $(OUT)/unit/demod/obj -f $(RTL_F) -f $(CHK_F) -f dv/unit/demod/tb.f \
+	  --top-module tb_demod -o tb_demod
+
+late-sweep-run:
+	mkdir -p $(OUT)/unit/demod_late
+	cd $(OUT)/unit/demod_late && ../demod/obj/tb_demod $(SIM_ARGS) +vectors=../demod +late_sweep > sim.log 2>&1; \
+	  grep -h -E "^(PASS|FAIL)" sim.log || echo "FAIL demod late sweep $(BUILD): no verdict"
+	grep -q "^PASS" $(OUT)/unit/demod_late/sim.log
 
 # Top tests run side by side, then the RS cross-check reads every test's codewords
 top: tbcheck $(OUT)/tb/obj/tb_top

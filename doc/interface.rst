@@ -207,8 +207,9 @@ A burst that reaches the UW without the preamble estimate can carry the frequenc
 the acquisition FFT (up to 0.3 of a bin) through the UW, and the phase then walks across it.
 For such a burst the frequency error is also measured from the UW, as the phase difference
 between its first half and the whole UW, and both the carrier frequency and the phase at the
-first header symbol are corrected by it. The header then starts with the noise of that estimate
-only, about 7.6 degrees RMS at 4 dB and 0.125 of the symbol rate. The reported ``dfreq`` includes
+first header symbol are corrected by it. The header then starts with the error of that estimate
+only, about 7.6 degrees RMS from noise at 4 dB and 0.125 of the symbol rate and up to about 8
+degrees from the UW pattern itself. The reported ``dfreq`` includes
 the correction. The loop then follows the first 192 symbols after the UW with wider gains. A
 burst with the preamble estimate gets the residual angle alone.
 

@@ -292,6 +292,15 @@ by 0.72 degrees per symbol. The first half reads 11.5 degrees less than theta, s
 the step adds 4129 (22.7 degrees) to the phase and 33,552 (0.0020 cycle per symbol) to the
 frequency.
 
+The estimate has a bias of its own that does not depend on the carrier. Over the whole UW the
+cross-rail terms of OQPSK cancel in pairs at the correct timing, but the pairs next to the middle
+of the UW are split between the halves, and at the candidate's timing offset (up to an eighth of
+a symbol) the pairs no longer cancel exactly. A noise-free model of the four patterns at rotation
+0 puts the walk 2e up to 7.8 degrees off at an eighth of a symbol (pattern 0) and 3.2 degrees off
+at the exact timing (pattern 2). That is up to 6.8e-4 cycle per symbol of frequency, which the
+entry and recover gears take out. It is one more reason to leave bursts with the preamble
+estimate alone.
+
 The angle difference uses the whole metric and the first half rather than the two halves, so no
 subtraction of metrics sits in front of the CORDICs. The two readings agree when both halves have
 the same magnitude, and noise makes them differ by a few percent of e. The first-half CORDIC needs

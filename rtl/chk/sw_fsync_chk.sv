@@ -40,7 +40,11 @@ module sw_fsync_chk
 
     input logic divide_start_i,
     input logic divide_busy_i,
-    input logic divide_in_range_i
+    input logic divide_in_range_i,
+
+    input logic                        uw_estimate_i,
+    input logic signed [FreqWidth-1:0] record_freq_i,
+    input logic signed [FreqWidth-1:0] writeback_freq_i
 );
 
   localparam int unsigned Latency = 24;
@@ -208,6 +212,10 @@ module sw_fsync_chk
   // The divider's fraction holds only for a numerator below the denominator
   assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start_i |-> divide_in_range_i);
 
+  // Only the UW frequency step of a burst without the preamble estimate moves the loop frequency
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i && !uw_estimate_i |-> writeback_freq_i == record_freq_i);
+
 endmodule
 
 bind sw_frame_sync sw_fsync_chk #(
@@ -241,5 +249,8 @@ bind sw_frame_sync sw_fsync_chk #(
     .write_status_i     (descriptor.write_data.status),
     .divide_start_i     (u_peak.divide_start),
     .divide_busy_i      (u_peak.u_divider.busy_o),
-    .divide_in_range_i  (u_peak.numerator < u_peak.denominator)
+    .divide_in_range_i  (u_peak.numerator < u_peak.denominator),
+    .uw_estimate_i      (outcome.found && !late.ctx.carrier.loaded),
+    .record_freq_i      (late.ctx.carrier.freq),
+    .writeback_freq_i   (writeback.ctx.carrier.freq)
 );

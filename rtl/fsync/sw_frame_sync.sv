@@ -104,6 +104,10 @@ module sw_frame_sync
   logic signed [WindowSoftWidth-1:0] carry_soft;
   metric_t metric_symbol[NumPhases];
   metric_t metric_half[NumPhases];
+  metric_t first_symbol[NumPhases];
+  metric_t first_half[NumPhases];
+  metric_t best_first_m;
+  metric_t best_first_y;
   logic [MagnitudeWidth-1:0] best_magnitude;
   logic [1:0] best_phase;
   logic best_half;
@@ -111,6 +115,7 @@ module sw_frame_sync
   logic confirm;
   logic signed [DeltaWidth-1:0] delta;
   logic signed [PhaseWidth-1:0] angle;
+  logic signed [PhaseWidth-1:0] first_angle;
 
   // Header, frequency and timing results
   logic header_ok;
@@ -122,6 +127,7 @@ module sw_frame_sync
   logic [MuWidth-1:0] preset_mu;
   logic [ToaWidth-1:0] toa;
   logic [PhaseWidth-1:0] preset_phase;
+  logic signed [FreqWidth-1:0] preset_freq;
 
   // Flushed while its header job was still out
   logic holding;
@@ -178,7 +184,9 @@ module sw_frame_sync
       .threshold_o    (threshold),
       .carry_soft_o   (carry_soft),
       .metric_symbol_o(metric_symbol),
-      .metric_half_o  (metric_half)
+      .metric_half_o  (metric_half),
+      .first_symbol_o (first_symbol),
+      .first_half_o   (first_half)
   );
 
   sw_fsync_header #(
@@ -248,6 +256,11 @@ module sw_frame_sync
       .peak_phase_i    (early.ctx.fsync.peak_phase),
       .peak_half_i     (early.ctx.fsync.peak_half),
       .peak_negative_i (early.ctx.fsync.peak_negative),
+      .first_symbol_i  (first_symbol),
+      .first_half_i    (first_half),
+      .first_m_i       (early.ctx.fsync.first_m),
+      .first_y_i       (early.ctx.fsync.first_y),
+      .first_history_i (early.ctx.fsync.first_history),
       .decide_i        (stage[9]),
       .threshold_i     (threshold),
       .peak_magnitude_i(middle.ctx.fsync.peak_magnitude),
@@ -255,9 +268,12 @@ module sw_frame_sync
       .best_phase_o    (best_phase),
       .best_half_o     (best_half),
       .best_negative_o (best_negative),
+      .best_first_m_o  (best_first_m),
+      .best_first_y_o  (best_first_y),
       .confirm_o       (confirm),
       .delta_o         (delta),
-      .angle_o         (angle)
+      .angle_o         (angle),
+      .first_angle_o   (first_angle)
   );
 
   // Middle segment, t = 8 to 15. The previous candidate is read at t = 9, so this visit's
@@ -287,6 +303,11 @@ module sw_frame_sync
       middle.ctx.fsync.peak_phase <= best_phase;
       middle.ctx.fsync.peak_half <= best_half;
       middle.ctx.fsync.peak_negative <= best_negative;
+      middle.ctx.fsync.first_m <= best_first_m;
+      middle.ctx.fsync.first_y <= best_first_y;
+      for (int index = 0; index < FirstHistory; index++) begin
+        middle.ctx.fsync.first_history[index] <= first_symbol[NumPhases-FirstHistory+index];
+      end
       // The peak unit decides on every visit, so a stale candidate can confirm after the UW
       if (confirm && (middle.ctx.fsync.state == FsPreamble)) begin
         middle.ctx.fsync.rotation   <= {middle.ctx.fsync.peak_negative, middle.ctx.fsync.peak_half};
@@ -317,10 +338,14 @@ module sw_frame_sync
       .carrier_phase_i(late.ctx.carrier.phase),
       .rotation_i     (late.ctx.fsync.rotation),
       .angle_i        (angle),
+      .first_angle_i  (first_angle),
+      .estimate_i     (!late.ctx.carrier.loaded),
+      .loop_freq_i    (late.ctx.carrier.freq),
       .advance_o      (preset_advance),
       .mu_o           (preset_mu),
       .toa_o          (toa),
-      .carrier_phase_o(preset_phase)
+      .carrier_phase_o(preset_phase),
+      .loop_freq_o    (preset_freq)
   );
 
   // Visit outcome
@@ -611,6 +636,7 @@ module sw_frame_sync
         ctx.fsync.slot = descriptor.next_slot[late.channel];
         ctx.timing.mu = preset_mu;
         ctx.carrier.phase = preset_phase;
+        ctx.carrier.freq = preset_freq;
         step.advance = preset_advance;
         step.fetch_offset = '0;
         step.need = StepWidth'(IssueSamples);

@@ -29,7 +29,9 @@ module sw_uw_correlator
     output logic        [  MagnitudeWidth-1:0] threshold_o,
     output logic signed [ WindowSoftWidth-1:0] carry_soft_o,
     output logic signed [     MetricWidth-1:0] metric_symbol_o[NumPhases],
-    output logic signed [     MetricWidth-1:0] metric_half_o  [NumPhases]
+    output logic signed [     MetricWidth-1:0] metric_half_o  [NumPhases],
+    output logic signed [     MetricWidth-1:0] first_symbol_o [NumPhases],
+    output logic signed [     MetricWidth-1:0] first_half_o   [NumPhases]
 );
 
   localparam int unsigned WordIndexWidth = $clog2(WindowWords);
@@ -80,6 +82,10 @@ module sw_uw_correlator
   metric_t sum_qq[NumPhases];
   metric_t half_i[NumPhases];
   metric_t half_q[NumPhases];
+  metric_t first_ii[NumPhases];
+  metric_t first_qq[NumPhases];
+  metric_t first_hi[NumPhases];
+  metric_t first_hq[NumPhases];
 
   function automatic logic signed [TermWidth-1:0] term(input soft_value_t value,
                                                        input logic negate);
@@ -280,15 +286,25 @@ module sw_uw_correlator
     term_t terms_qq[WordSlots];
     term_t terms_hi[WordSlots];
     term_t terms_hq[WordSlots];
+    term_t early_ii[WordSlots];
+    term_t early_qq[WordSlots];
+    term_t early_hi[WordSlots];
+    term_t early_hq[WordSlots];
 
+    // UW symbol k sits at position write_position + 1 + k, and the half-symbol alignment's Q
+    // rail pairs position write_position + k with it
     always_comb begin
       for (int slot = 0; slot < WordSlots; slot++) begin
         logic [PositionWidth-1:0] position;
         logic [PositionWidth-1:0] next_position;
+        logic [PositionWidth-1:0] uw_index;
+        logic [PositionWidth-1:0] uw_index_q;
         soft_value_t value_i;
         soft_value_t value_q;
         position = PositionWidth'(tree_word * WordSlots + slot);
         next_position = position + 1'b1;
+        uw_index = position - write_position - 1'b1;
+        uw_index_q = position - write_position;
         value_i = window_word[phase][SlotWidth*slot+WindowSoftWidth+:WindowSoftWidth];
         value_q = window_word[phase][SlotWidth*slot+:WindowSoftWidth];
         terms_ii[slot] = '0;
@@ -300,6 +316,10 @@ module sw_uw_correlator
           terms_hi[slot] = term(value_i, pattern[2*position]);
         end
         terms_hq[slot] = term(value_q, pattern[2*next_position+1]);
+        early_ii[slot] = (uw_index < PositionWidth'(FirstHalfSymbols)) ? terms_ii[slot] : '0;
+        early_qq[slot] = (uw_index < PositionWidth'(FirstHalfSymbols)) ? terms_qq[slot] : '0;
+        early_hi[slot] = (uw_index < PositionWidth'(FirstHalfSymbols)) ? terms_hi[slot] : '0;
+        early_hq[slot] = (uw_index_q < PositionWidth'(FirstHalfSymbols)) ? terms_hq[slot] : '0;
       end
     end
 
@@ -317,6 +337,21 @@ module sw_uw_correlator
       end
     end
 
+    // First half of the UW, symbols 0 to 31
+    always_ff @(posedge clk_i) begin
+      if (step[2]) begin
+        first_ii[phase] <= tree_sum(early_ii);
+        first_qq[phase] <= tree_sum(early_qq);
+        first_hi[phase] <= tree_sum(early_hi);
+        first_hq[phase] <= tree_sum(early_hq);
+      end else if (|step[5:3]) begin
+        first_ii[phase] <= first_ii[phase] + tree_sum(early_ii);
+        first_qq[phase] <= first_qq[phase] + tree_sum(early_qq);
+        first_hi[phase] <= first_hi[phase] + tree_sum(early_hi);
+        first_hq[phase] <= first_hq[phase] + tree_sum(early_hq);
+      end
+    end
+
     // UW symbol 63 pairs with the current symbol
     always_ff @(posedge clk_i) begin
       if (step[6]) begin
@@ -328,6 +363,8 @@ module sw_uw_correlator
         metric_half_o[phase] <= half_q[phase] - half_i[phase] - MetricWidth'(term(
             current_i[phase], UwPattern[uw_select][0]
         ));
+        first_symbol_o[phase] <= first_ii[phase] + first_qq[phase];
+        first_half_o[phase] <= first_hq[phase] - first_hi[phase];
       end
     end
   end

@@ -23,6 +23,13 @@ module sw_uw_peak
     input logic                                    peak_half_i,
     input logic                                    peak_negative_i,
 
+    // First-half metrics of this visit and of the previous candidate, at t = 7
+    input metric_t                                 first_symbol_i  [NumPhases],
+    input metric_t                                 first_half_i    [NumPhases],
+    input metric_t                                 first_m_i,
+    input metric_t                                 first_y_i,
+    input metric_t       [ FirstHistory-1:0]       first_history_i,
+
     // Previous candidate, at t = 9
     input logic                      decide_i,
     input logic [MagnitudeWidth-1:0] threshold_i,
@@ -33,11 +40,14 @@ module sw_uw_peak
     output logic [               1:0] best_phase_o,
     output logic                      best_half_o,
     output logic                      best_negative_o,
+    output metric_t                   best_first_m_o,
+    output metric_t                   best_first_y_o,
 
     // Confirmation from t = 10, fine offset in 1/256 sample from t = 19, angle from t = 20
     output logic                          confirm_o,
     output logic signed [ DeltaWidth-1:0] delta_o,
-    output logic signed [PhaseWidth-1:0] angle_o
+    output logic signed [PhaseWidth-1:0] angle_o,
+    output logic signed [PhaseWidth-1:0] first_angle_o
 );
 
   localparam int unsigned NumMetrics = 2 * NumPhases;
@@ -87,6 +97,10 @@ module sw_uw_peak
   product_t product_y[3];
   metric_t centre_m;
   metric_t centre_y;
+  metric_t first_y;
+  metric_t first_centre_m;
+  metric_t first_centre_y;
+  metric_t [FirstHistory-1:0] first_history;
 
   // Parabola and division
   ratio_t difference;
@@ -151,14 +165,30 @@ module sw_uw_peak
   end
 
   always_ff @(posedge clk_i) begin
+    if (metrics_valid_i) begin
+      first_history <= first_history_i;
+    end
+  end
+
+  // The candidate's first-half quadrature metric is known now except for a symbol-alignment
+  // candidate at phase 2 or 3, whose one comes with the confirming visit
+  always_ff @(posedge clk_i) begin
     if (select) begin
       logic [IndexWidth-1:0] index;
+      logic [1:0] phase;
       index = (half_best_magnitude[1] > half_best_magnitude[0]) ? half_best_index[1] :
           half_best_index[0];
+      phase = index[1:0];
       best_magnitude_o <= magnitude[index];
-      best_phase_o <= index[1:0];
+      best_phase_o <= phase;
       best_half_o <= index[2];
       best_negative_o <= metric[index][MetricWidth-1];
+      best_first_m_o <= index[2] ? first_half_i[phase] : first_symbol_i[phase];
+      if (index[2]) begin
+        best_first_y_o <= phase[1] ? first_symbol_i[phase-2'd2] : first_history[phase[0]];
+      end else begin
+        best_first_y_o <= phase[1] ? '0 : first_half_i[phase+2'd2];
+      end
     end
   end
 
@@ -230,6 +260,22 @@ module sw_uw_peak
       .x_i    (centre_m),
       .y_i    (centre_y),
       .angle_o(angle_o)
+  );
+
+  // Same for the first half of the UW
+  assign first_y = (!peak_half_i && peak_phase_i[1]) ? first_half_i[peak_phase_i-2'd2] :
+      first_y_i;
+  assign first_centre_m = peak_negative_i ? -first_m_i : first_m_i;
+  assign first_centre_y = (peak_negative_i ^ peak_half_i) ? -first_y : first_y;
+
+  sw_uw_angle #(
+      .AngleWidth(PhaseWidth)
+  ) u_first_angle (
+      .clk_i  (clk_i),
+      .load_i (metrics_valid_i),
+      .x_i    (first_centre_m),
+      .y_i    (first_centre_y),
+      .angle_o(first_angle_o)
   );
 
   // Confirm the previous candidate, and sum the products into the parabola's two terms

@@ -2,7 +2,8 @@
 // peak visit's tau plus the peak phase offset plus the fine offset, half a symbol earlier
 // for a 90 or 270 degree rotation. The first header symbol is fetched at that instant plus
 // one symbol. The carrier phase takes the rotation and the residual angle, and is moved by
-// the same step at the loop frequency.
+// the same step at the loop frequency. A burst without the preamble estimate also gets the
+// frequency error measured across the UW, and the phase walk it caused up to the header.
 
 module sw_uw_timing
   import sw_pkg::*;
@@ -24,12 +25,16 @@ module sw_uw_timing
     input logic        [PhaseWidth-1:0] carrier_phase_i,
     input logic        [           1:0] rotation_i,
     input logic signed [PhaseWidth-1:0] angle_i,
+    input logic signed [PhaseWidth-1:0] first_angle_i,
+    input logic                         estimate_i,
+    input logic signed [ FreqWidth-1:0] loop_freq_i,
 
     // From t = 21, toa and carrier phase from t = 22
     output logic [ StepWidth-1:0] advance_o,
     output logic [   MuWidth-1:0] mu_o,
     output logic [  ToaWidth-1:0] toa_o,
-    output logic [PhaseWidth-1:0] carrier_phase_o
+    output logic [PhaseWidth-1:0] carrier_phase_o,
+    output logic signed [FreqWidth-1:0] loop_freq_o
 );
 
   localparam int unsigned OffsetWidth = 12;
@@ -43,6 +48,8 @@ module sw_uw_timing
   logic [LowWidth:0] toa_low;
   logic signed [PhaseWidth-1:0] correction;
   logic [PhaseWidth-1:0] turned_phase;
+  logic signed [PhaseWidth-1:0] half_walk;
+  logic [PhaseWidth-1:0] phase_offset;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -98,9 +105,27 @@ module sw_uw_timing
     end
   end
 
+  // UW frequency estimate. The whole UW's angle sits halfway between its halves, so the phase
+  // moves by twice the difference over the 32 symbols between the half centres. The phase takes
+  // the walk to the confirming symbol, 31.5/32 of that, and the frequency takes 1/32 per symbol.
+  always_ff @(posedge clk_i) begin
+    if (step[0]) begin
+      half_walk <= estimate_i ? angle_i - first_angle_i : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step[1]) begin
+      logic signed [PhaseWidth:0] walk;
+      walk = (PhaseWidth + 1)'(half_walk) <<< 1;
+      phase_offset <= angle_i + PhaseWidth'(walk - (walk >>> 6));
+      loop_freq_o  <= loop_freq_i + (FreqWidth'(half_walk) <<< 4);
+    end
+  end
+
   // Phase in 2^16 per cycle from frequency in 2^24 per cycle and symbol times the move in
   // 1/1024 symbol. The sum is left unregistered because the write-back takes it in the same
   // cycle as the multiplier result.
-  assign carrier_phase_o = turned_phase + correction + angle_i;
+  assign carrier_phase_o = turned_phase + correction + phase_offset;
 
 endmodule

@@ -34,6 +34,10 @@ package sw_fsync_pkg;
 
   typedef logic signed [MetricWidth-1:0] metric_t;
 
+  // First-half symbol metrics of phases 2 and 3 of the last visit
+  localparam int unsigned FirstHistory = 2;
+  localparam int unsigned FirstHalfSymbols = UwSymbols / 2;
+
   // Search geometry in symbols from the start of tracking
   localparam int unsigned FirstCandidate = UwSymbols;
   localparam int unsigned LastCandidate = UwSearchSymbols - TrackStartSymbols - 1;
@@ -68,6 +72,9 @@ package sw_fsync_pkg;
     logic peak_negative;
     metric_t [SymbolHistory-1:0] symbol_history;
     metric_t [HalfHistory-1:0] half_history;
+    metric_t first_m;
+    metric_t first_y;
+    metric_t [FirstHistory-1:0] first_history;
     logic [ToaWidth-1:0] toa;
     logic [1:0] rotation;
     logic signed [FreqWidth-1:0] coarse_freq;

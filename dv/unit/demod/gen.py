@@ -280,16 +280,19 @@ def main():
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--channels', type=int, default=8)
     parser.add_argument('--depth', type=int, default=4)
+    parser.add_argument('--late-sweep-only', action='store_true',
+                        help='write the late sweep vectors alone')
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
-    write_set(rng, channel_configs(rng, args.channels), args.out, '')
-    write_set(rng, edge_configs(rng, args.channels), args.out, 'edge_')
-    write_set(rng, late_configs(rng, args.channels), args.out, 'late_')
-    for index in range(SWEEP_BURSTS // args.channels):
-        configs = sweep_configs(rng, args.channels, index * args.channels)
-        write_set(rng, configs, args.out, f'sweep{index}_')
+    if not args.late_sweep_only:
+        write_set(rng, channel_configs(rng, args.channels), args.out, '')
+        write_set(rng, edge_configs(rng, args.channels), args.out, 'edge_')
+        write_set(rng, late_configs(rng, args.channels), args.out, 'late_')
+        for index in range(SWEEP_BURSTS // args.channels):
+            configs = sweep_configs(rng, args.channels, index * args.channels)
+            write_set(rng, configs, args.out, f'sweep{index}_')
 
     # A separate generator keeps the vectors of the other sets as they were
     late_rng = np.random.default_rng(args.seed + 1)

@@ -90,6 +90,8 @@ module tb_demod #(
     longint uw_first_error;
     longint uw_error_sum;
     int uw_error_count;
+    longint uw_half_sum;
+    int uw_half_count;
     bit seen_hold;
     int seen_count;
     longint seen_phase;
@@ -259,9 +261,18 @@ module tb_demod #(
     true_phase = cfg[channel].phase + (cfg[channel].freq * tau) / (4 * SampleUnit);
     rotation = (((true_phase - nco) % (64'd1 << 24) + (64'd1 << 24) + (64'd1 << 21)) >> 22) & 3;
     move = instant - tau - 4 * SampleUnit;
-    // In the third set the stand-in also takes out the residual angle, as frame sync does
+    // In the third set the stand-in also takes out the residual angle, as frame sync does, and
+    // without the load the frequency and walk measured across the UW
     if (late_set && result[channel].uw_error_count > 0) begin
-      nco = nco - uw_mean_error(channel) + (total_freq * move) / (4 * SampleUnit) + cfg[channel].kick;
+      longint half_walk;
+      half_walk = 0;
+      if (!record.ctx.carrier.loaded && result[channel].uw_half_count > 0) begin
+        half_walk = wrap_cycle(uw_mean_error(channel) - result[channel].uw_first_error -
+                               result[channel].uw_half_sum / longint'(result[channel].uw_half_count));
+        state[channel].ctx.carrier.freq = record.ctx.carrier.freq - FreqWidth'(half_walk / 16);
+      end
+      nco = nco - uw_mean_error(channel) - (2 * half_walk - (2 * half_walk) / 64) +
+          (total_freq * move) / (4 * SampleUnit) + cfg[channel].kick;
     end else begin
       nco = nco + (rotation << 22) + (total_freq * move) / (4 * SampleUnit) + cfg[channel].kick;
     end
@@ -440,6 +451,10 @@ module tb_demod #(
       if (result[channel].uw_error_count == 0) result[channel].uw_first_error = error;
       result[channel].uw_error_sum += wrap_cycle(error - result[channel].uw_first_error);
       result[channel].uw_error_count++;
+      if (tau < cfg[channel].t0 + 4 * SampleUnit * (PreambleSymbols + UwSymbols / 2)) begin
+        result[channel].uw_half_sum += wrap_cycle(error - result[channel].uw_first_error);
+        result[channel].uw_half_count++;
+      end
     end
 
     state[channel].cursor += longint'(state[channel].step.advance) + longint'(state[channel].step.fetch_offset);

@@ -15,12 +15,18 @@ SPAN = 12
 
 # Outcomes the testbench expects
 OK, HDR_FAIL, TRUNCATED, UW_MISS, QUIET = range(5)
-# Bursts with their own checks: a noise-free timing sweep, a residual carrier angle at the UW
-PLAIN, SWEEP, ANGLE = range(3)
+# Bursts with their own checks: a noise-free timing sweep, a residual carrier angle at the UW, a
+# carrier that drifts across the UW as after a late detection
+PLAIN, SWEEP, ANGLE, DRIFT = range(4)
 SWEEP_STEPS = 64
 ANGLE_DEGREES = (30.0, -30.0, 40.0, -40.0)
 ANGLE_REPEATS = 4
 ANGLE_ESN0 = 6.0
+# Es/N0 (None without noise) and frequency error before the UW in cycles per symbol
+DRIFT_CASES = [(None, 0.002), (None, -0.002), (None, 0.001), (None, -0.001),
+               (10.0, 0.0023), (10.0, -0.0023), (10.0, 0.002), (10.0, -0.002),
+               (10.0, 0.0015), (10.0, -0.0015), (10.0, 0.001), (10.0, -0.001),
+               (6.0, 0.002), (6.0, -0.002), (6.0, 0.002), (6.0, -0.002)]
 # Header code generators, octal
 GEN_X = 0o171
 GEN_Y = 0o133
@@ -127,7 +133,7 @@ def make_burst(rng, scenario, max_depth):
     s.header40 = (header << 8) | crc
     s.symbols = payload_symbols(rate, rs_code, kprime, depth) if rate <= 4 else 0
     header_halves = rng.choice([-1.0, 1.0], 2 * HEADER_SYMBOLS)
-    if s.kind == ANGLE:
+    if s.kind in (ANGLE, DRIFT):
         header_halves = convolve_header(s.header40)
     payload_count = s.symbols if s.symbols else 8
     payload_halves = rng.choice([-1.0, 1.0], 2 * payload_count)
@@ -165,8 +171,9 @@ def plan(rng, channels, max_depth):
     scenarios = []
 
     def add(channel, outcome, esn0=None, event=NONE, where=AT_NONE, bad_field=0, twin=-1,
-            kind=PLAIN, eps=None, angle=None, freq=None):
+            kind=PLAIN, eps=None, angle=None, freq=None, drift=0.0):
         s = Scenario()
+        s.drift = drift
         s.channel, s.outcome, s.esn0, s.event, s.where, s.bad_field, s.twin = (
             channel, outcome, esn0, event, where, bad_field, twin)
         s.kind, s.sweep_eps, s.angle, s.fixed_freq = kind, eps, angle, freq
@@ -205,6 +212,8 @@ def plan(rng, channels, max_depth):
     # Coarse frequency at both ends of the widest range, 32 bins plus the parabola's half bin
     for index, sign in enumerate((1, -1)):
         add(index % channels, OK, freq=sign * 32.4 / 128)
+    for index, (esn0, drift) in enumerate(DRIFT_CASES):
+        add(index % channels, OK, esn0=esn0, kind=DRIFT, drift=drift)
     return scenarios
 
 
@@ -265,8 +274,12 @@ def main():
         detect = 4 * (s.lead_symbols + s.detect_offset)
         start = detect + TRACK_START
         tau0 = start + 2
-        phase0 = (s.freq * tau0 / 4 + s.channel_phase - s.residual) % 1.0
+        # With a drift the NCO runs that much fast and meets the carrier's phase less the
+        # residual at the middle of the UW
         uw_end = 4 * (s.lead_symbols + s.eps + PREAMBLE + 63)
+        drift24 = int(round(s.drift * (1 << 24)))
+        drift_offset = drift24 / float(1 << 24) * (uw_end - 4 * 31.5 - tau0) / 4
+        phase0 = (s.freq * tau0 / 4 + s.channel_phase - s.residual - drift_offset) % 1.0
         last_q = uw_end + 4 * (HEADER_SYMBOLS + s.symbols) + 2
         end_cursor = int(np.floor(last_q + 0.5)) + 1
         end_exact = int(abs((last_q % 1.0) - 0.5) > 0.2)
@@ -280,7 +293,8 @@ def main():
             '%010x' % s.header40, s.symbols, int(round(16 * (base + uw_end) * 1000)),
             int(s.esn0 is not None), int(esn0), int(round(s.amplitude)), base + end_cursor, end_exact,
             freq_hz, int(round(mcrb * 1000)), s.twin, s.kind, int(round(s.residual * 1e6)),
-            '%024x' % s.header_signs, '%x' % s.payload_signs]))
+            '%024x' % s.header_signs, '%x' % s.payload_signs, drift24,
+            int(round(drift_offset * 1e6))]))
         channel_count[s.channel] += len(samples_i)
         sample_offset += len(samples_i)
         all_i.append(samples_i)

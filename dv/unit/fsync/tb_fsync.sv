@@ -30,11 +30,17 @@ module tb_fsync
   localparam int KindPlain = 0;
   localparam int KindSweep = 1;
   localparam int KindAngle = 2;
+  localparam int KindDrift = 3;
   // Worst TOA error of the noise-free sweep in 1/64 symbol, both for the reported TOA and for
   // the timing preset of the first header symbol, which is not rounded to the TOA step
   localparam real SweepLimit = 1.0;
   // Carrier phase error at the first header symbol of a residual-angle burst
   localparam real AngleLimitDegrees = 10.0;
+  // The UW pattern's own cross-rail terms bias the walk by up to about 8 degrees at a timing offset
+  // of an eighth of a symbol, and the residual angle by up to about 3
+  localparam real DriftBiasDegrees = 12.0;
+  localparam real DriftBiasFreq = 8.0e-4;
+  localparam real Pi = 3.14159265358979;
   localparam int HeaderBits = 40;
   localparam int TailBits = 6;
   localparam int CodeStates = 64;
@@ -71,6 +77,8 @@ module tb_fsync
     int residual_micro;
     logic [91:0] header_signs;
     logic [SignBits-1:0] payload_signs;
+    int drift24;
+    int drift_offset_micro;
   } scenario_t;
 
   // What the monitors saw during the current burst of a channel
@@ -152,10 +160,11 @@ module tb_fsync
   int sweep_count;
   real header_instant[NumChannels];
   real phase_error[NumChannels];
+  int header_freq_error[NumChannels];
   bit phase_measured[NumChannels];
-  real phase_square_sum[4];
-  real phase_worst[4];
-  int phase_count[4];
+  real phase_square_sum[5];
+  real phase_worst[5];
+  int phase_count[5];
   int header_soft[NumChannels][2*HeaderSymbols];
   longint twin_toa[int];
   int twin_rotation[int];
@@ -181,7 +190,7 @@ module tb_fsync
       scenario_t s;
       status = $fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %d %d %h %h",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d",
           s.channel,
           s.outcome,
           s.event_kind,
@@ -210,9 +219,11 @@ module tb_fsync
           s.kind,
           s.residual_micro,
           s.header_signs,
-          s.payload_signs
+          s.payload_signs,
+          s.drift24,
+          s.drift_offset_micro
       );
-      if (status != 29) begin
+      if (status != 31) begin
         $fatal(1, "scenario %0d: read %0d fields", index, status);
       end
       scenario.push_back(s);
@@ -287,12 +298,16 @@ module tb_fsync
     logic [PhaseWidth-1:0] phase;
     real tau;
     real frequency;
+    int nco_freq;
     s = scenario[current[channel]];
     record = '0;
     base_count = cursor[channel] + longint'(step[channel].fetch_offset);
     mu = first_pending[channel] ? '0 : stored_ctx[channel].timing.mu;
     phase = first_pending[channel] ? PhaseWidth'(s.phase0) : stored_ctx[channel].carrier.phase;
-    frequency = real'(s.freq24) / 16777216.0;
+    // The NCO runs at the coarse frequency plus the loop's, which only frame sync changes here
+    nco_freq = s.freq24 + s.drift24 +
+        (first_pending[channel] ? 0 : int'(stored_ctx[channel].carrier.freq));
+    frequency = real'(nco_freq) / 16777216.0;
     tau = real'(base_count - s.base) + 2.0 + real'(mu) / 65536.0;
     for (int point = 0; point < NumInterp; point++) begin
       record.interp[point] =
@@ -309,22 +324,26 @@ module tb_fsync
     record.step.advance = StepWidth'(4);
     record.step.fetch_offset = '0;
     record.step.need = StepWidth'(IssueSamples);
-    record.init.coarse_freq = FreqWidth'(s.freq24);
+    record.init.coarse_freq = FreqWidth'(s.freq24 + s.drift24);
     record.init.detect_count = CountWidth'(s.detect);
     record.init.uw_select = 2'(s.uw);
     record.init.sym_rate = SymRateWidth'(s.sym_rate);
     record.ctx = stored_ctx[channel];
     record.ctx.timing.mu = mu;
-    record.ctx.carrier.freq = '0;
-    record.ctx.carrier.phase = phase + PhaseWidth'(s.freq24 >>> 8);
+    record.ctx.carrier.freq = first_pending[channel] ? '0 : stored_ctx[channel].carrier.freq;
+    record.ctx.carrier.phase = phase + PhaseWidth'(nco_freq >>> 8);
+    // Only a drifting burst stands for one that missed the preamble estimate
+    record.ctx.carrier.loaded = (s.kind != KindDrift);
 
     // Phase error at the first header symbol, after the UW preset
     if (stored_ctx[channel].fsync.uw_found && stored_ctx[channel].fsync.state == FsHeader &&
         stored_ctx[channel].fsync.symbol_count == '0 && !first_pending[channel]) begin
       real correct;
       real error;
-      correct = real'(s.phase0) / 65536.0 + real'(s.residual_micro) / 1.0e6 +
-          real'(s.rotation) / 4.0 + frequency * (tau - real'(s.start) - 2.0) / 4.0;
+      correct = real'(s.phase0) / 65536.0 +
+          real'(s.residual_micro + s.drift_offset_micro) / 1.0e6 + real'(s.rotation) / 4.0 +
+          real'(s.freq24) / 16777216.0 * (tau - real'(s.start) - 2.0) / 4.0;
+      header_freq_error[channel] = nco_freq - s.freq24;
       error = real'(phase) / 65536.0 - correct;
       error = error - $floor(error + 0.5);
       phase_error[channel] = 360.0 * error;
@@ -554,9 +573,11 @@ module tb_fsync
         expect_q = index < HeaderSymbols ? s.header_signs[90-2*index] : 1'b0;
         seen[channel].header_written++;
       end
-      if ((s.noisy == 0) && (soft_ring.data.i[SoftWidth-1] != expect_i ||
-                       soft_ring.data.q[SoftWidth-1] != expect_q || soft_ring.data.i == '0 ||
-                       soft_ring.data.q == '0)) begin
+      // This bench has no carrier loop, so what is left of a drift turns the payload and only the
+      // header signs of a drifting burst are checked
+      if ((s.noisy == 0) && !(s.kind == KindDrift && seen[channel].burst_posted) &&
+          (soft_ring.data.i[SoftWidth-1] != expect_i || soft_ring.data.q[SoftWidth-1] != expect_q ||
+           soft_ring.data.i == '0 || soft_ring.data.q == '0)) begin
         seen[channel].sign_errors++;
       end
     end
@@ -636,6 +657,41 @@ module tb_fsync
     end
   end
 
+  // A drifting burst stands for a late detection without the preamble estimate. Frame sync must
+  // take the frequency error out and start the header without the walk across the UW, within the
+  // pattern's bias and four standard deviations of its estimate at the burst's Es/N0.
+  task automatic check_drift(input int channel, input string name, input descriptor_t report);
+    scenario_t s;
+    real sigma;
+    real phase_limit;
+    real freq_limit;
+    real freq_error;
+    real report_error;
+    logic [HeaderBits-1:0] decoded;
+    s = scenario[current[channel]];
+    phase_limit = DriftBiasDegrees;
+    freq_limit = DriftBiasFreq;
+    if (s.noisy != 0) begin
+      // One UW half has a phase deviation of 1/sqrt(64 Es/N0) radian
+      sigma = 1.0 / $sqrt(64.0 * (10.0 ** (real'(s.esn0) / 10.0)));
+      phase_limit += 4.0 * 1.6 * sigma * 180.0 / Pi;
+      freq_limit += 4.0 * $sqrt(2.0) * sigma / (2.0 * Pi * 32.0);
+    end
+    freq_error = real'(header_freq_error[channel]) / 16777216.0;
+    report_error = real'(report.freq_hz - s.freq_hz) / real'(s.sym_rate);
+    $display("%s: drift %.2e cycle/symbol, after the UW phase %.2f degrees, frequency %.2e, report %.2e (limits %.1f, %.2e)",
+             name, real'(s.drift24) / 16777216.0, phase_error[channel], freq_error, report_error,
+             phase_limit, freq_limit);
+    decoded = decode_header(channel);
+    if (decoded != s.header40) begin
+      fail($sformatf("%s: header decoded as %h, sent %h", name, decoded, s.header40));
+    end
+    if (magnitude(phase_error[channel]) > phase_limit) fail({name, ": phase after the drift"});
+    if (freq_error > freq_limit || freq_error < -freq_limit) fail({name, ": frequency after the drift"});
+    if (report_error > freq_limit + 1.0e-5 || report_error < -freq_limit - 1.0e-5)
+      fail({name, ": report frequency after the drift"});
+  endtask
+
   task automatic check_burst(input int channel, input bit flushed, input bit rearm);
     scenario_t s;
     seen_t v;
@@ -666,7 +722,9 @@ module tb_fsync
         if (!report.header_ok || report.header != header_t'(s.header40[39:8])) begin
           fail({name, ": report header"});
         end
-        if (report.freq_hz != s.freq_hz) begin
+        if (s.kind == KindDrift) begin
+          check_drift(channel, name, report);
+        end else if (report.freq_hz != s.freq_hz) begin
           fail($sformatf("%s: frequency %0d Hz, expected %0d", name, report.freq_hz, s.freq_hz));
         end
         if (report.esn0 != EsN0Width'(TestEsN0)) fail({name, ": Es/N0 not from the record"});
@@ -679,7 +737,8 @@ module tb_fsync
           fail({name, ": no header symbol after the UW"});
         end else begin
           int group;
-          group = (s.kind == KindAngle) ? 3 : (s.noisy == 0) ? 0 : (s.esn0 >= 8) ? 1 : 2;
+          group = (s.kind == KindDrift) ? 4 : (s.kind == KindAngle) ? 3 : (s.noisy == 0) ? 0 :
+              (s.esn0 >= 8) ? 1 : 2;
           phase_square_sum[group] += phase_error[channel] ** 2;
           phase_count[group]++;
           if (magnitude(phase_error[channel]) > phase_worst[group]) begin
@@ -819,14 +878,15 @@ module tb_fsync
     if (sweep_count == 0) fail("no sweep bursts");
     if (real'(sweep_worst) / 1000.0 > SweepLimit) fail("TOA sweep error above the limit");
     if (sweep_preset_worst > SweepLimit) fail("timing preset sweep error above the limit");
-    for (int group = 0; group < 4; group++) begin
+    for (int group = 0; group < 5; group++) begin
       if (phase_count[group] == 0) begin
         fail("no carrier phase measured");
         continue;
       end
       $display("Carrier phase error at the header, %s: %0d bursts, RMS %0.2f, worst %0.2f degrees",
                group == 0 ? "no noise" : group == 1 ? "10 dB" : group == 2 ? "6 dB" :
-               "6 dB, 30 and 40 degrees at the UW", phase_count[group],
+               group == 3 ? "6 dB, 30 and 40 degrees at the UW" :
+               "carrier drifting across the UW", phase_count[group],
                $sqrt(phase_square_sum[group] / phase_count[group]), phase_worst[group]);
     end
     $display("%0d bursts in %0d cycles", finished, cycles);
