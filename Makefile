@@ -155,7 +155,7 @@ $(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/ob
 
 # A statistical test runs shorter in make test and in full by name (make top-<name>)
 SHORT_ARGS_toa_rms := +bursts=16
-SHORT_ARGS_late_4db := +rounds=2
+SHORT_ARGS_late_4db := +rounds=3
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it
 run-top-%:

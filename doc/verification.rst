@@ -449,6 +449,17 @@ the same samples, so block and model are compared burst for burst.
        RS(255,223), k' from 8 to 24
      - noise-free and 10 dB bursts get every check of the common table, report latency included.
        At 6 dB the block may fail at most 2 m + 2 bursts, as above. ``CH_WIN_DISCARD`` stays 0
+   * - ``late_4db``
+     - 256 bursts at 4 dB on eight channels at 64, 512, 128 and 256 ksym/s with ``ACQ_RANGE`` at
+       12.5 % of the symbol rate, each alone in a scheduled window of 32 symbols placed as in
+       ``late_window``. Half the windows open on time, at 0, 8, 16 or 24 symbols into the
+       preamble, where the preamble estimate is loaded, and half late, at 32, 72, 105 or 119
+       symbols. Each of eight rounds (``+rounds=``) has every offset at both edges of the range,
+       at zero and at a random offset. Rate 1/2, RS(255,239), I = 1, k' from 1 to 4, one
+       amplitude per channel and ``CH_THRESHOLD`` at 2.5 times the noise power
+     - the late windows may not lose more headers than the on-time ones, so the test fails when
+       the 95 % interval of the difference between the two loss rates lies wholly above zero.
+       The block may fail at most 2 m + 2 bursts, as above. ``CH_WIN_DISCARD`` stays 0
    * - ``per``
      - one inner rate and Es/N0 on every channel, set by ``+rate=``, ``+esn0=`` (0.25 dB steps),
        ``+bursts=`` and ``+kprime=``, otherwise drawn as in ``per_short``
@@ -456,7 +467,8 @@ the same samples, so block and model are compared burst for burst.
 
 Every burst of these tests has a random carrier phase, timing offset and UW select, and each
 channel keeps one amplitude range (160 to 850 LSB, 12.5 % wide) so that its detection threshold
-suits all its bursts. ``per_short``, ``sweep`` and ``late_window`` are in ``top_tests.txt``.
+suits all its bursts. ``per_short``, ``sweep``, ``late_window`` and ``late_4db`` are in
+``top_tests.txt``.
 ``make test`` runs them with the other top-level tests and then ``make model-compare``, which runs
 ``per.py counts`` on their noisy bursts. ``per`` runs only under ``make per`` (see Packet error
 rate).
@@ -476,6 +488,24 @@ symbols into the preamble. Two 10 dB bursts lost lock after the UW and ended ``t
 third at the edge of the range ended ``rs_fail``, two noise-free bursts read an Es/N0 of 15 and
 11 dB, and at 6 dB the block failed three bursts that the model decoded, one more than the limit
 of 2 allows.
+
+``late_4db`` asks whether a burst that misses the preamble estimate pays for it at low Es/N0. A
+header counts as lost when the burst gets no report, a ``hdr_fail`` report, or a report whose inner
+rate, RS code, k' or I differ from the header sent, and a burst that fails later in its payload
+keeps its header. We compare the late and the on-time windows by the difference of their loss
+rates, with a 95 % interval built from the two Wilson score intervals (Newcombe's method). The
+late windows fail the test only when that interval lies wholly above zero, and the log gives both
+counts and the interval. ``per.py counts`` prints the same header counts for the floating-point
+receiver, which applies the UW frequency estimate of the Interface page (Tracking) to every burst
+that misses the preamble estimate.
+
+With 128 bursts on each side, 5 late losses against none on time fail the test, and so do 9
+against 2. The short run of ``make test`` (``+rounds=3``, 48 bursts on each side) fails at the
+same counts, which there stand for loss rates of 10 % and more.
+On the RTL before the UW frequency estimate, the test with four rounds lost 2 of 64 late headers
+(windows at 32 and 72 symbols, both at -0.125 of the symbol rate) and none of 64 on time, a
+difference of +3.1 % with an interval of -3.0 % to +10.7 %, so it passed. The model lost the same
+counts on those bursts, and block and model failed 3 and 4 bursts of 128.
 
 ``make top-sweep BUILD=small SEED=11`` passes since the preamble frequency estimate and the UW's
 residual angle went in. Before them, one 10 dB burst at rate 1/2 ended as ``hdr_fail`` after its
