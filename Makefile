@@ -92,7 +92,7 @@ formal:
 
 # The targets of TEST_SIDE run one after another beside the top-level build and tests. Their output
 # goes to test_side.log, of which only the verdicts and make's errors are printed.
-TEST_SIDE := unit
+TEST_SIDE := unit late-sweep
 
 test:
 	mkdir -p $(OUT)
@@ -111,6 +111,29 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	  --top-module tb_$* -o tb_$*
 	cd $(OUT)/unit/$* && ./obj/tb_$* $(SIM_ARGS) +vectors=. | tee sim.log
 	grep -q "^PASS" $(OUT)/unit/$*/sim.log
+
+# Demodulator late sweep in both builds. This build's run reuses the unit test's binary and
+# vectors, and the other build gets its own binary with the late sweep vectors alone.
+OTHER_BUILD := $(if $(filter small,$(BUILD)),large,small)
+
+.PHONY: late-sweep late-sweep-build late-sweep-run
+
+late-sweep: unit-demod
+	$(MAKE) --no-print-directory late-sweep-run
+	$(MAKE) --no-print-directory late-sweep-build late-sweep-run BUILD=$(OTHER_BUILD)
+
+late-sweep-build:
+	mkdir -p $(OUT)/unit/demod
+	$(PYTHON) dv/unit/demod/gen.py --out $(OUT)/unit/demod --seed $(SEED) --channels $(CHANNELS) \
+	  --depth $(DEPTH) --late-sweep-only
+	verilator $(VERILATOR_FLAGS) -Mdir $(OUT)/unit/demod/obj -f $(RTL_F) -f $(CHK_F) -f dv/unit/demod/tb.f \
+	  --top-module tb_demod -o tb_demod
+
+late-sweep-run:
+	mkdir -p $(OUT)/unit/demod_late
+	cd $(OUT)/unit/demod_late && ../demod/obj/tb_demod $(SIM_ARGS) +vectors=../demod +late_sweep > sim.log 2>&1; \
+	  grep -h -E "^(PASS|FAIL)" sim.log || echo "FAIL demod late sweep $(BUILD): no verdict"
+	grep -q "^PASS" $(OUT)/unit/demod_late/sim.log
 
 # Top tests run side by side, then the RS cross-check reads every test's codewords
 top: tbcheck $(OUT)/tb/obj/tb_top
@@ -146,6 +169,7 @@ $(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/ob
 
 # A statistical test runs shorter in make test and in full by name (make top-<name>)
 SHORT_ARGS_toa_rms := +bursts=16
+SHORT_ARGS_late_4db := +rounds=3
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it
 run-top-%:
@@ -205,7 +229,7 @@ run-per-%:
 # The block against the floating-point receiver on the noisy bursts these tests dumped. The hold-off
 # tests dump only good bursts, each behind a failed one, and compare all of them. A test in the
 # known-issue list prints its verdict without deciding make test.
-MODEL_TESTS := per_short sweep late_window
+MODEL_TESTS := per_short sweep late_window late_4db
 MODEL_ALL_TESTS := holdoff_hdr_fail holdoff_uw_miss holdoff_truncated holdoff_6db
 
 model-compare:
