@@ -24,6 +24,27 @@ set setup [sta::worst_slack -corner WC -max]
 set hold [sta::worst_slack -corner BC -min]
 puts [format "setup WNS at WC %.0f ps, hold WNS at BC %.0f ps, %d DRC violations" \
         $setup $hold $violations]
+
+# Slack at both corners, and the size without fill and tap cells
+foreach corner {WC BC} {
+  puts [format "%s setup WNS %.0f ps TNS %.0f ps, hold WNS %.0f ps TNS %.0f ps" $corner \
+          [sta::worst_slack -corner $corner -max] [sta::total_negative_slack -corner $corner -max] \
+          [sta::worst_slack -corner $corner -min] [sta::total_negative_slack -corner $corner -min]]
+}
+
+set cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set type [[$inst getMaster] getType]
+  if {$type eq "BLOCK"} {
+    incr macros
+  } elseif {$type in {CORE_SPACER CORE_WELLTAP ENDCAP}} {
+    continue
+  }
+  incr cells
+}
+puts "$cells cells, $macros of them macros"
+report_design_area
 if {$setup < 0} {
   lappend failures "setup slack [format %.0f $setup] ps"
 }
