@@ -33,3 +33,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# The sample ring macro (fakeram7_2048x39) is 167 um tall, more than the side of a square core
+# for the ingest unit alone at 40% utilization (143 um), so that core is twice as tall as wide
+ifeq ($(SW_TOP),sw_ingest)
+  export CORE_ASPECT_RATIO = 2
+endif
