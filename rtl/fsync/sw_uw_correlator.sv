@@ -74,6 +74,11 @@ module sw_uw_correlator
   // Window read and accumulation
   logic [WordIndexWidth-1:0] read_word;
   logic [WordIndexWidth-1:0] tree_word;
+  logic [WordIndexWidth-1:0] next_tree_word;
+  logic [WordSlots-1:0] slot_keep;
+  logic [WordSlots-1:0] slot_sign_i;
+  logic [WordSlots-1:0] slot_sign_q;
+  logic [WordSlots-1:0] slot_sign_half;
   logic [WordWidth-1:0] read_data[NumPhases];
   logic [WordWidth-1:0] window_word[NumPhases];
   metric_t sum_ii[NumPhases];
@@ -267,10 +272,33 @@ module sw_uw_correlator
     if (|step[4:1]) begin
       window_word <= read_data;
     end
+  end
+
+  // Pattern bits and the skipped slot of the next word are registered along with its index.
+  // Selecting them from the 128-bit pattern in the sum cycle put that select in front of the
+  // adder trees, which failed setup after placement.
+  always_comb begin
+    next_tree_word = tree_word;
     if (step[1]) begin
-      tree_word <= write_position[PositionWidth-1-:WordIndexWidth] + 1'b1;
+      next_tree_word = write_position[PositionWidth-1-:WordIndexWidth] + 1'b1;
     end else if (|step[5:2]) begin
-      tree_word <= tree_word + 1'b1;
+      next_tree_word = tree_word + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|step[5:1]) begin
+      tree_word <= next_tree_word;
+      for (int slot = 0; slot < WordSlots; slot++) begin
+        logic [PositionWidth-1:0] position;
+        logic [PositionWidth-1:0] next_position;
+        position = PositionWidth'(next_tree_word * WordSlots + slot);
+        next_position = position + 1'b1;
+        slot_keep[slot] <= position != write_position;
+        slot_sign_i[slot] <= pattern[2*position+1];
+        slot_sign_q[slot] <= pattern[2*position];
+        slot_sign_half[slot] <= pattern[2*next_position+1];
+      end
     end
   end
 
@@ -283,23 +311,19 @@ module sw_uw_correlator
 
     always_comb begin
       for (int slot = 0; slot < WordSlots; slot++) begin
-        logic [PositionWidth-1:0] position;
-        logic [PositionWidth-1:0] next_position;
         soft_value_t value_i;
         soft_value_t value_q;
-        position = PositionWidth'(tree_word * WordSlots + slot);
-        next_position = position + 1'b1;
         value_i = window_word[phase][SlotWidth*slot+WindowSoftWidth+:WindowSoftWidth];
         value_q = window_word[phase][SlotWidth*slot+:WindowSoftWidth];
         terms_ii[slot] = '0;
         terms_qq[slot] = '0;
         terms_hi[slot] = '0;
-        if (position != write_position) begin
-          terms_ii[slot] = term(value_i, pattern[2*position+1]);
-          terms_qq[slot] = term(value_q, pattern[2*position]);
-          terms_hi[slot] = term(value_i, pattern[2*position]);
+        if (slot_keep[slot]) begin
+          terms_ii[slot] = term(value_i, slot_sign_i[slot]);
+          terms_qq[slot] = term(value_q, slot_sign_q[slot]);
+          terms_hi[slot] = term(value_i, slot_sign_q[slot]);
         end
-        terms_hq[slot] = term(value_q, pattern[2*next_position+1]);
+        terms_hq[slot] = term(value_q, slot_sign_half[slot]);
       end
     end
 
