@@ -245,6 +245,9 @@ synth:
 	$(ORFS) synth
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_timing
 
+# make pnr BUILD=small is the layout of the whole small build, for a machine with well over 24 GB.
+# Ours route about 60,000 cells in 18 GB, so we lay out sw_uw_correlator (large), sw_esn0 and
+# sw_ingest (small) alone with SYN_TOP instead (Synthesis and timing, Layout).
 pnr:
 	$(ORFS) finish
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=6_signoff

@@ -215,7 +215,55 @@ Layout
 ------
 
 ``make pnr BUILD=<build> SYN_TOP=<module>`` runs the flow to its final stage from the same
-``config.mk`` and ``constraints.sdc`` and then ``signoff.tcl``, which fails on unrouted nets, any
-router DRC violation, or negative setup slack at WC or hold slack at BC with propagated clocks.
-It has not been run yet. Every unit is above the 40,000 cells that route in reasonable time, so
-the layout has to be done at reduced sizes.
+``config.mk`` and ``constraints.sdc`` and then ``signoff.tcl``. The check loads the routed design
+with its extracted parasitics and propagated clocks, and it fails on unrouted nets, any router DRC
+violation, negative setup slack at WC or negative hold slack at BC. It also prints the worst and
+total negative slack at both corners, the cell count without fill and tap cells, and the
+utilization, which is where the figures below come from.
+
+``make pnr BUILD=small`` lays out the whole small build. That is the layout a release runs, but
+it needs a machine with much more memory than ours. The router takes about 18 GB for 60,000 ASAP7
+cells on a 24 GB machine, and the small build's control unit alone has 61,560 cells (``make synth
+BUILD=small SYN_TOP=sw_control``). We have therefore laid out three blocks alone, each with the
+block's constraints, port delays, corners and check:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Reason
+   * - ``sw_uw_correlator``, large build
+     - It holds the worst setup path of the large build after synthesis (29 ps, ``make synth
+       BUILD=large``).
+   * - ``sw_esn0``
+     - It holds the demodulator's worst path, from ``flush`` into the first stage of the Es/N0
+       square (40 ps, ``make synth BUILD=large SYN_TOP=sw_demod``). The demodulator itself has
+       102,713 cells.
+   * - ``sw_ingest``, small build
+     - It is the smallest unit of the small build with RAM macros (18,159 cells, one
+       ``fakeram7_2048x39`` for the sample rings and 20 ``fakeregfile_32x46`` for the loop
+       context, ``make synth BUILD=small SYN_TOP=sw_ingest``), so it exercises macro placement,
+       halos and the macro power grid.
+
+The ``flush`` register and the context mux that it drives sit in ``sw_demod``, so in the layout of
+``sw_esn0`` the demodulator path starts at the ``abs_i`` port. Its input delay of 30% of the
+period (522 ps) stands in for them. ``sw_esn0`` has no parameters, so it is the same in both
+builds.
+
+One setting differs per block, and ``config.mk`` sets it from the top module so that ``make pnr``
+stays one flow. The sample ring macro of the ingest unit is 167 um tall, more than the side of a
+square core at 40% utilization (143 um), so the core of ``sw_ingest`` alone is twice as tall as it
+is wide.
+
+UW correlator
+~~~~~~~~~~~~~
+
+The first layout of ``sw_uw_correlator``, on the RTL of the synthesis results above, failed setup
+at WC. The worst slack was -43 ps after placement, -25 ps after clock tree synthesis and -75 ps
+after global routing, and every failing endpoint was a partial sum (``sum_ii``, ``sum_qq``,
+``half_i`` or ``half_q``). The path ran from the word index of the window through the select of
+the UW pattern bits, a 128-bit vector indexed by slot position, and through the conditional
+negation into the 16-term adder tree and the accumulator. We now register the pattern bits and the
+skipped slot of the next word along with its index, one cycle ahead of the sums, so that the
+select no longer sits in front of the adder trees. The sums and their timing are unchanged, and
+``make unit-fsync BUILD=small SEED=11`` passes (264 bursts). The ``sw_frame_sync`` row of the synthesis results above was taken before this change.
