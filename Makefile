@@ -249,6 +249,88 @@ pnr:
 	$(ORFS) finish
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=6_signoff
 
+# Netlist simulation, outside CI, on the netlist that make synth left for the same BUILD and
+# SYN_TOP. Verilator has no sequential UDPs, so gls takes the flops from the flow's dff.v and skips
+# the UDP definitions in the combinational cell files. gls-reset runs in Icarus, which reads the
+# cell models as they are.
+GLS_TEST ?= clean
+GLS_RESET_CYCLES ?= 8
+GLS_NETLIST ?= $(SYN_WORK)/results/asap7/$(SYN_TOP)_$(BUILD)/base/1_2_yosys.v
+CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_UDPS := altos_latch_ altos_latch_r_ altos_latch_s_ altos_latch_sr_0 altos_latch_sr_1 altos_dff_ \
+  altos_dff_err_ altos_dff_r_ altos_dff_r_err_ altos_dff_s_ altos_dff_s_err_ altos_dff_sr_0 \
+  altos_dff_sr_1 altos_dff_sr_err_
+GLS_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(CELL_MODELS)/*RVT*.v)) \
+  $(CELL_MODELS)/dff.v dv/gls/sw_gls_dff.v $(CELL_MODELS)/empty.v
+
+.PHONY: gls gls-reset
+
+$(OUT)/gls/obj/tb_top: $(GLS_NETLIST) syn/models/sw_fake_macros.v dv/gls/sw_gls_dff.v $(TB_SOURCES)
+	mkdir -p $(OUT)/gls
+	verilator --binary --timing --assert -j $(JOBS) --output-groups 0 --x-assign unique --x-initial unique \
+	  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND $(addprefix -D_udp_def_,$(GLS_UDPS)) \
+	  $(TB_CFLAGS) -Mdir $(OUT)/gls/obj -GNumChannels=$(CHANNELS) -GMaxDepth=$(DEPTH) \
+	  $(GLS_CELLS) syn/models/sw_fake_macros.v $(GLS_NETLIST) -f dv/tb/tb.f $(TB_C_SOURCES) \
+	  --top-module tb_top -o tb_top
+
+gls: $(OUT)/gls/obj/tb_top
+	mkdir -p $(OUT)/gls/$(GLS_TEST)
+	cd $(OUT)/gls/$(GLS_TEST) && $(CURDIR)/$(OUT)/gls/obj/tb_top +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  +seed=$(SEED) +test=$(GLS_TEST) > sim.log 2>&1; tail -3 sim.log
+	grep -q "^PASS" $(OUT)/gls/$(GLS_TEST)/sim.log
+
+# A unit's netlist from the whole block's synthesis, behind the interfaces of its RTL module
+# (dv/gls/<unit>), under the unit's own bench. Only the unit's modules are taken from the netlist.
+GLS_UNITS := $(patsubst dv/gls/%/,%,$(wildcard dv/gls/*/))
+GLS_INSTANCE_vit := u_viterbi
+GLS_INSTANCE_rs := u_rs_decoder
+GLS_INSTANCE_demod := u_demod
+GLS_INSTANCE_fsync := u_frame_sync
+GLS_UNIT_PACKAGES := rtl/pkg/sw_pkg.sv rtl/pkg/sw_demod_pkg.sv rtl/pkg/sw_fsync_pkg.sv rtl/pkg/sw_ctx_pkg.sv \
+  $(filter-out rtl/pkg/%,$(wildcard rtl/*/sw_*_pkg.sv))
+
+.PHONY: $(addprefix gls-unit-,$(GLS_UNITS))
+
+$(addprefix gls-unit-,$(GLS_UNITS)): gls-unit-%: $(GLS_NETLIST)
+	mkdir -p $(OUT)/gls_unit/$*
+	awk '/^\(\*/{next} /^module /{keep = index($$0, "$$sw_bdm_top.$(GLS_INSTANCE_$*)") > 0} keep' $(GLS_NETLIST) \
+	  > $(OUT)/gls_unit/$*/netlist.v
+	if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py --out $(OUT)/gls_unit/$* --seed $(SEED) \
+	  --channels $(CHANNELS) --depth $(DEPTH); fi
+	verilator --binary --timing --assert -j $(JOBS) --output-groups 0 --x-assign unique --x-initial unique \
+	  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style $(addprefix -D_udp_def_,$(GLS_UDPS)) \
+	  -DSW_NUM_CHANNELS=$(CHANNELS) -GNumChannels=$(CHANNELS) -GMaxDepth=$(DEPTH) -Mdir $(OUT)/gls_unit/$*/obj \
+	  $(GLS_CELLS) syn/models/sw_fake_macros.v $(OUT)/gls_unit/$*/netlist.v $(GLS_UNIT_PACKAGES) -f rtl/if/if.f \
+	  $(wildcard dv/gls/$*/*.sv) -f dv/unit/$*/tb.f --top-module tb_$* -o tb_$*
+	cd $(OUT)/gls_unit/$* && ./obj/tb_$* +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
+	  +vectors=. > sim.log 2>&1; tail -3 sim.log
+	grep -q "^PASS" $(OUT)/gls_unit/$*/sim.log
+
+# The reset test runs three times: from X with the platform's flop models, and from all zeros and
+# all ones with a plain flop model. A flop that leaves reset with the same value from both known
+# states is set by reset and must leave it known from X too.
+GLS_RESET_SOURCES = syn/models/sw_fake_macros.v $(GLS_NETLIST) dv/gls/tb_gls_reset.sv
+GLS_RESET_RUNS := unknown zeros ones
+GLS_RESET_MODELS_unknown = $(wildcard $(CELL_MODELS)/*RVT*.v) $(CELL_MODELS)/empty.v
+GLS_RESET_MODELS_zeros = $(GLS_CELLS) -DSW_FLOP_INIT=1\'b0
+GLS_RESET_MODELS_ones = $(GLS_CELLS) -DSW_FLOP_INIT=1\'b1
+
+$(OUT)/gls_reset/gls_flops.vh: $(GLS_NETLIST) dv/gls/netlist_flops.py
+	mkdir -p $(OUT)/gls_reset
+	$(PYTHON) dv/gls/netlist_flops.py list $(GLS_NETLIST) --top sw_bdm_top --out $@
+
+gls-reset: $(addprefix gls-reset-,$(GLS_RESET_RUNS))
+	$(PYTHON) dv/gls/netlist_flops.py compare $(addsuffix /flops.txt,$(addprefix $(OUT)/gls_reset/,$(GLS_RESET_RUNS))) \
+	  --unreset $(OUT)/gls_reset/unreset.txt | tee $(OUT)/gls_reset/flops.log
+	grep -q "^PASS" $(OUT)/gls_reset/unknown/sim.log
+	grep -q "^PASS" $(OUT)/gls_reset/flops.log
+
+gls-reset-%: $(OUT)/gls_reset/gls_flops.vh
+	mkdir -p $(OUT)/gls_reset/$*
+	iverilog -g2012 -o $(OUT)/gls_reset/$*/sim -s tb_gls_reset -DSW_RESET_CYCLES=$(GLS_RESET_CYCLES) \
+	  -I$(OUT)/gls_reset $(GLS_RESET_MODELS_$*) $(GLS_RESET_SOURCES) 2> $(OUT)/gls_reset/$*/build.log
+	cd $(OUT)/gls_reset/$* && vvp -n sim > sim.log; tail -2 sim.log
+
 # Deliberate one-line faults of dv/mutants/mutants.tsv, each run on its own copy of the tree
 MUTANT_UNITS ?= ingest acq demod fsync vit rs ctrl
 

@@ -211,6 +211,166 @@ cells). The largest blocks inside the other units are the FFT (51,453 cells, mos
 twenty twiddle multipliers), the Viterbi job scheduler (49,266 cells), the UW correlator (31,359
 cells), the Farrow filter (26,390 cells) and the demodulator's record FIFO (23,580 cells).
 
+The small build (``make synth BUILD=small``) has the same structure with 8 channels and depth 4.
+It took 61 minutes with ``NUM_CORES=2`` on a loaded machine, 56 of them in Yosys and ABC. Fewer
+arrays pass 4,096 bits at 8 channels, so the control unit has no macro and the other units have
+fewer. The worst paths of acquisition and the demodulator are those of the large build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+     - Slack (ps)
+     - Depth
+     - Worst path
+   * - ``sw_ingest``
+     - 18,047
+     - 8,155
+     - 21
+     - 390
+     - 13
+     - ``s_axis_tuser_i`` to a sample counter
+   * - ``sw_acq``
+     - 85,726
+     - 14,314
+     - 8
+     - 264
+     - 29
+     - FFT stage 0 twiddle address to the first stage of the twiddle multiply
+   * - ``sw_demod``
+     - 102,137
+     - 13,727
+     - 0
+     - 39
+     - 34
+     - ``flush`` to the first stage of the Es/N0 square
+   * - ``sw_frame_sync``
+     - 75,188
+     - 11,275
+     - 20
+     - 32
+     - 32
+     - Early-window register to the first stage of a UW peak fit product
+   * - ``sw_viterbi``
+     - 32,946
+     - 7,845
+     - 15
+     - 596
+     - 20
+     - ACS cycle count to a path metric register
+   * - ``sw_rs_decoder``
+     - 52,024
+     - 10,567
+     - 17
+     - 696
+     - 15
+     - Syndrome input FIFO to the syndrome RAM macro
+   * - ``sw_control``
+     - 61,353
+     - 8,640
+     - 0
+     - 621
+     - 26
+     - Window slot valid to the window-set read register
+   * - Whole block
+     - 427,421
+     - 74,523
+     - 81
+     - 32
+     -
+     -
+
+Every path of the small build meets 575 MHz at the slow corner with 32 ps to spare, and hold slack
+with ideal clocks is -52 ps, as in the large build.
+
+Netlist simulation
+------------------
+
+We simulate the netlist that ``make synth`` writes (``results/asap7/<top>_<build>/base/1_2_yosys.v``)
+with the platform's cell models from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` and the macro
+models in ``syn/models``. None of it runs in CI. The bound checkers of ``rtl/chk`` bind to RTL
+internals and are left out, so the benches' own checks and scoreboards decide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Simulator
+     - What runs
+   * - ``make gls BUILD=small GLS_TEST=clean``
+     - Verilator
+     - The whole block's netlist under a top-level test, with ``tb_top`` as it is
+   * - ``make gls-unit-<unit> BUILD=small``
+     - Verilator
+     - One unit's modules, cut from the whole block's netlist, under the unit's own bench
+   * - ``make gls-reset BUILD=small``
+     - Icarus Verilog
+     - The whole block's netlist leaving reset from unknown state
+
+Verilator does not read sequential UDPs, so for it the flops come from ``dv/gls/sw_gls_dff.v``
+(synthesis uses only ``DFFHQx4``) and the UDP definitions in the combinational cell files are
+skipped through their guard macros. Icarus reads the cell models as they are, so the reset test
+sees the platform's own X behaviour. Verilator runs start from random values
+(``+verilator+rand+reset+2``), like the RTL tests.
+
+A unit synthesized inside the block keeps its interface signals as flat ports named after them
+(``\soft_ring.valid``). A thin module in ``dv/gls/<unit>`` carries the RTL unit's name and
+interface ports and connects them to the netlist module, so the unit bench compiles unchanged. The
+Viterbi wrapper also puts the header array back in channel order, because synthesis flattens it
+with channel 0 in the top bits, and hands the bench the engine signals it measures throughput from.
+
+Reset from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_gls_reset`` holds ``rst_ni`` low for 8 cycles (``GLS_RESET_CYCLES``), as the top-level
+testbench does, with every input at an idle value and ``m_axis_tready_i`` high. Every flop and
+macro output starts at X. Two things must hold:
+
+* Every output port is known at the end of reset and through 64 idle cycles after it. The one
+  exception is ``m_axis_tdata_o``, which is only checked while ``m_axis_tvalid_o`` is high,
+  because the payload registers are not reset and AXI4-Stream gives the data no meaning without
+  the valid.
+* Every control register is known at the end of reset.
+
+We take a control register to be a flop that reset sets, which is what the house rule requires of
+control state. Reset sets a flop when the flop leaves reset with the same known value from any
+state before it. The test finds these flops by running the same netlist twice more with a plain
+flop model, once from all zeros and once from all ones, and keeps the flops that end reset with the
+same value in both runs. Each of them must also be known, with that value, in the run from X.
+Flops that stay unknown are pipeline and datapath registers that the RTL does not reset, and their
+register names go to ``unreset.txt`` for review. Checking every flop would fail on these by design,
+and a name pattern (``valid``, ``state``, ``count``) would miss control state with other names.
+
+Results
+~~~~~~~
+
+All runs used the small build's netlist from ``make synth BUILD=small`` of this revision and
+seed 11.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Time
+   * - ``make gls-unit-vit BUILD=small``
+     - Pass. 48 bursts over 228,247 cycles, every byte and header right, 132.7 Msteps/s
+     - 9 min to build, 18 s to run
+   * - ``make gls-reset BUILD=small``
+     - Every output known through reset and 64 idle cycles. 48,947 of 57,771 flops stay unknown
+       after reset from X
+     - 12 min per run, most of it in compiling
+
+The whole block did not run under ``clean``. Verilator worked on the 427,421-cell netlist for
+39 minutes and had reached 4 GB when the shared machine ran out of memory and ended it, before any
+C++ was compiled. The Viterbi netlist of 32,946 cells took 9 minutes to build and then simulated
+about 37,000 cycles per second, so the build, not the roughly 480,000 cycles of ``clean``, is what
+limits the whole block. We therefore ran the units under their own benches.
+
+
 Layout
 ------
 

@@ -65,6 +65,8 @@ make elab BUILD=small             # Yosys structural check
 make formal                       # SymbiYosys proofs
 make mutants                      # deliberate one-line faults against their tests
 make synth BUILD=large            # ASAP7 synthesis and slow-corner timing
+make gls-unit-vit BUILD=small     # one unit's synthesized netlist under its unit bench
+make gls-reset BUILD=small        # synthesized netlist leaving reset from X, in Icarus
 make per BUILD=small              # packet error rate against the floating-point receiver
 ```
 
@@ -76,7 +78,8 @@ coverage` after `make test` only merges and reports.
 
 Some runs are too long for CI and run by name only: `make top-full_load`, `make
 top-latency_worst`, the full `make top-toa_rms` (`make test` runs it with 16 bursts per Es/N0) and
-`make per`. `make test` runs `per_short`, a 32-burst subset of the packet error rate comparison.
+`make per`. The netlist simulations (`make gls`, `make gls-unit-<unit>`, `make gls-reset`) run on
+the netlist of `make synth` for the same build, outside CI. `make test` runs `per_short`, a 32-burst subset of the packet error rate comparison.
 
 The register header for firmware is `sw/include/sw_bdm_regs.h`. The firmware calls written against
 it (`sw/include/sw_bdm_fw.h`, `sw/src/sw_bdm_fw.c`) are plain C99, and every top-level test makes
@@ -105,6 +108,10 @@ the row says so.
 | Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants` |
 | CI on a clean clone with an empty `HOME` | pass in 44 min 39 s; the steps took 2,652 s (`make test` 1,463 s, mutants 949 s) | `.ci/run` |
 | Large build before placement | 558,556 cells, 135,313 um2, 195 macros; worst setup slack +29 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=large` |
+| Small build before placement | 427,421 cells, 74,523 um2, 81 macros; worst setup slack +32 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=small` |
+| Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11` |
+| Netlist leaving reset from X (Icarus) | every output known through reset and 64 idle cycles | `make gls-reset BUILD=small` |
+| Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
 
 Layout (`make pnr`) has not been run.
 
