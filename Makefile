@@ -29,9 +29,9 @@ export OBJCACHE CCACHE_DIR
 # folder, so make coverage reports from what make test left. Verilator's .cpp grouping is off
 # because the groups follow the job count and the file sizes, so one changed line in a mutant
 # copy would change every group and defeat the compiler cache.
-VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) --output-groups 0 \
-  --x-assign unique --x-initial unique --coverage-line --coverage-user \
-  -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-MULTITOP
+VERILATOR_BASE_FLAGS := --binary --timing --assert -j $(JOBS) --output-groups 0 \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-MULTITOP
+VERILATOR_FLAGS := $(VERILATOR_BASE_FLAGS) --coverage-line --coverage-user
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
   +verilator+coverage+file+coverage.dat
 
@@ -99,27 +99,31 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	grep -q "^PASS" $(OUT)/unit/$*/sim.log
 
 # Demodulator late sweep in both builds. This build's run reuses the unit test's binary and
-# vectors, and the other build gets its own binary with the late sweep vectors alone.
+# vectors. The other build gets its own binary, without coverage because no report reads it, and
+# the late sweep vectors alone.
 OTHER_BUILD := $(if $(filter small,$(BUILD)),large,small)
+LATE_DIR := $(OUT)/unit/demod_late
+LATE_BINARY ?= obj/tb_demod
+LATE_VECTORS ?= .
 
 .PHONY: late-sweep late-sweep-build late-sweep-run
 
 late-sweep: unit-demod
-	$(MAKE) --no-print-directory late-sweep-run
+	$(MAKE) --no-print-directory late-sweep-run LATE_BINARY=../demod/obj/tb_demod LATE_VECTORS=../demod
 	$(MAKE) --no-print-directory late-sweep-build late-sweep-run BUILD=$(OTHER_BUILD)
 
 late-sweep-build:
-	mkdir -p $(OUT)/unit/demod
-	$(PYTHON) dv/unit/demod/gen.py --out $(OUT)/unit/demod --seed $(SEED) --channels $(CHANNELS) \
+	mkdir -p $(LATE_DIR)
+	$(PYTHON) dv/unit/demod/gen.py --out $(LATE_DIR) --seed $(SEED) --channels $(CHANNELS) \
 	  --depth $(DEPTH) --late-sweep-only
-	verilator $(VERILATOR_FLAGS) -Mdir $(OUT)/unit/demod/obj -f $(RTL_F) -f $(CHK_F) -f dv/unit/demod/tb.f \
+	verilator $(VERILATOR_BASE_FLAGS) -Mdir $(LATE_DIR)/obj -f $(RTL_F) -f $(CHK_F) -f dv/unit/demod/tb.f \
 	  --top-module tb_demod -o tb_demod
 
 late-sweep-run:
-	mkdir -p $(OUT)/unit/demod_late
-	cd $(OUT)/unit/demod_late && ../demod/obj/tb_demod $(SIM_ARGS) +vectors=../demod +late_sweep > sim.log 2>&1; \
+	mkdir -p $(LATE_DIR)
+	cd $(LATE_DIR) && ./$(LATE_BINARY) $(SIM_ARGS) +vectors=$(LATE_VECTORS) +late_sweep > sim.log 2>&1; \
 	  grep -h -E "^(PASS|FAIL)" sim.log || echo "FAIL demod late sweep $(BUILD): no verdict"
-	grep -q "^PASS" $(OUT)/unit/demod_late/sim.log
+	grep -q "^PASS" $(LATE_DIR)/sim.log
 
 # Top tests run side by side, then the RS cross-check reads every test's codewords
 top: tbcheck $(OUT)/tb/obj/tb_top

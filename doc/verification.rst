@@ -17,8 +17,10 @@ reset value and field mask from the firmware layer's register table, which is bu
 header's macros, so every top-level test exercises the header. We split the work this way because Verilator 5.052 cannot run a DPI-exported task that
 waits on the clock.
 
-``make test BUILD=small SEED=11`` runs the unit tests, the testbench model check, every test named
-in ``dv/tests/top_tests.txt`` and finally the RS cross-check. ``BUILD=large`` runs the same tests on
+``make test BUILD=small SEED=11`` runs the unit tests, the demodulator's late sweep in both builds
+(``make late-sweep``), the testbench model check, every test named in ``dv/tests/top_tests.txt``
+and finally the RS cross-check. The late sweep of the build under test reuses the unit test's
+binary and vectors, and the other build gets its own binary with the late sweep vectors alone. ``BUILD=large`` runs the same tests on
 the large build. A test passes only when its log has a line starting with ``PASS``. Any error, a
 check that could not run, or the watchdog gives a line starting with ``FAIL`` and the reason.
 

@@ -138,7 +138,7 @@ settled.
    * - Entry
      - the first 32 symbols after the UW, transition detector
      - 2\ :sup:`6`
-     - none, or 2\ :sup:`1` without the load
+     - none
    * - Recover
      - symbols 32 to 95 after the UW, or 32 to 191 without the load, transition detector
      - 2\ :sup:`6`
@@ -339,20 +339,25 @@ We fixed it in three steps, each applied only where it is needed:
   symbol after ``data_seen`` (see Carrier). The UW then never moves the loop, and the UW
   correlation sees an NCO at a fixed frequency, so its residual angle is the phase error at the
   middle of the held span.
-* The load sets ``carrier.loaded``. A burst that reaches the UW without it runs the entry gear with
-  a frequency gain of 2\ :sup:`1` and the recover gear with 2\ :sup:`-1` up to symbol 191 after
-  the UW, instead of none and 2\ :sup:`-2` up to symbol 95.
-* Frame sync measures the frequency error from the UW of such a burst (the phase of the first
-  half against the whole UW) and adds it to ``carrier.freq``, and it adds the walk from the middle
-  of the UW to the header to the phase with the residual angle (frame sync page, UW frequency
-  estimate). The header then starts with the noise of that estimate instead of the walk, and the
-  entry gear's integrator takes out what is left of the frequency error.
+* Frame sync measures the frequency error from the UW of a burst without the load (the phase of
+  the first half against the whole UW) and adds it to ``carrier.freq``, and it adds the walk from
+  the middle of the UW to the header to the phase with the residual angle (frame sync page, UW
+  frequency estimate). The header then starts with the error of that estimate instead of the
+  walk.
+* The load sets ``carrier.loaded``. A burst that reaches the UW without it runs the recover gear
+  with a frequency gain of 2\ :sup:`-1` up to symbol 191 after the UW, instead of 2\ :sup:`-2`
+  up to symbol 95. The UW estimate is noisier than the preamble estimate and has a pattern bias
+  of up to 6.8e-4 cycle per symbol, and the longer recover gear keeps the transition detector,
+  which holds up to 90 degrees, until that error is small enough for the track gear.
 
-With a frequency gain of 2\ :sup:`1` the entry gear is a second-order loop with a damping of
-about 0.7 and a natural frequency of about 0.05 radian per symbol, so it removes most of an error
-of 0.0023 cycle per symbol within its 32 symbols. The longer recover gear keeps the transition
-detector, which holds up to 90 degrees, until the frequency error is small enough for the track
-gear. Bursts with the load keep the gains of the table above exactly.
+The entry gear has no integrator in either case. Before the UW estimate a burst without the load
+ran it with a frequency gain of 2\ :sup:`1`, to take out up to 0.0023 cycle per symbol within 32
+symbols. Once the UW estimate had taken that error out, the same gain only turned the transition
+detector's noise into frequency. In the late-detection run at 6 dB (``make unit-demod`` with
+``+late_detection``, channel 7, with the UW estimate and that gain) it moved a burst that left
+the preset with no frequency error to 1.0e-3 cycle per symbol by the end of the entry gear, and
+the mean phase error over data symbols 64 to 191 reached 15.9 degrees. Bursts with the load keep
+the gains of the table above exactly.
 
 The walk from the start of the hold to the end of the UW is the held frequency error times the
 held symbols. The largest we measured is 50.0 degrees, at 10 dB with detection 100 symbols into

@@ -435,7 +435,7 @@ and never leaves a burst with one out. The held-header case flushes a burst in `
 and returns its header result only after 4000 cycles per channel, well after the same channel's
 next burst would have posted its own header.
 
-Two groups of bursts check the UW estimates directly.
+Three groups of bursts check the UW estimates directly.
 
 * The timing sweep has 64 noise-free bursts with the UW end at every 1/64 symbol of one symbol,
   cycling through the four patterns and the four rotations. Both the reported TOA and the
@@ -446,6 +446,17 @@ Two groups of bursts check the UW estimates directly.
   first header symbol must be within 10 degrees, and a soft-decision Viterbi decoder in the
   testbench must return the sent header from the unit's soft symbols. At 40 degrees the
   neighbouring rotation toward the residual is also accepted in the report.
+* The drift bursts stand for late detections without the preamble estimate. The bench's
+  demodulator runs 0.001 to 0.0023 cycle per symbol off until frame sync moves
+  ``carrier.freq``, and the carrier meets the NCO at the middle of the UW. There are four
+  noise-free bursts, eight at 10 dB and four at 6 dB. After the UW the phase must be within 12
+  degrees and the frequency within 8e-4 cycle per symbol, the estimate's pattern bias, plus four
+  standard deviations of its noise at 10 and 6 dB. The header must decode, and the reported
+  frequency must meet the same limit. The bench has no carrier loop, so only the header signs of
+  these bursts are checked.
+
+All other bursts have ``carrier.loaded`` set, as from a demodulator that loaded the preamble
+estimate.
 
 The testbench also prints the carrier phase error at the first header symbol of every good
 burst. The results below are from ``make unit-fsync SEED=11`` (errors in 1/64 symbol, limits in
@@ -478,6 +489,12 @@ parentheses).
    * - Carrier phase RMS and worst, 30 and 40 degrees at the UW
      - 3.49, 8.25 degrees (10)
      - 2.76, 6.91 degrees (10)
+   * - Drift bursts, phase RMS and worst at the header
+     - 7.79, 21.65 degrees
+     - see below
+   * - Drift bursts, worst frequency error after the step, noise-free and noisy
+     - 4.6e-4, 1.47e-3 cycle per symbol
+     - see below
 
 The sweep's true instants fall on the TOA grid, so its reported errors are whole steps and 1.00
 means one step off. With the earlier 4-bit window and the parabola on M alone the same sweep

@@ -2,8 +2,8 @@
 // gears, on the known preamble symbols until the UW. Two preamble blocks and the loop's own
 // corrections give a frequency estimate, which is loaded with a matching phase early in the
 // hold. A late detection holds the loop from the first UW chip instead. After the UW a detector
-// that uses only the rail transitions pulls in large phase errors, with its own integrator when
-// the load was missed, before the plain one takes over.
+// that uses only the rail transitions pulls in large phase errors before the plain one takes
+// over, for longer and with a wider integrator when the load was missed.
 
 module sw_carrier_loop
   import sw_pkg::*;
@@ -230,8 +230,6 @@ module sw_carrier_loop
       unique case (gear[1])
         GearPull: freq_o <= add_saturate(freq_i, gain(norm_error, PullGearKi));
         GearSettle: freq_o <= add_saturate(freq_i, gain(norm_error, SettleGearKi));
-        GearEntry:
-        freq_o <= loaded_i ? freq_i : add_saturate(freq_i, gain(norm_error, LateEntryKi));
         GearRecover:
         freq_o <= add_saturate(freq_i, gain(norm_error, loaded_i ? RecoverGearKi : LateRecoverKi));
         GearTrack: freq_o <= add_saturate(freq_i, gain(norm_error, TrackGearKi));

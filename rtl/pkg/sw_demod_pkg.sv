@@ -78,8 +78,7 @@ package sw_demod_pkg;
   localparam int EntryGearKp = 6;
   localparam int RecoverGearKp = 6;
   localparam int RecoverGearKi = -2;
-  // Frequency gains after the UW for a burst that missed the preamble load
-  localparam int LateEntryKi = 1;
+  // Recover gear frequency gain for a burst that missed the preamble load
   localparam int LateRecoverKi = -1;
   localparam int TrackGearKp = 3;
   localparam int TrackGearKi = -3;

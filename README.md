@@ -40,7 +40,8 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   frequency, cubic Farrow timing recovery with an early-late gate on staggered rails, a CORDIC
   derotator with an OQPSK Costas loop, a data-aided frequency estimate over two blocks of the
   preamble loaded before the UW, lock detector and Es/N0 estimator. A burst whose window opens
-  late in its preamble (up to 119 symbols in) is demodulated with the loop held over the UW.
+  late in its preamble (up to 119 symbols in) is demodulated with the loop held over the UW, and
+  frame sync measures its frequency from the two halves of the UW.
 - Unique-word correlation at four timing phases and all four carrier rotations, the residual
   carrier angle of the correlation applied with the rotation, time of arrival to 1/64 symbol,
   header with CRC-8.
