@@ -627,7 +627,9 @@ The late-detection run is started with::
 and passes. The testbench prints the phase and frequency error after the frame sync preset and
 at the ends of the entry and recover gears. The channels with detection at 0 and 30 symbols get
 the load (block B of the latter ends with 7 UW symbols and still passes the clean test) and keep
-their frequency through the entry gear as before.
+their frequency through the entry gear as before. On the others the stand-in's UW estimate takes
+the frequency error out exactly, because it works from the true carrier, so the table shows the
+loop's own behaviour after an ideal step.
 
 .. list-table::
    :header-rows: 1
@@ -644,38 +646,38 @@ their frequency through the entry gear as before.
      - 60
      - 1.44e-3
      - 31.6 degrees
-     - 17.5 degrees, 1.44e-3
-     - 8.3 degrees, -1.4e-4
-     - -0.4 degrees, -2.9e-4
+     - 0.7 degrees, 0
+     - -2.6 degrees, 0
+     - -2.5 degrees, -3.9e-5
      - not checked (UW after symbol 97)
    * - 5
      - 60
      - -4.45e-4
      - -9.1 degrees
-     - -5.3 degrees, -4.5e-4
-     - -6.2 degrees, 0
-     - 5.7 degrees, 1.1e-4
+     - -0.1 degrees, 0
+     - -0.8 degrees, 0
+     - 4.6 degrees, 3.0e-5
      - not checked (UW after symbol 97)
    * - 6
      - 100
      - 2.07e-3
      - 43.2 degrees
-     - 25.3 degrees, 2.07e-3
-     - 30.8 degrees, 9.0e-4
-     - 1.2 degrees, -7.9e-5
-     - 9.9 degrees
+     - 1.1 degrees, 0
+     - 6.9 degrees, 0
+     - -7.5 degrees, -2.6e-4
+     - 5.5 degrees
    * - 7
      - 100
      - -1.98e-3
      - -41.4 degrees
-     - -23.9 degrees, -1.98e-3
-     - -16.2 degrees, -8.3e-4
-     - -17.5 degrees, -5.1e-4
-     - 8.2 degrees
+     - -0.7 degrees, 0
+     - -9.6 degrees, 0
+     - -8.7 degrees, 4.1e-5
+     - 4.6 degrees
 
-The large build passes the same run with ``BUILD=large``, its 24 random channels included.
-Channels 6 and 7 pass the phase check with little margin. Both carry about 0.002 cycle per symbol
-into the header, which is close to the largest error this path has to take out at 6 dB.
+Before the UW estimate, channels 6 and 7 started the header 25.3 and -23.9 degrees off with their
+whole frequency error and passed the phase check with little margin (9.9 and 8.2 degrees). The
+large build has not been rerun with ``+late_detection`` since the UW estimate went in.
 
 A fourth set, run with ``+late_sweep``, covers the detection points of the Tracking section of
 the Interface page. It has 64 bursts at 0.125 of the symbol rate, noise-free and at 10 dB, with
@@ -687,12 +689,13 @@ of the range. It is started with::
   make unit-demod BUILD=small SEED=11 \
     SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +late_sweep"
 
-Every burst passes. The noise-free bursts make one decision error in all. At 10 dB the bursts
-make up to 14 errors (the reference receiver makes 5 on that burst), and the closest to its limit
-makes 12 against 13. The largest mean
-phase error over data symbols 64 to 191 is 3.2 degrees noise-free and 7.1 degrees at 10 dB. The
-frequency error at the UW reaches 0.0024 cycle per symbol, and the phase walk from the hold to the
-end of the UW reaches 50.0 degrees.
+Every burst passes. The noise-free bursts make no decision error. At 10 dB the bursts make up to
+14 errors, which is also the closest to its limit (16, the reference receiver makes 5 on that
+burst). The largest mean phase error over data symbols 64 to 191 is 6.0 degrees. The frequency
+error at the UW reaches 0.0024 cycle per symbol, and the phase walk from the hold to the end of
+the UW reaches 50.0 degrees. After the preset the phase is within 10.2 degrees and the frequency
+within 1.5e-3 cycle per symbol. The largest errors are at 115 and 119 symbols, where the loop
+still moves on the first UW chips and the UW estimate takes out only part of that ramp.
 
 The large build draws its 64 bursts differently, and there one burst fails, which is a known
 issue. At 10 dB with detection 119 symbols into the preamble it makes 28 decision errors against a

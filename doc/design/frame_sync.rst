@@ -491,10 +491,16 @@ parentheses).
      - 2.76, 6.91 degrees (10)
    * - Drift bursts, phase RMS and worst at the header
      - 7.79, 21.65 degrees
-     - see below
+     - not run
    * - Drift bursts, worst frequency error after the step, noise-free and noisy
      - 4.6e-4, 1.47e-3 cycle per symbol
-     - see below
+     - not run
+
+The large-build column was measured before the UW frequency estimate and the drift bursts went
+in. The bursts it shares with the small build keep ``carrier.loaded`` set, so frame sync treats
+them exactly as before. The noise-free drift bursts reach the header 0 to 6.7 degrees off with
+at most 4.6e-4 cycle per symbol left, within the pattern bias described under UW frequency
+estimate.
 
 The sweep's true instants fall on the TOA grid, so its reported errors are whole steps and 1.00
 means one step off. With the earlier 4-bit window and the parabola on M alone the same sweep

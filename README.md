@@ -128,10 +128,13 @@ Layout (`make pnr`) has not been run.
   so its TOA differs by 1/64 symbol and its frequency by 2 to 3 Hz. The specification allows this.
   The identity target concerns other channels' load and backpressure, which `identity` checks.
 - A burst detected late enough to miss the preamble frequency estimate (more than 24 symbols into
-  the preamble) starts its header with up to about 30 degrees of phase error, which the loop then
-  pulls in. Clean, 10 dB and 6 dB bursts decode (`late_window`), but a design review's model loses
-  about 12 % of such headers at 4 dB against 0.4 % without the error. No test runs 4 dB late. An
-  estimate of the frequency from the two halves of the UW would remove most of it.
+  the preamble) gets its frequency from the two halves of the UW instead, applied with the residual
+  angle, so its header no longer starts with the walk across the UW (up to about 30 degrees). The
+  UW estimate is taken at the candidate's timing phase, up to an eighth of a symbol from the true
+  instant, and the UW pattern's cross-rail terms then bias it by up to about 8 degrees of phase and
+  6.8e-4 cycle per symbol (Frame sync, UW frequency estimate). Interpolating it to the parabola's
+  fine offset would remove that. The top-level comparison of late and on-time headers at 4 dB
+  against the floating-point receiver has not been run on this revision.
 - With detection 105 to 119 symbols into the preamble the first UW chips still update the carrier
   loop on the preamble symbols. In the large build's demodulator late sweep (`make unit-demod
   BUILD=large` with `+late_sweep`) one 10 dB burst at 119 symbols makes 28 decision errors against
