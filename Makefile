@@ -99,8 +99,9 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	grep -q "^PASS" $(OUT)/unit/$*/sim.log
 
 # Demodulator late sweep in both builds. This build's run reuses the unit test's binary and
-# vectors. The other build gets its own binary, without coverage because no report reads it, and
-# the late sweep vectors alone.
+# vectors. The other build gets its own binary and the late sweep vectors alone. That binary is
+# built without coverage, which no report reads, and without C++ optimization, because the large
+# bench's generated files then compile several times faster and the sweep still runs in a minute.
 OTHER_BUILD := $(if $(filter small,$(BUILD)),large,small)
 LATE_DIR := $(OUT)/unit/demod_late
 LATE_BINARY ?= obj/tb_demod
@@ -116,8 +117,8 @@ late-sweep-build:
 	mkdir -p $(LATE_DIR)
 	$(PYTHON) dv/unit/demod/gen.py --out $(LATE_DIR) --seed $(SEED) --channels $(CHANNELS) \
 	  --depth $(DEPTH) --late-sweep-only
-	verilator $(VERILATOR_BASE_FLAGS) -Mdir $(LATE_DIR)/obj -f $(RTL_F) -f $(CHK_F) -f dv/unit/demod/tb.f \
-	  --top-module tb_demod -o tb_demod
+	verilator $(VERILATOR_BASE_FLAGS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  -Mdir $(LATE_DIR)/obj -f $(RTL_F) -f $(CHK_F) -f dv/unit/demod/tb.f --top-module tb_demod -o tb_demod
 
 late-sweep-run:
 	mkdir -p $(LATE_DIR)

@@ -209,9 +209,11 @@ For such a burst the frequency error is also measured from the UW, as the phase 
 between its first half and the whole UW, and both the carrier frequency and the phase at the
 first header symbol are corrected by it. The header then starts with the error of that estimate
 only, about 7.6 degrees RMS from noise at 4 dB and 0.125 of the symbol rate and up to about 8
-degrees from the UW pattern itself. The reported ``dfreq`` includes
-the correction. The loop then follows the first 192 symbols after the UW with wider gains. A
-burst with the preamble estimate gets the residual angle alone.
+degrees from the UW pattern itself. With D from 105 to 119 symbols the phase turned on the first
+UW chips also enters the estimate, and the frequency can then be up to about 0.002 cycle per
+symbol off after it. The reported ``dfreq`` includes the correction. The loop then follows the
+first 192 symbols after the UW with a wider frequency gain. A burst with the preamble estimate
+gets the residual angle alone.
 
 The UW must end within 400 symbols of D. Otherwise the burst is counted in ``CH_UW_MISS``, gives
 no report, and the channel returns to search with detection held off as above.

@@ -697,15 +697,19 @@ the UW reaches 50.0 degrees. After the preset the phase is within 10.2 degrees a
 within 1.5e-3 cycle per symbol. The largest errors are at 115 and 119 symbols, where the loop
 still moves on the first UW chips and the UW estimate takes out only part of that ramp.
 
-The large build draws its 64 bursts differently, and there one burst fails, which is a known
-issue. At 10 dB with detection 119 symbols into the preamble it makes 28 decision errors against a
-limit of 16 (the reference receiver makes 5), without losing lock. The other 63 pass, with at
-most 2 errors noise-free and a phase walk of up to 48.7 degrees. At that detection point the UW
-starts on the second tracked symbol, so its first 15 chips pass through the phase gear, which
-still uses the preamble symbols and moves the phase at random before the data score starts at
-symbol 16. The mean phase over the UW is then no longer the phase at its middle, and this burst
-starts the header 38 degrees off with 0.0023 cycle per symbol and is still 39 degrees off after
-the entry gear. The large build's sweep is started like the small one, with ``BUILD=large``.
+The large build draws its 64 bursts differently, and every burst passes there too, with no error
+noise-free and at most 11 at 10 dB, the closest 8 against a limit of 11. The largest mean phase
+error over data symbols 64 to 191 is 7.8 degrees, the phase walk reaches 48.7 degrees, and after
+the preset the phase is within 9.2 degrees and the frequency within 1.75e-3 cycle per symbol.
+Before the UW estimate one 10 dB burst with detection 119 symbols into the preamble failed here
+with 28 decision errors against its limit of 16. At that detection point the UW starts on the
+second tracked symbol, so its first 15 chips pass through the phase gear, which still uses the
+preamble symbols and moves the phase at random before the data score starts at symbol 16. That
+burst used to start the header 38 degrees off with 0.0023 cycle per symbol. It now starts it
+-9.2 degrees off with -1.75e-3 cycle per symbol, because the phase ramp on the first UW chips
+biases the estimate, and it makes 9 errors (the reference receiver makes 5). The large build's
+sweep is started like the small one, with ``BUILD=large``. ``make test`` runs both sweeps
+(``make late-sweep``).
 
 ``make unit-demod BUILD=small SEED=11`` passes, as does the large build. At 4 dB the error count
 sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. In

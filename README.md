@@ -136,9 +136,10 @@ Layout (`make pnr`) has not been run.
   fine offset would remove that. The top-level comparison of late and on-time headers at 4 dB
   against the floating-point receiver has not been run on this revision.
 - With detection 105 to 119 symbols into the preamble the first UW chips still update the carrier
-  loop on the preamble symbols. In the large build's demodulator late sweep (`make unit-demod
-  BUILD=large` with `+late_sweep`) one 10 dB burst at 119 symbols makes 28 decision errors against
-  the bench's limit of 16 (the reference receiver makes 5), so that run fails.
+  loop on the preamble symbols. The UW frequency estimate takes out most of that phase ramp, and
+  the demodulator's late sweep passes in both builds (`make late-sweep`), but such a burst can
+  still leave the UW with up to 1.75e-3 cycle per symbol of frequency error, which the recover
+  gear then takes out.
 - The Es/N0 estimate misses its tolerance in two places. At the edge of the acquisition range above
   about 12 dB, 5 of 32 bursts at 16 dB and 17 of 32 at 20 dB read more than 1.5 dB off, and 3 of 32
   at 24 dB read below 18 dB (demodulator unit test, `+esn0_sweep`). The cross-rail ISI that the
