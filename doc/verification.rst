@@ -420,6 +420,42 @@ The ``hdr_fail`` and UW-miss cases at 6 dB have a test of their own because the 
 gives no guarantee for them there, so a failure at 6 dB does not hide the noise-free and 10 dB
 results of the other tests.
 
+The four tests were run with ``make run-top-<name> BUILD=small SEED=11``, and ``per.py counts``
+on each folder. Only ``holdoff_truncated`` passes and is in ``top_tests.txt``. The other three are
+known issues, and the floating-point receiver, which follows the same rule, loses nearly the same
+good bursts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Good bursts without a report
+     - Floating-point receiver
+     - Simulation CPU time
+   * - ``holdoff_truncated``
+     - 0 of 32, every pair passes
+     - 0 of 32
+     - 135 s
+   * - ``holdoff_hdr_fail``
+     - 12 of 32, on the noise-free channels and at 10 dB with 2N + 1, none at 3N
+     - the same 12
+     - 127 s
+   * - ``holdoff_uw_miss``
+     - 13 of 32, as above plus one 20 dB pair at 3N at the edge of the range
+     - 12, all among the block's 13
+     - 128 s
+   * - ``holdoff_6db``
+     - 4 of 32, with 18 detections inside failed bursts
+     - the same 4
+     - 131 s
+
+After ``hdr_fail`` and a UW miss the hold-off ends only when S falls below half the threshold. On
+a noise-free channel that means S below 1, and the tail of the failed burst keeps it above that
+through the 8-symbol guard, so the next preamble holds it up and the good burst is lost. At 2N + 1
+half the threshold is N, which the noise alone straddles, so the end often comes too late as well.
+A lost good burst also shifts the strict scoreboard's matching for the rest of its channel, which
+is why the logs flag more pairs than there are lost bursts.
+
 Three tests are too long for CI and run by name (``make top-<name>``).
 
 .. list-table::
