@@ -442,7 +442,7 @@ good bursts.
      - 127 s
    * - ``holdoff_uw_miss``
      - 13 of 32, as above plus one 20 dB pair at 3N at the edge of the range
-     - 12, all among the block's 13
+     - 12 of the block's 13, one noise-free burst at threshold 1 decoded
      - 128 s
    * - ``holdoff_6db``
      - 4 of 32, with 18 detections inside failed bursts
