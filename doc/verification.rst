@@ -318,16 +318,22 @@ counted once and a correct report for the good burst. The test also recomputes S
 burst's own samples, at every sample so that all four group alignments are covered, and logs its
 lowest value and how often it falls below half the threshold.
 
-``holdoff_payload`` is a known issue too. With the hold-off ending at half the threshold, the
-overflow run at 10 dB of ``make top-holdoff_payload BUILD=small SEED=11`` (channel 5, amplitude 245,
-threshold 60,215) re-detects inside the abandoned burst from sample 5,734 on, with 13 failed peak
-tests. S of the samples sent falls to 19,616 LSB\ :sup:`2`, below half the threshold (30,107) at 16
-sample ends from sample 5,561 on, so the block follows the rule there. On an alternating stretch
-the signal is one tone at half the symbol rate, and the noise on that tone is hardly averaged over
-the four groups of S. At 10 dB this spreads S enough for the margin of P/4 + N/2 to be crossed a
-few times in a long payload. The other runs passed, but in the 10 dB header run at 303 LSB the
-lowest S (58,234) came within 5 % of half the threshold (55,425). ``make top-holdoff_payload
-BUILD=large SEED=11`` gives the same detections and figures.
+``holdoff_payload`` is a known issue too. Before the known-length hold-off, the overflow run at
+10 dB of ``make top-holdoff_payload BUILD=small SEED=11`` (channel 5, amplitude 245, threshold
+60,215) re-detected inside the abandoned burst from sample 5,734 on, with 13 failed peak tests,
+because S of the samples sent falls to 19,616 LSB\ :sup:`2`, below half the threshold (30,107),
+at 16 sample ends from sample 5,561 on. On an alternating stretch the signal is one tone at half
+the symbol rate, and the noise on that tone is hardly averaged over the four groups of S.
+
+An overflow past the header now holds detection off to the burst's known last sample, but both
+overflow runs of ``make run-top-holdoff_payload BUILD=small SEED=11`` on this revision still
+detect inside the abandoned burst. The noise-free run (channel 3, amplitude 448, threshold
+159,201, drops from about sample 5,350, last sample of the burst 12,670) detects 10 times from
+sample 7,608 on with 9 failed peak tests, although S never falls below half the threshold there.
+The 10 dB run (channel 5, drops from about sample 5,127, last sample 13,023) detects 10 times from
+sample 8,268 on, also with 9 failed peak tests. Both good bursts still get correct reports, and the
+four ``hdr_fail`` runs and the run below 2N pass as before. In the 10 dB header run at 303 LSB the
+lowest S (58,234) came within 5 % of half the threshold (55,425).
 
 Two tests cover the edge of the acquisition range (``ACQ_RANGE`` at 12.5 %, carrier offset at
 +0.125 or -0.125 of the symbol rate on every burst). Both are in the known-issues list.
@@ -362,7 +368,9 @@ is then detected again 3 to 6 times, 544 samples apart, with a failed peak test 
 (``CH_PEAK_FAIL`` 3 to 5). The last of these detections on channels 3, 4 and 6 falls up to 251
 samples before the good burst's preamble, whose acquisition still covers the preamble, so all
 32 good bursts decode with every byte right and every burst gets its one report. No burst is lost
-at this seed. The simulation takes 188 s.
+at this seed. The simulation takes 188 s. The same run on the revision with the known-length
+hold-off, which keeps the energy rule after ``hdr_fail``, gives the same picture on the same
+channels.
 
 ``make top-late_esn0 BUILD=small SEED=11`` fails. At 10 and 14 dB every burst reads within the limit
 (means 9.83 and 13.83 dB), but at 20 dB two of the 16 bursts read 17.75 and 18.25 dB, below the
