@@ -171,8 +171,9 @@
   endfunction
 
   // The detector's short sum recomputed from the burst's own samples, at every sample from start to
-  // the burst's last sample, so all four group alignments are covered. A dip below half the
-  // threshold means the rule itself lets the hold-off end inside the burst.
+  // the burst's last sample, so all four group alignments are covered. After hdr_fail a dip below
+  // half the threshold lets the hold-off end inside the burst, while an overflow past the header
+  // holds it to the burst's last sample whatever S does.
   function void scan_short_sum(tb_burst b, longint start, int unsigned threshold, string what);
     bit [31:0] words[$];
     longint power[$];
