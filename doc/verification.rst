@@ -389,9 +389,9 @@ of the six offsets and payloads, where g counts the channels before it at the sa
 every Es/N0 of a test each offset meets both payloads.
 
 ``CH_THRESHOLD`` is 0 or 1 on the noise-free channels, the lowest values the register takes,
-which act as 2. On the noisy channels it is 2N + 1 or 3N, with N the noise power. On the channels marked 20 dB, every second
-failed burst has ten times the good burst's amplitude at the same noise power, and the good
-bursts there are at 100 to 112 LSB.
+which act as 2. On the noisy channels it is 2N + 1 or 3N, with N the noise power. On the channels
+marked 20 dB, every second failed burst has ten times the good burst's amplitude at the same noise
+power, and the good bursts there are at 100 to 112 LSB.
 
 .. list-table::
    :header-rows: 1
