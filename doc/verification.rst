@@ -561,7 +561,9 @@ restarts its search after each one as the Interface page says (Detection, and Ho
 failed burst). After a truncation past the header it restarts at the projected last sample L + 1.
 After ``hdr_fail``, a UW miss or a truncation before the header it holds detection off until S
 falls below half the threshold, with a threshold of 0 or 1 taken as 2. ``per.py`` then takes the
-first report within four symbols of the dumped burst's true TOA.
+first report within four symbols of the dumped burst's true TOA. With this receiver ``make
+model-compare BUILD=small SEED=11`` passes for ``per_short``, ``sweep`` and ``late_window`` on the
+revision with the known-length hold-off, none of their noisy bursts failing on either side.
 
 ``late_window`` dumps each burst's window and the sample where the channel's search began, so
 the model detects inside the same window with the same groups of four. The hold-off tests of
