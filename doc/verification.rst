@@ -324,16 +324,22 @@ counted once and a correct report for the good burst. The test also recomputes S
 burst's own samples, at every sample so that all four group alignments are covered, and logs its
 lowest value and how often it falls below half the threshold.
 
-``holdoff_payload`` is a known issue too. With the hold-off ending at half the threshold, the
-overflow run at 10 dB of ``make top-holdoff_payload BUILD=small SEED=11`` (channel 5, amplitude 245,
-threshold 60,215) re-detects inside the abandoned burst from sample 5,734 on, with 13 failed peak
-tests. S of the samples sent falls to 19,616 LSB\ :sup:`2`, below half the threshold (30,107) at 16
-sample ends from sample 5,561 on, so the block follows the rule there. On an alternating stretch
-the signal is one tone at half the symbol rate, and the noise on that tone is hardly averaged over
-the four groups of S. At 10 dB this spreads S enough for the margin of P/4 + N/2 to be crossed a
-few times in a long payload. The other runs passed, but in the 10 dB header run at 303 LSB the
-lowest S (58,234) came within 5 % of half the threshold (55,425). ``make top-holdoff_payload
-BUILD=large SEED=11`` gives the same detections and figures.
+``holdoff_payload`` is a known issue too. Before the known-length hold-off, the overflow run at
+10 dB of ``make top-holdoff_payload BUILD=small SEED=11`` (channel 5, amplitude 245, threshold
+60,215) re-detected inside the abandoned burst from sample 5,734 on, with 13 failed peak tests,
+because S of the samples sent falls to 19,616 LSB\ :sup:`2`, below half the threshold (30,107),
+at 16 sample ends from sample 5,561 on. On an alternating stretch the signal is one tone at half
+the symbol rate, and the noise on that tone is hardly averaged over the four groups of S.
+
+An overflow past the header now holds detection off to the burst's known last sample, but both
+overflow runs of ``make run-top-holdoff_payload BUILD=small SEED=11`` on this revision still
+detect inside the abandoned burst. The noise-free run (channel 3, amplitude 448, threshold
+159,201, drops from about sample 5,350, last sample of the burst 12,670) detects 10 times from
+sample 7,608 on with 9 failed peak tests, although S never falls below half the threshold there.
+The 10 dB run (channel 5, drops from about sample 5,127, last sample 13,023) detects 10 times from
+sample 8,268 on, also with 9 failed peak tests. Both good bursts still get correct reports, and the
+four ``hdr_fail`` runs and the run below 2N pass as before. In the 10 dB header run at 303 LSB the
+lowest S (58,234) came within 5 % of half the threshold (55,425).
 
 Two tests cover the edge of the acquisition range (``ACQ_RANGE`` at 12.5 %, carrier offset at
 +0.125 or -0.125 of the symbol rate on every burst). Both are in the known-issues list.
@@ -368,7 +374,9 @@ is then detected again 3 to 6 times, 544 samples apart, with a failed peak test 
 (``CH_PEAK_FAIL`` 3 to 5). The last of these detections on channels 3, 4 and 6 falls up to 251
 samples before the good burst's preamble, whose acquisition still covers the preamble, so all
 32 good bursts decode with every byte right and every burst gets its one report. No burst is lost
-at this seed. The simulation takes 188 s.
+at this seed. The simulation takes 188 s. The same run on the revision with the known-length
+hold-off, which keeps the energy rule after ``hdr_fail``, gives the same picture on the same
+channels.
 
 ``make top-late_esn0 BUILD=small SEED=11`` fails. At 10 and 14 dB every burst reads within the limit
 (means 9.83 and 13.83 dB), but at 20 dB two of the 16 bursts read 17.75 and 18.25 dB, below the
@@ -387,9 +395,9 @@ of the six offsets and payloads, where g counts the channels before it at the sa
 every Es/N0 of a test each offset meets both payloads.
 
 ``CH_THRESHOLD`` is 0 or 1 on the noise-free channels, the lowest values the register takes,
-which act as 2. On the noisy channels it is 2N + 1 or 3N, with N the noise power. On the channels marked 20 dB, every second
-failed burst has ten times the good burst's amplitude at the same noise power, and the good
-bursts there are at 100 to 112 LSB.
+which act as 2. On the noisy channels it is 2N + 1 or 3N, with N the noise power. On the channels
+marked 20 dB, every second failed burst has ten times the good burst's amplitude at the same noise
+power, and the good bursts there are at 100 to 112 LSB.
 
 .. list-table::
    :header-rows: 1
@@ -425,6 +433,42 @@ The log has one ``HOLDOFF`` line per pair with its stimulus, outcome and detecti
 The ``hdr_fail`` and UW-miss cases at 6 dB have a test of their own because the Interface page
 gives no guarantee for them there, so a failure at 6 dB does not hide the noise-free and 10 dB
 results of the other tests.
+
+The four tests were run with ``make run-top-<name> BUILD=small SEED=11``, and ``per.py counts``
+on each folder. Only ``holdoff_truncated`` passes and is in ``top_tests.txt``. The other three are
+known issues, and the floating-point receiver, which follows the same rule, loses nearly the same
+good bursts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Good bursts without a report
+     - Floating-point receiver
+     - Simulation CPU time
+   * - ``holdoff_truncated``
+     - 0 of 32, every pair passes
+     - 0 of 32
+     - 135 s
+   * - ``holdoff_hdr_fail``
+     - 12 of 32, on the noise-free channels and at 10 dB with 2N + 1, none at 3N
+     - the same 12
+     - 127 s
+   * - ``holdoff_uw_miss``
+     - 13 of 32, as above plus one 20 dB pair at 3N at the edge of the range
+     - 12 of the block's 13, one noise-free burst at threshold 1 decoded
+     - 128 s
+   * - ``holdoff_6db``
+     - 4 of 32, with 18 detections inside failed bursts
+     - the same 4
+     - 131 s
+
+After ``hdr_fail`` and a UW miss the hold-off ends only when S falls below half the threshold. On
+a noise-free channel that means S below 1, and the tail of the failed burst keeps it above that
+through the 8-symbol guard, so the next preamble holds it up and the good burst is lost. At 2N + 1
+half the threshold is N, which the noise alone straddles, so the end often comes too late as well.
+A lost good burst also shifts the strict scoreboard's matching for the rest of its channel, which
+is why the logs flag more pairs than there are lost bursts.
 
 Three tests are too long for CI and run by name (``make top-<name>``).
 
@@ -535,7 +579,9 @@ restarts its search after each one as the Interface page says (Detection, and Ho
 failed burst). After a truncation past the header it restarts at the projected last sample L + 1.
 After ``hdr_fail``, a UW miss or a truncation before the header it holds detection off until S
 falls below half the threshold, with a threshold of 0 or 1 taken as 2. ``per.py`` then takes the
-first report within four symbols of the dumped burst's true TOA.
+first report within four symbols of the dumped burst's true TOA. With this receiver ``make
+model-compare BUILD=small SEED=11`` passes for ``per_short``, ``sweep`` and ``late_window`` on the
+revision with the known-length hold-off, none of their noisy bursts failing on either side.
 
 ``late_window`` dumps each burst's window and the sample where the channel's search began, so
 the model detects inside the same window with the same groups of four. The hold-off tests of
