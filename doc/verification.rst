@@ -22,7 +22,7 @@ in ``dv/tests/top_tests.txt`` and finally the RS cross-check. ``BUILD=large`` ru
 the large build. The unit benches build and run one after another beside the top-level build and
 tests, which run ``JOBS`` at a time. The tests of ``dv/tests/first_tests.txt`` start first, longest
 first, so that a long test does not start last and run alone at the end. The order comes from the
-CPU time that the last lines of each test's ``sim.log`` report, from 212 s for ``holdoff_payload``
+CPU time that the last lines of each test's ``sim.log`` report, from about 200 s for ``holdoff_payload``
 down to about 50 s, and a new test that takes longer than about a minute should be added there. A test passes only when its log has a line starting with ``PASS``. Any error, a
 check that could not run, or the watchdog gives a line starting with ``FAIL`` and the reason.
 
