@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 the requirements and the plan. They worked concrete cases through it and reported faults they could
 show. A second reading later added the cases from 10 on, and a review of the changes to the
 carrier recovery, frame sync and memories added those from 16 on. A review of the hold-off rule,
-the window hand-over and the late-detection hold added those from 21 on. Each row gives the failing case, its
+the window hand-over and the late-detection hold added those from 21 on, and a review of the
+hold-off to a known last sample and of a rule that follows failed bursts added those from 29 on.
+Each row gives the failing case, its
 severity, the fix that the specification and RTL now carry, and the test or run that covers it.
 Where that test is not yet in the suite, the row says so.
 
@@ -60,8 +62,9 @@ Where that test is not yet in the suite, the row says so.
      - After a failure in mid-burst the channel detects inside the failed burst and loses the
        next burst's preamble.
      - Medium
-     - After ``hdr_fail``, truncation or a UW miss, detection is held off until the short energy
-       average falls below the threshold.
+     - After ``hdr_fail``, truncation or a UW miss, detection is held off. A burst truncated in its
+       payload is held off to its projected last sample, every other failure until the short
+       energy average falls below half the threshold.
      - ``hdr_fail`` and ``truncated`` (carrier dropped in the payload), each followed at minimum
        guard by a good burst. Both pass. ``recover_alone`` also holds each good burst's report to
        its report after silence. It fails as a listed known issue: the decoded fields agree, but
@@ -226,8 +229,10 @@ Where that test is not yet in the suite, the row says so.
        then fails peak tests inside the burst, and a burst at minimum guard can be lost as a UW
        miss (14 of 120 at 10 dB in the review's model). At 4 dB noise dips do the same.
      - High
-     - None in this revision. The Interface page states the limit. The proposed fix holds off
-       until the burst's known last sample where the header was decoded.
+     - Partly. A burst truncated in its payload, by carrier loss or dropped samples, is held off to
+       its projected last sample. After ``hdr_fail`` and a UW miss the length is unknown, the
+       energy rule stays, and the Interface page states its limit (rows 29 and 30 give why a
+       rule that follows the burst is not built).
      - ``holdoff_payload`` and ``holdoff_edge``, both listed known issues. At seed 11 the
        hold-off ends inside 1 of 7 abandoned bursts at 10 dB near the centre of the band and 4 of
        16 at the edge, with failed peak tests inside them. No following burst is lost at that
@@ -238,12 +243,13 @@ Where that test is not yet in the suite, the row says so.
        guard and the next burst is lost.
      - Medium
      - The Interface page gives the threshold guidance (near 3N where this can happen) and its
-       cost at 4 dB.
+       cost at 4 dB. It concerns the energy rule only, so a truncation in the payload is exempt.
      - The review's model only. No test.
    * - 23
      - With ``CH_THRESHOLD`` of 0 or 1, half of it is 0 and the hold-off never ends.
      - Low
-     - The Interface page requires a threshold of at least 2.
+     - The register block gives the datapath a threshold of at least 2. A written 0 or 1 acts as 2
+       and reads back as written.
      - No test.
    * - 24
      - The acquisition page cleared the seen flag only when the active set empties or a command
@@ -285,3 +291,31 @@ Where that test is not yet in the suite, the row says so.
      - Low
      - The RTL adds it on every symbol, which the page now states.
      - The demodulator unit test's frequency check at the hold.
+   * - 29
+     - Following an ``hdr_fail`` or UW-miss burst in track mode, with its symbols discarded, until a
+       four-symbol average of its decision-rail level falls below half its amplitude. At 6 dB and
+       below the noise alone holds that level up through an 8-symbol guard, and the next
+       preamble then keeps it up, so the next burst is followed as part of the failed one and
+       lost (17 % at 6 dB and 50 % at 4 dB in the review's model, where the energy rule lost
+       none).
+     - High
+     - Not built. ``hdr_fail`` and a UW miss keep the energy rule. A detector of the next
+       preamble's unmodulated carrier on the followed symbols would be needed.
+     - The review's model only.
+   * - 30
+     - At 0.125 of the symbol rate the decision-rail level of that rule depends on the data. Both
+       rails alternating with equal bits leave 0.31 of the amplitude noise-free, and random data
+       at 10 dB ended the rule inside 17 to 23 of 300 payloads in the review's model.
+     - High
+     - Not built, as row 29.
+     - The review's model only.
+   * - 31
+     - A hold-off that ends inside an abandoned payload starts a chain of failed peak tests 136
+       symbols apart. A link 81 to 92 symbols before the next preamble passes the peak test on
+       the second part of its FFT window, and the next burst's UW then ends 401 to 412 symbols
+       after the detection, beyond the limit of 400, so the good burst is a UW miss.
+     - Medium
+     - The UW limit is 432 symbols of the detection point. A link further ahead fails the peak
+       test and the next one lands inside the preamble, so every link fails or decodes the burst.
+     - ``make unit-fsync`` checks the miss at the new limit. No top-level test places a link
+       there yet.

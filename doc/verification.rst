@@ -298,11 +298,9 @@ from the known-issues list, because the reports differ by 1/64 symbol in TOA and
 frequency at seed 11.
 
 ``drop_holdoff`` repeats the first run of ``drop_toa`` and requires that nothing is detected
-between the first drop and the end of the overflowing burst, since detection is held off after a
-drop. A stretch of payload in which both rails alternate carries half the preamble's power, which
-the test's threshold sits at, so the test failed while the hold-off ended at the threshold (three
-detections in the rest of that burst at seed 11). It passes with the hold-off ending at half the
-threshold (Interface, Detection).
+between the first drop and the end of the overflowing burst. The drop comes in the payload, so
+the burst is truncated with its header and detection is held off to its projected last sample
+(Interface, Hold-off after a failed burst). ``make top-drop_holdoff BUILD=small SEED=11`` passes.
 
 ``holdoff_payload`` follows a failed burst through to its end. The burst is at rate 1/2 with about
 2,200 payload symbols, and its data bytes are 0xAA in runs of 48 positions per codeword. At rate
@@ -318,16 +316,12 @@ counted once and a correct report for the good burst. The test also recomputes S
 burst's own samples, at every sample so that all four group alignments are covered, and logs its
 lowest value and how often it falls below half the threshold.
 
-``holdoff_payload`` is a known issue too. With the hold-off ending at half the threshold, the
-overflow run at 10 dB of ``make top-holdoff_payload BUILD=small SEED=11`` (channel 5, amplitude 245,
-threshold 60,215) re-detects inside the abandoned burst from sample 5,734 on, with 13 failed peak
-tests. S of the samples sent falls to 19,616 LSB\ :sup:`2`, below half the threshold (30,107) at 16
-sample ends from sample 5,561 on, so the block follows the rule there. On an alternating stretch
-the signal is one tone at half the symbol rate, and the noise on that tone is hardly averaged over
-the four groups of S. At 10 dB this spreads S enough for the margin of P/4 + N/2 to be crossed a
-few times in a long payload. The other runs passed, but in the 10 dB header run at 303 LSB the
-lowest S (58,234) came within 5 % of half the threshold (55,425). ``make top-holdoff_payload
-BUILD=large SEED=11`` gives the same detections and figures.
+``make top-holdoff_payload BUILD=small SEED=11`` passes. In the overflow run at 10 dB (channel 5,
+amplitude 245, threshold 60,215) S of the samples sent falls to 19,616 LSB\ :sup:`2`, below half the
+threshold (30,107) at 16 sample ends from sample 5,561 on, but that run's burst is truncated in its
+payload and held off to its last sample, so nothing is detected there. The ``hdr_fail`` runs still
+end on S. In the 10 dB run at 303 LSB the lowest S of the failed burst (58,234) came within 5 % of
+half the threshold (55,425), so that run passes with little margin. The simulation takes 774 s.
 
 Two tests cover the edge of the acquisition range (``ACQ_RANGE`` at 12.5 %, carrier offset at
 +0.125 or -0.125 of the symbol rate on every burst). Both are in the known-issues list.
