@@ -294,8 +294,9 @@ and ``false_detect`` only the decoded fields.
 ``recover_alone`` sends a ``hdr_fail`` burst and a burst whose carrier drops 400 symbols into the
 payload, each followed at minimum guard by a good burst, then the same good bursts with silence in
 place of the failed ones, and holds the whole report to the silent run. It runs in ``make test``
-from the known-issues list, because the reports differ by 1/64 symbol in TOA and by 1 to 2 Hz in
-frequency at seed 11.
+from the known-issues list, because the burst after the ``hdr_fail`` burst reports 3 Hz off its
+silent run at seed 11. The burst after the carrier drop matches its silent run, because the
+truncated burst is held off to its last sample.
 
 ``drop_holdoff`` repeats the first run of ``drop_toa`` and requires that nothing is detected
 between the first drop and the end of the overflowing burst. The drop comes in the payload, so

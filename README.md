@@ -36,7 +36,8 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
 - One sample stream for all channels, one sample per cycle in any channel order.
 - Per-channel 48-bit sample counters, 256-sample rings and a loop context store, so acquisition,
   the demodulator and both decoders are built once and shared by every channel.
-- Energy detection, a 128-point FFT over the preamble with parabolic interpolation for the coarse
+- Energy detection, held off after a failed burst, to the burst's own last sample where its
+  header gave the length, a 128-point FFT over the preamble with parabolic interpolation for the coarse
   frequency, cubic Farrow timing recovery with an early-late gate on staggered rails, a CORDIC
   derotator with an OQPSK Costas loop, a data-aided frequency estimate over two blocks of the
   preamble loaded before the UW, lock detector and Es/N0 estimator. A burst whose window opens
@@ -110,21 +111,26 @@ Layout (`make pnr`) has not been run.
 
 ## Known issues
 
-- The detection hold-off after a failed burst can end inside that burst's payload, because it ends
-  on an energy level (half of `CH_THRESHOLD`) and a payload stretch in which both rails alternate
-  is a single tone whose power the channelizer's matched filter partly removes, more so towards
-  the edge of the acquisition range. The channel then fails peak tests inside the abandoned burst,
-  and a good burst at minimum guard can be lost as a UW miss, although none was lost at seed 11.
-  `holdoff_payload` fails on it at 10 dB (one overflow run of seven, 13 failed peak tests), and so
-  does `holdoff_edge` at 0.125 of the symbol rate (the hold-off ends inside 4 of 16 `hdr_fail`
-  bursts at 10 dB). A hold-off to the burst's known last sample, where the header was decoded,
-  would remove it for truncated bursts.
-- A burst much stronger than the next one can keep the hold-off past the minimum guard of 8
-  symbols when `CH_THRESHOLD` is near twice the noise power, and `CH_THRESHOLD` of 0 or 1 never
-  ends it (Interface, Detection, which states both limits). Neither has a test.
-- `recover_alone` fails. A good burst after a `hdr_fail` burst or a carrier drop at minimum guard
-  decodes exactly, but it can be detected up to 2 samples away from its detection after silence,
-  so its TOA differs by 1/64 symbol and its frequency by 2 to 3 Hz. The specification allows this.
+- After `hdr_fail` or a UW miss the burst's length is unknown, and the detection hold-off ends on an
+  energy level (half of `CH_THRESHOLD`). A payload stretch in which both rails alternate is a single
+  tone whose power the channelizer's matched filter partly removes, more so towards the edge of the
+  acquisition range, so the hold-off can end inside the abandoned payload and the channel fails
+  peak tests there. `holdoff_edge` fails on it at 0.125 of the symbol rate. A burst truncated in
+  its payload is held off to its projected last sample instead, which passes `holdoff_payload`,
+  and the UW limit of 432 symbols keeps a chain of failed peak tests from turning the next burst
+  into a UW miss. Following a failed burst in track mode until its own symbol level falls does not
+  work below about 8 dB, where the noise holds that level up until the next preamble arrives
+  (design review, rows 29 and 30). A detector of the next preamble's unmodulated carrier on the
+  followed symbols would be needed.
+- After `hdr_fail` or a UW miss a burst much stronger than the next one can keep the energy
+  hold-off past the minimum guard of 8 symbols when `CH_THRESHOLD` is near twice the noise power
+  (Interface, Hold-off after a failed burst, which states the limit). No test covers it. A
+  `CH_THRESHOLD` of 0 or 1 acts as 2, so that hold-off always ends.
+- `recover_alone` fails. A good burst after a `hdr_fail` burst at minimum guard decodes exactly,
+  but it can be detected a few samples away from its detection after silence, so its frequency
+  differs by 3 Hz at seed 11 (its TOA can differ by 1/64 symbol). The specification allows this.
+  The burst after a carrier drop, held off to the dropped burst's last sample, matches its report
+  after silence.
   The identity target concerns other channels' load and backpressure, which `identity` checks.
 - A burst detected late enough to miss the preamble frequency estimate (more than 24 symbols into
   the preamble) starts its header with up to about 30 degrees of phase error, which the loop then
