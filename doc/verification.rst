@@ -302,15 +302,14 @@ and ``false_detect`` only the decoded fields.
 ``recover_alone`` sends a ``hdr_fail`` burst and a burst whose carrier drops 400 symbols into the
 payload, each followed at minimum guard by a good burst, then the same good bursts with silence in
 place of the failed ones, and holds the whole report to the silent run. It runs in ``make test``
-from the known-issues list, because the reports differ by 1/64 symbol in TOA and by 1 to 2 Hz in
-frequency at seed 11.
+from the known-issues list, because the burst after the ``hdr_fail`` burst reports 3 Hz off its
+silent run at seed 11. The burst after the carrier drop matches its silent run, because the
+truncated burst is held off to its last sample.
 
 ``drop_holdoff`` repeats the first run of ``drop_toa`` and requires that nothing is detected
-between the first drop and the end of the overflowing burst, since detection is held off after a
-drop. A stretch of payload in which both rails alternate carries half the preamble's power, which
-the test's threshold sits at, so the test failed while the hold-off ended at the threshold (three
-detections in the rest of that burst at seed 11). It passes with the hold-off ending at half the
-threshold (Interface, Detection).
+between the first drop and the end of the overflowing burst. The drop comes in the payload, so
+the burst is truncated with its header and detection is held off to its projected last sample
+(Interface, Hold-off after a failed burst). ``make top-drop_holdoff BUILD=small SEED=11`` passes.
 
 ``holdoff_payload`` follows a failed burst through to its end. The burst is at rate 1/2 with about
 2,200 payload symbols, and its data bytes are 0xAA in runs of 48 positions per codeword. At rate
@@ -326,22 +325,12 @@ counted once and a correct report for the good burst. The test also recomputes S
 burst's own samples, at every sample so that all four group alignments are covered, and logs its
 lowest value and how often it falls below half the threshold.
 
-``holdoff_payload`` is a known issue too. Before the known-length hold-off, the overflow run at
-10 dB of ``make top-holdoff_payload BUILD=small SEED=11`` (channel 5, amplitude 245, threshold
-60,215) re-detected inside the abandoned burst from sample 5,734 on, with 13 failed peak tests,
-because S of the samples sent falls to 19,616 LSB\ :sup:`2`, below half the threshold (30,107),
-at 16 sample ends from sample 5,561 on. On an alternating stretch the signal is one tone at half
-the symbol rate, and the noise on that tone is hardly averaged over the four groups of S.
-
-An overflow past the header now holds detection off to the burst's known last sample, but both
-overflow runs of ``make run-top-holdoff_payload BUILD=small SEED=11`` on this revision still
-detect inside the abandoned burst. The noise-free run (channel 3, amplitude 448, threshold
-159,201, drops from about sample 5,350, last sample of the burst 12,670) detects 10 times from
-sample 7,608 on with 9 failed peak tests, although S never falls below half the threshold there.
-The 10 dB run (channel 5, drops from about sample 5,127, last sample 13,023) detects 10 times from
-sample 8,268 on, also with 9 failed peak tests. Both good bursts still get correct reports, and the
-four ``hdr_fail`` runs and the run below 2N pass as before. In the 10 dB header run at 303 LSB the
-lowest S (58,234) came within 5 % of half the threshold (55,425).
+``make top-holdoff_payload BUILD=small SEED=11`` passes. In the overflow run at 10 dB (channel 5,
+amplitude 245, threshold 60,215) S of the samples sent falls to 19,616 LSB\ :sup:`2`, below half the
+threshold (30,107) at 16 sample ends from sample 5,561 on, but that run's burst is truncated in its
+payload and held off to its last sample, so nothing is detected there. The ``hdr_fail`` runs still
+end on S. In the 10 dB run at 303 LSB the lowest S of the failed burst (58,234) came within 5 % of
+half the threshold (55,425), so that run passes with little margin. The simulation takes 774 s.
 
 Two tests cover the edge of the acquisition range (``ACQ_RANGE`` at 12.5 %, carrier offset at
 +0.125 or -0.125 of the symbol rate on every burst). Both are in the known-issues list.
