@@ -367,9 +367,10 @@ samples before the good burst's preamble, whose acquisition still covers the pre
 at this seed. The simulation takes 188 s.
 
 ``make top-late_esn0 BUILD=small SEED=11`` fails. At 10 and 14 dB every burst reads within the limit
-(means 9.83 and 13.83 dB), but at 20 dB two of the 16 bursts read 17.75 and 18.25 dB, below the
-18.5 dB the limit allows. Both are on 512 ksym/s channels, and the mean at 20 dB is 19.20 dB. All
-48 bursts end ``ok`` with every byte right. The simulation takes 89 s.
+(means 9.80 and 13.81 dB), but at 20 dB one of the 16 bursts (burst 21, channel 5) reads 17.75 dB,
+below the 18.5 dB the limit allows, and the mean at 20 dB is 19.19 dB. All 48 bursts end ``ok``
+with every byte right. Before the UW frequency estimate two bursts at 20 dB read 17.75 and 18.25 dB,
+and the means were 9.83, 13.83 and 19.20 dB.
 
 Three tests are too long for CI and run by name (``make top-<name>``).
 

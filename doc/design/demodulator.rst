@@ -464,6 +464,14 @@ difference of two large numbers, and a few percent of error in the predicted ISI
 several dB of ISI in the reading or takes the noise moment to zero (the 40 dB ceiling). At 24 dB
 the readings lie between 15.75 and 40 dB. The miss is a known issue.
 
+The UW frequency estimate and the entry gear without an integrator change nothing for a burst
+with the preamble estimate, and the sweep's bursts are detected 8 to 24 symbols into the
+preamble, so the table stands and the sweep was not rerun for them. Late windows do change. With
+windows opening 100 symbols into the preamble at 0.125 of the symbol rate, the mean readings are
+9.80, 13.81 and 19.19 dB at 10, 14 and 20 dB, and one burst of 16 at 20 dB reads 17.75 dB, below
+the 18.5 dB allowed (``make top-late_esn0 BUILD=small SEED=11``). Before the estimate two bursts
+read 17.75 and 18.25 dB.
+
 Context
 -------
 

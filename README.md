@@ -144,7 +144,7 @@ Layout (`make pnr`) has not been run.
   about 12 dB, 5 of 32 bursts at 16 dB and 17 of 32 at 20 dB read more than 1.5 dB off, and 3 of 32
   at 24 dB read below 18 dB (demodulator unit test, `+esn0_sweep`). The cross-rail ISI that the
   offset leaves after the matched filter varies with the data. A short burst detected late reads
-  low: `late_esn0` fails on two of 16 such bursts at 20 dB, which read 17.75 and 18.25 dB.
+  low: `late_esn0` fails on one of 16 such bursts at 20 dB, which reads 17.75 dB.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
