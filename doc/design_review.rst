@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 the requirements and the plan. They worked concrete cases through it and reported faults they could
 show. A second reading later added the cases from 10 on, and a review of the changes to the
 carrier recovery, frame sync and memories added those from 16 on. A review of the hold-off rule,
-the window hand-over and the late-detection hold added those from 21 on. Each row gives the failing case, its
+the window hand-over and the late-detection hold added those from 21 on, and a review of the UW
+frequency estimate added 29 and 30. Each row gives the failing case, its
 severity, the fix that the specification and RTL now carry, and the test or run that covers it.
 Where that test is not yet in the suite, the row says so.
 
@@ -258,19 +259,21 @@ Where that test is not yet in the suite, the row says so.
        4 dB that loses 11.5 to 12.2 % of the headers in the review's model, against 0.3 to 0.4 %
        without a phase error.
      - High
-     - None in this revision. The proposed fix estimates the frequency from the two halves of
-       the UW and applies it with the residual angle.
-     - ``late_window`` runs 6 dB and above and compares 6 dB with the floating-point receiver. No
-       test at 4 dB.
+     - Frame sync estimates the frequency from the first half and the whole of the UW and applies
+       it with the residual angle (Frame sync, UW frequency estimate). The entry gear lost its
+       integrator for such bursts, which only added noise once the estimate was in.
+     - ``late_4db`` compares late and on-time headers at 4 dB, the drift bursts of
+       ``unit-fsync`` check the estimate, and ``make late-sweep`` and ``+late_detection`` run the
+       loop after it.
    * - 26
      - The Es/N0 moments start at the UW, inside the loop's transient after a late detection, so a
        short late burst reads low (6.0 dB for 10 dB in the review's model).
      - Medium
      - None in this revision.
      - ``late_esn0``, a listed known issue. Its 48 shortest bursts with the window 100 symbols into
-       the preamble read 9.83, 13.83 and 19.20 dB on average at 10, 14 and 20 dB, and two at
-       20 dB read 17.75 and 18.25 dB, below the tolerance. The review model's deeper readings
-       were not seen.
+       the preamble read 9.80, 13.81 and 19.19 dB on average at 10, 14 and 20 dB with the UW
+       estimate, and one at 20 dB reads 17.75 dB, below the tolerance (two before the estimate).
+       The review model's deeper readings were not seen.
    * - 27
      - With detection 105 to 119 symbols into the preamble the first UW chips fall in the phase
        gear, which still updates on the preamble symbols and turns the phase by up to 48 degrees.
@@ -278,10 +281,30 @@ Where that test is not yet in the suite, the row says so.
      - The Tracking section states it. Holding on decisions away from the preamble point from
        symbol 1 was tried and slowed the phase gear, so a burst at 6 dB took a false
        ``data_seen`` on the preamble, and it was not kept.
-     - ``make unit-demod`` with ``+late_sweep`` (detection up to 119 symbols).
+     - ``make late-sweep``, both builds (detection up to 119 symbols). The large build's sweep
+       failed on one burst at 119 symbols until the UW frequency estimate went in.
    * - 28
      - The demodulator page could be read as adding the loop frequency to C only on symbols that
        update the loop, which would bias the preamble estimate now that symbols are skipped.
      - Low
      - The RTL adds it on every symbol, which the page now states.
      - The demodulator unit test's frequency check at the hold.
+   * - 29
+     - With detection 105 to 119 symbols into the preamble the phase turned on the first UW chips
+       enters the UW frequency estimate, by 1e-3 to 2e-3 cycle per symbol for a 48 degree turn,
+       as large as the FFT residual the estimate removes.
+     - Low
+     - Kept. The estimate still takes out most of the phase ramp, the large build's late sweep
+       now passes where it failed, and its worst burst leaves the preset 9.2 degrees and 1.75e-3
+       cycle per symbol off and makes 9 decision errors against a limit of 16.
+     - ``make late-sweep``. No run at 4 dB checks the frequency after the step at these points.
+   * - 30
+     - The candidate can be up to an eighth of a symbol off the true timing, where the UW
+       pattern's cross-rail terms bias the estimate by up to 8.5e-4 cycle per symbol and the
+       header phase by up to 14 degrees, about 3 degrees at the exact timing.
+     - Low to medium
+     - Stated in Frame sync (UW frequency estimate) and budgeted in the bench. The floating-point
+       receiver forms both sums at the candidate's sample phase, so it has the same bias.
+       Interpolating the estimate to the parabola's fine offset would remove it and is not done.
+     - The drift bursts of ``unit-fsync`` (limits 12 degrees and 8e-4 cycle per symbol plus four
+       standard deviations) and ``late_4db``.
