@@ -365,9 +365,23 @@ samples before the good burst's preamble, whose acquisition still covers the pre
 at this seed. The simulation takes 188 s.
 
 ``make top-late_esn0 BUILD=small SEED=11`` fails. At 10 and 14 dB every burst reads within the limit
-(means 9.83 and 13.83 dB), but at 20 dB two of the 16 bursts read 17.75 and 18.25 dB, below the
-18.5 dB the limit allows. Both are on 512 ksym/s channels, and the mean at 20 dB is 19.20 dB. All
-48 bursts end ``ok`` with every byte right. The simulation takes 89 s.
+(means 9.81 and 13.81 dB), but at 20 dB two of the 16 bursts read 17.75 and 18.00 dB, below the
+18.5 dB the limit allows (bursts 21 and 41, on 512 ksym/s channels at -0.125 and +0.125 of the
+symbol rate). The mean at 20 dB is 19.16 dB. All 48 bursts end ``ok`` with every byte right. The
+simulation takes 72 s of CPU time. These figures are with the UW frequency estimate, which these
+bursts get because they miss the preamble estimate. Before it the same run read means of 9.83,
+13.83 and 19.20 dB, and the two low bursts read 17.75 and 18.25 dB.
+
+The Es/N0 sweep of the demodulator's unit test (Demodulator page, Amplitude, lock and Es/N0) was
+run again with the UW frequency estimate in place::
+
+  make unit-demod BUILD=small SEED=11 \
+    SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +esn0_sweep"
+
+Its mean, spread, range and count outside the tolerance at every level are those of the table on
+the Demodulator page. The reading minus the true Es/N0 has a mean of -0.72, -0.43, -0.02 and
++3.14 dB at 12, 16, 20 and 24 dB, with 1, 5 and 17 bursts of 32 outside the 1.5 dB tolerance up to
+20 dB and 3 below 18 dB at 24 dB, so the run fails as before.
 
 Three tests are too long for CI and run by name (``make top-<name>``).
 
@@ -456,7 +470,7 @@ the same samples, so block and model are compared burst for burst.
        preamble, where the preamble estimate is loaded, and half late, at 32, 72, 105 or 119
        symbols. Each of eight rounds (``+rounds=``) has every offset at both edges of the range,
        at zero and at a random offset. Rate 1/2, RS(255,239), I = 1, k' from 1 to 4, one
-       amplitude per channel and ``CH_THRESHOLD`` at 2.5 times the noise power
+       amplitude per channel and ``CH_THRESHOLD`` at 2.25 times the noise power
      - the late windows may not lose more headers than the on-time ones, so the test fails when
        the 95 % interval of the difference between the two loss rates lies wholly above zero.
        The block may fail at most 2 m + 2 bursts, as above. ``CH_WIN_DISCARD`` stays 0
@@ -481,7 +495,9 @@ have a TOA RMS error of 0.91/64 symbol and the worst report latency is 734 cycle
 neither the block nor the model fails any of the 56 bursts (``make model-compare``), and their
 TOA errors differ by 0.76/64 symbol RMS. The simulation takes 272 s. ``make top-late_window
 BUILD=large SEED=11`` gives the same figures in 407 s. The bursts are drawn alike in both builds
-and only move to channels 0, 4 and so on up to 28.
+and only move to channels 0, 4 and so on up to 28. With the UW frequency estimate of frame sync
+the small-build run gives the same figures, and neither the block nor the model (which applies the
+estimate too) fails any of the 6 dB bursts. We did not rerun the large build.
 
 On the carrier loop before that rule the same run failed, always with the window 80 or more
 symbols into the preamble. Two 10 dB bursts lost lock after the UW and ended ``truncated``, a
@@ -508,7 +524,8 @@ difference of +3.1 % with an interval of -3.0 % to +10.7 %, so it passed. The mo
 counts on those bursts, and block and model failed 3 and 4 bursts of 128.
 
 ``make top-sweep BUILD=small SEED=11`` passes since the preamble frequency estimate and the UW's
-residual angle went in. Before them, one 10 dB burst at rate 1/2 ended as ``hdr_fail`` after its
+residual angle went in, and it still passes with the UW frequency estimate, with no failure at any
+level in the block or the model. Before them, one 10 dB burst at rate 1/2 ended as ``hdr_fail`` after its
 UW was found, and at 6 dB the block failed one of its twelve bursts (``hdr_fail`` at rate 5/6)
 where the model failed none. The figures below were taken before that change. ``per_short`` passed with
 ``make top-per_short BUILD=small SEED=11``: the block failed one burst of 32 (``hdr_fail`` at

@@ -470,10 +470,11 @@ class tb_late_low extends tb_late_tests;
   endtask
 
   // At 4 dB the preamble gives S = P + N = 3.5 N, so the usual midway threshold would fall near
-  // the 2 N firmware floor. We keep one amplitude per channel and set 2.5 N instead.
+  // the 2 N firmware floor. We keep one amplitude per channel and set 2.25 N instead. At 2.5 N
+  // about 3 % of the windows opening at the preamble start closed before the long average got there.
   function int unsigned low_threshold(int slot);
     real noise = 2.0 * amplitude_low[slot] ** 2 / 10.0 ** (LevelQdb / 40.0);
-    return int'(2.5 * noise);
+    return int'(2.25 * noise);
   endfunction
 
   task late_4db();
