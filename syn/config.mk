@@ -34,6 +34,11 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Hold is repaired on estimated parasitics, and the extraction after routing moved some short
+# register-to-register paths by a few picoseconds (sw_esn0 missed hold at BC by 2 ps), so we
+# repair to a 20 ps margin
+export HOLD_SLACK_MARGIN = 20
+
 # The sample ring macro (fakeram7_2048x39) is 167 um tall, more than the side of a square core
 # for the ingest unit alone at 40% utilization (143 um), so that core is twice as tall as wide
 ifeq ($(SW_TOP),sw_ingest)
