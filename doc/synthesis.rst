@@ -255,15 +255,115 @@ stays one flow. The sample ring macro of the ingest unit is 167 um tall, more th
 square core at 40% utilization (143 um), so the core of ``sw_ingest`` alone is twice as tall as it
 is wide.
 
+Results
+~~~~~~~
+
+Each block was run with the command in the table on a copy of the repository. Slack is in
+picoseconds with propagated clocks, setup at WC and hold at BC, as ``signoff.tcl`` prints it.
+Cells exclude fill and tap cells and include the macros, and area is the placed cell and macro
+area. Peak memory and run time were taken with ``/usr/bin/time -v`` around the command, except for
+the first UW correlator run, whose figures come from the flow's own step logs. The machine was
+shared with other jobs at a load of 30 to 45 on 8 cores, so the run times are several times what an
+idle machine needs. No block has passed the check yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block and command
+     - Stage reached
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Utilization
+     - Setup WNS / TNS at WC
+     - Hold WNS / TNS at BC
+     - DRC
+     - Peak memory
+     - Run time
+   * - ``sw_uw_correlator``, RTL before the change below, ``make pnr BUILD=large
+       SYN_TOP=sw_uw_correlator NUM_CORES=4``
+     - Global routing, setup fails
+     - 34,761 (12 macros)
+     - 8,630
+     - 43%
+     - -56 / -1,752
+     - 0 / 0
+     - not routed
+     - 0.95 GB
+     - 2 h 35 min to that point
+   * - ``sw_esn0``, ``make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=1``
+     - Routed, hold fails
+     - 5,647
+     - 696
+     - 46%
+     - 20 / 0
+     - -2 / -14
+     - 0
+     - 1.93 GB
+     - 2 h 7 min
+   * - ``sw_ingest``, ``make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=2``
+     - Clock tree synthesis, hold repair stops
+     - 17,969 (21 macros)
+     - 8,409
+     - 41%
+     - 80 / 0 after placement
+     - -410 / -769,689
+     - not routed
+     - 0.80 GB
+     - 1 h 16 min
+
 UW correlator
 ~~~~~~~~~~~~~
 
 The first layout of ``sw_uw_correlator``, on the RTL of the synthesis results above, failed setup
-at WC. The worst slack was -43 ps after placement, -25 ps after clock tree synthesis and -75 ps
-after global routing, and every failing endpoint was a partial sum (``sum_ii``, ``sum_qq``,
-``half_i`` or ``half_q``). The path ran from the word index of the window through the select of
-the UW pattern bits, a 128-bit vector indexed by slot position, and through the conditional
-negation into the 16-term adder tree and the accumulator. We now register the pattern bits and the
-skipped slot of the next word along with its index, one cycle ahead of the sums, so that the
-select no longer sits in front of the adder trees. The sums and their timing are unchanged, and
-``make unit-fsync BUILD=small SEED=11`` passes (264 bursts). The ``sw_frame_sync`` row of the synthesis results above was taken before this change.
+at WC. The worst slack was -43 ps after placement, -25 ps after clock tree synthesis and -56 ps
+after the repair that follows global routing, and every failing endpoint was a partial sum
+(``sum_ii``, ``sum_qq``, ``half_i`` or ``half_q``). The path ran from the word index of the window
+through the select of the UW pattern bits, a 128-bit vector indexed by slot position, and through
+the conditional negation into the 16-term adder tree and the accumulator. We now register the
+pattern bits and the skipped slot of the next word along with its index, one cycle ahead of the
+sums, so that the select no longer sits in front of the adder trees. The sums and their timing
+are unchanged. ``make unit-fsync BUILD=small SEED=11`` (264 bursts), ``make top-clean`` and ``make
+top-rotation`` pass with it. The ``sw_frame_sync`` row of the synthesis results above was taken
+before this change.
+
+The second layout, with the change, reached global routing with no setup violation. Its worst
+setup slack at WC was +41 ps after placement, against -43 ps before, and clock tree synthesis left
+no setup violation. It had not finished routing when these figures were taken, so it has no row.
+
+Es/N0 path
+~~~~~~~~~~
+
+``sw_esn0`` routed with no DRC violation and meets setup at WC by 20 ps, on the path from the
+``abs_i`` port into the first stage of the square. Hold at BC fails by 2 ps on short
+register-to-register paths behind the square, the worst from its product register into
+``signal_power``. The flow repairs hold on estimated
+parasitics, and the routed extraction moved that path past the limit. ``config.mk`` now asks for a
+20 ps hold margin (``HOLD_SLACK_MARGIN``) in every layout. A rerun from clock tree synthesis with
+that margin had not finished when these figures were taken.
+
+Ingest unit
+~~~~~~~~~~~
+
+The first run of ``sw_ingest`` stopped in the floorplan, because the sample ring macro did not fit
+the square core. The second run, with the tall core, placed the unit with 80 ps of setup slack
+and exercised the macro placement, halos and the macro power grid, but it failed in clock tree
+synthesis. Hold repair found 3,323 endpoints with violations at BC, the worst -410 ps, and stopped
+at the resizer's buffer limit after 4,819 hold buffers. The worst path runs from the write-back
+port (``writeback.ctx``) through an input buffer straight into the data input of a loop context
+macro. The data arrives at 120 ps, 87 ps of it the minimum input delay, while the macro clock
+arrives at 315 ps, the last 119 ps on a leaf wire that serves a cluster of four macros. Most other
+failing endpoints are registers fed from ports.
+
+The port delays are measured from the ideal clock edge, but after clock tree synthesis the clock
+reaches our registers 150 to 300 ps later, so every path from a port needs that much extra delay
+to meet hold. The UW correlator and ``sw_esn0`` needed 5,185 and 275 hold buffers for the same
+reason. In the whole block the far side sits on the same tree and most of this cancels. Two fixes
+would work, and neither is done yet. A register between the write-back port and the context
+macros moves the context write one cycle later, so the read-after-write forwarding of the context
+store has to follow. Alternatively, the ports of a unit laid out alone can be constrained against
+a virtual clock whose latency is the tree's insertion delay.
+
+Not run
+~~~~~~~
+
+The whole small build and the other units have not been laid out.
