@@ -306,6 +306,9 @@ internals and are left out, so the benches' own checks and scoreboards decide.
    * - ``make gls-unit-<unit> BUILD=small``
      - Verilator
      - One unit's modules, cut from the whole block's netlist, under the unit's own bench
+   * - ``make gls-unit-rs BUILD=small``
+     - Pass. 93 reports and 177 codewords (29 beyond t, 730 bytes corrected), every word right
+     - 29 min to build, 8 s to run
    * - ``make gls-reset BUILD=small``
      - Icarus Verilog
      - The whole block's netlist leaving reset from unknown state
@@ -360,7 +363,7 @@ seed 11.
      - Pass. 48 bursts over 228,247 cycles, every byte and header right, 132.7 Msteps/s
      - 9 min to build, 18 s to run
    * - ``make gls-reset BUILD=small``
-     - Every output known through reset and 64 idle cycles. 48,947 of 57,771 flops stay unknown
+     - Every output known at the end of reset and for 64 idle cycles. 48,947 of 57,771 flops stay unknown
        after reset from X
      - 12 min per run, most of it in compiling
 

@@ -130,7 +130,7 @@ module tb_gls_reset;
     end
 
     if (errors == 0) begin
-      $display("PASS every output known through reset and %0d idle cycles", IdleCycles);
+      $display("PASS every output known at the end of reset and for %0d idle cycles", IdleCycles);
     end else begin
       $display("FAIL %0d unknown output bits", errors);
     end
