@@ -214,10 +214,13 @@ The rule has limits that firmware and the system design must allow for.
 * Away from the centre of the band the alternating stretch is a tone at half the symbol rate plus
   the carrier offset, and the channelizer's matched filter passes less of it. At 0.125 of the
   symbol rate S of such a stretch falls to about P/20 + N, so the hold-off can end inside a
-  payload, and the channel then detects and fails peak tests inside the abandoned burst. A burst
-  that follows at the minimum guard can be lost, counted in ``CH_UW_MISS``. At 4 dB the noise
-  alone makes S dip below half the threshold a few times in a thousand groups, with the same
-  effect.
+  payload, and the channel then detects and fails peak tests inside the abandoned burst, one
+  detection every 544 samples. A detection that lands up to about 92 symbols before the next
+  burst's preamble can pass the peak test on the preamble in the second part of its FFT window.
+  The UW limit of 432 symbols (Tracking) leaves that burst room to find its UW, and detections
+  further ahead fail, so the chain ends on the next burst, although without the preamble
+  frequency estimate when the detection comes before the preamble. At 4 dB the noise alone makes
+  S dip below half the threshold a few times in a thousand groups, with the same effect.
 * Firmware must set ``CH_THRESHOLD`` above twice the S of the noise alone (2N). Near 2N the
   hold-off can outlast the minimum guard of 8 symbols after a burst much stronger than the next
   one, because the tail of the strong burst keeps S above half the threshold for about 6.5 symbols
