@@ -325,12 +325,17 @@ counted once and a correct report for the good burst. The test also recomputes S
 burst's own samples, at every sample so that all four group alignments are covered, and logs its
 lowest value and how often it falls below half the threshold.
 
-``make top-holdoff_payload BUILD=small SEED=11`` passes. In the overflow run at 10 dB (channel 5,
-amplitude 245, threshold 60,215) S of the samples sent falls to 19,616 LSB\ :sup:`2`, below half the
-threshold (30,107) at 16 sample ends from sample 5,561 on, but that run's burst is truncated in its
-payload and held off to its last sample, so nothing is detected there. The ``hdr_fail`` runs still
-end on S. In the 10 dB run at 303 LSB the lowest S of the failed burst (58,234) came within 5 % of
-half the threshold (55,425), so that run passes with little margin. The simulation takes 774 s.
+``holdoff_payload`` passes and is in ``top_tests.txt``. Before the known-length hold-off, the
+overflow run at 10 dB (channel 5, amplitude 245, threshold 60,215) re-detected inside the abandoned
+burst from sample 5,734 on, with 13 failed peak tests, because S of the samples sent falls to
+19,616 LSB\ :sup:`2`, below half the threshold (30,107), at 16 sample ends from sample 5,561 on.
+On an alternating stretch the signal is one tone at half the symbol rate, and the noise on that
+tone is hardly averaged over the four groups of S. An overflow past the header now holds detection
+off to the burst's known last sample. ``make run-top-holdoff_payload BUILD=small SEED=11`` on this
+revision detects once in each preamble in every run, for example after samples 265, 2,641 and
+12,740 in the noise-free overflow run, where the abandoned burst ends at 12,670. In the 10 dB
+header run at 303 LSB the lowest S (58,234) came within 5 % of half the threshold (55,425). The
+simulation takes 266 s.
 
 Two tests cover the edge of the acquisition range (``ACQ_RANGE`` at 12.5 %, carrier offset at
 +0.125 or -0.125 of the symbol rate on every burst). Both are in the known-issues list.
@@ -438,7 +443,9 @@ gives no guarantee for them there, so a failure at 6 dB does not hide the noise-
 results of the other tests.
 
 The four tests were run with ``make run-top-<name> BUILD=small SEED=11``, and ``per.py counts``
-on each folder. Only ``holdoff_truncated`` passes and is in ``top_tests.txt``. The other three are
+on each folder. Only ``holdoff_truncated`` passes and is in ``top_tests.txt``. It and
+``holdoff_hdr_fail`` gave the same results again after the fix of the hold-off after dropped
+samples. The other three are
 known issues, and the floating-point receiver, which follows the same rule, loses nearly the same
 good bursts.
 
