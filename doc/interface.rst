@@ -206,8 +206,9 @@ flat at the symbol amplitude and the signal power is half that of the preamble. 
 preamble's signal power and N the noise power, S of such a stretch near the centre of the band is
 about P/2 + N, while after the burst it falls to N. A preamble is detected only with the threshold
 below P + N, so half of it lies below that payload level. With the threshold midway at N + P/2,
-for example, half of it is N/2 + P/4. The threshold of at least 2 keeps half of it above zero, so
-the hold-off can always end.
+for example, half of it is N/2 + P/4. A threshold of 0 or 1 acts as 2, which keeps half of it
+above zero. S then has to fall to 0, which takes 16 samples of exact silence, so on a noise-free
+channel the hold-off rarely ends within the minimum guard.
 
 The rule has limits that firmware and the system design must allow for.
 
@@ -218,14 +219,15 @@ The rule has limits that firmware and the system design must allow for.
   detection every 544 samples. A detection that lands up to about 92 symbols before the next
   burst's preamble can pass the peak test on the preamble in the second part of its FFT window.
   The UW limit of 432 symbols (Tracking) leaves that burst room to find its UW, and detections
-  further ahead fail, so the chain ends on the next burst, although without the preamble
-  frequency estimate when the detection comes before the preamble. At 4 dB the noise alone makes
-  S dip below half the threshold a few times in a thousand groups, with the same effect.
-* Firmware must set ``CH_THRESHOLD`` above twice the S of the noise alone (2N). Near 2N the
-  hold-off can outlast the minimum guard of 8 symbols after a burst much stronger than the next
-  one, because the tail of the strong burst keeps S above half the threshold for about 6.5 symbols
-  after its last symbol, and the next burst can then be lost. A threshold near 3N avoids that,
-  which leaves little room at 4 dB, where the preamble gives P + N = 3.5N.
+  further ahead fail, so the chain ends on the next burst. At 4 dB the noise alone makes S dip
+  below half the threshold a few times in a thousand groups, with the same effect.
+* Firmware must set ``CH_THRESHOLD`` above twice the S of the noise alone (2N). Near 2N half the
+  threshold is about N, which S of the noise alone straddles, so the hold-off can outlast the
+  minimum guard of 8 symbols even between bursts of equal level. After a burst much stronger than
+  the next one the tail of the strong burst also keeps S above half the threshold for about
+  6.5 symbols after its last symbol. The next burst's preamble then keeps S up, and that burst is
+  lost. A threshold near 3N avoids most of this, which leaves little room at 4 dB, where the
+  preamble gives P + N = 3.5N.
 
 These are listed among the known issues of the block.
 
