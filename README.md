@@ -123,10 +123,13 @@ Layout (`make pnr`) has not been run.
   work below about 8 dB, where the noise holds that level up until the next preamble arrives
   (design review, rows 29 and 30). A detector of the next preamble's unmodulated carrier on the
   followed symbols would be needed.
-- After `hdr_fail` or a UW miss a burst much stronger than the next one can keep the energy
-  hold-off past the minimum guard of 8 symbols when `CH_THRESHOLD` is near twice the noise power
-  (Interface, Hold-off after a failed burst, which states the limit). No test covers it. A
-  `CH_THRESHOLD` of 0 or 1 acts as 2, so that hold-off always ends.
+- After `hdr_fail` or a UW miss the energy hold-off often does not end within the minimum guard of
+  8 symbols when `CH_THRESHOLD` is near twice the noise power, or on a noise-free channel with a
+  threshold of 0 or 1 (which acts as 2, so S has to reach 0), and after a burst much stronger than
+  the next one. The next burst's preamble then keeps S up and that burst gets no report.
+  `holdoff_hdr_fail` and `holdoff_uw_miss` lose 12 and 13 of 32 good bursts on it, and
+  `holdoff_6db` 4 of 32 at 6 dB, as the floating-point receiver with the same rule does (Interface,
+  Hold-off after a failed burst, which states the limits).
 - `recover_alone` fails. A good burst after a `hdr_fail` burst at minimum guard decodes exactly,
   but it can be detected a few samples away from its detection after silence, so its frequency
   differs by 3 Hz at seed 11 (its TOA can differ by 1/64 symbol). The specification allows this.
