@@ -326,9 +326,10 @@ are unchanged. ``make unit-fsync BUILD=small SEED=11`` (264 bursts), ``make top-
 top-rotation`` pass with it. The ``sw_frame_sync`` row of the synthesis results above was taken
 before this change.
 
-The second layout, with the change, reached global routing with no setup violation. Its worst
-setup slack at WC was +41 ps after placement, against -43 ps before, and clock tree synthesis left
-no setup violation. It had not finished routing when these figures were taken, so it has no row.
+The second layout, with the change, had a worst setup slack at WC of +41 ps after placement,
+against -43 ps before. Clock tree synthesis left no setup violation, and after the repair that
+follows global routing the worst setup slack was +1 ps with hold met. The margin is thin, and the
+layout had not finished detailed routing when these figures were taken, so it has no row.
 
 Es/N0 path
 ~~~~~~~~~~

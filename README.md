@@ -106,7 +106,7 @@ the row says so.
 | Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants` |
 | CI on a clean clone with an empty `HOME` | pass in 44 min 39 s; the steps took 2,652 s (`make test` 1,463 s, mutants 949 s) | `.ci/run` |
 | Large build before placement | 558,556 cells, 135,313 um2, 195 macros; worst setup slack +29 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=large` |
-| Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC, -56 ps (TNS -1,752 ps) after global routing, all in the partial sums; 34,761 cells, 8,630 um2, 43 % utilization; fixed in the RTL since, and the rerun reached global routing with no setup violation (+41 ps after placement) but has not finished | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4`, on the revision before the fix |
+| Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC, -56 ps (TNS -1,752 ps) after global routing, all in the partial sums; 34,761 cells, 8,630 um2, 43 % utilization; fixed in the RTL since, and the rerun met setup after global routing by 1 ps but has not finished routing | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4`, on the revision before the fix |
 | Layout of `sw_esn0` alone (the demodulator's worst path, `flush` into the Es/N0 square) | routed, 0 DRC violations, setup +20 ps at WC, hold -2 ps (TNS -14 ps) at BC; 5,647 cells, 696 um2, 46 % utilization, 1.93 GB, 2 h 7 min; the rerun with a 20 ps hold margin has not finished | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=1`, before the hold margin |
 | Layout of `sw_ingest` alone, small build, with 21 RAM macros | placed with setup +80 ps (17,969 cells, 8,409 um2, 41 % utilization), then stops in clock tree synthesis: 3,323 hold endpoints at BC, worst -410 ps, on paths from ports; 0.80 GB, 1 h 16 min | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=2` |
 
