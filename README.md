@@ -118,7 +118,7 @@ the row says so.
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11` |
 | Netlist leaving reset from X (Icarus) | every output known at the end of reset and for 64 idle cycles | `make gls-reset BUILD=small` |
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
-| Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC, -56 ps (TNS -1,752 ps) after global routing, all in the partial sums; 34,761 cells, 8,630 um2, 43 % utilization; fixed in the RTL since, and the rerun reached global routing with no setup violation (+41 ps after placement) but has not finished | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4`, on the revision before the fix |
+| Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC, -56 ps (TNS -1,752 ps) after global routing, all in the partial sums; 34,761 cells, 8,630 um2, 43 % utilization; fixed in the RTL since, and the rerun met setup after global routing by 1 ps but has not finished routing. Neither run has the first-half sums that the UW frequency estimate added to the correlator since | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4` |
 | Layout of `sw_esn0` alone (the demodulator's worst path, `flush` into the Es/N0 square) | routed, 0 DRC violations, setup +20 ps at WC, hold -2 ps (TNS -14 ps) at BC; 5,647 cells, 696 um2, 46 % utilization, 1.93 GB, 2 h 7 min; the rerun with a 20 ps hold margin has not finished | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=1`, before the hold margin |
 | Layout of `sw_ingest` alone, small build, with 21 RAM macros | placed with setup +80 ps (17,969 cells, 8,409 um2, 41 % utilization), then stops in clock tree synthesis: 3,323 hold endpoints at BC, worst -410 ps, on paths from ports; 0.80 GB, 1 h 16 min | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=2` |
 
