@@ -233,10 +233,12 @@ Where that test is not yet in the suite, the row says so.
        its projected last sample. After ``hdr_fail`` and a UW miss the length is unknown, the
        energy rule stays, and the Interface page states its limit (rows 29 and 30 give why a
        rule that follows the burst is not built).
-     - ``holdoff_payload`` and ``holdoff_edge``, both listed known issues. At seed 11 the
-       hold-off ends inside 1 of 7 abandoned bursts at 10 dB near the centre of the band and 4 of
-       16 at the edge, with failed peak tests inside them. No following burst is lost at that
-       seed.
+     - ``holdoff_payload`` passes with the hold-off to the known last sample, and
+       ``holdoff_truncated`` puts a good burst at minimum guard behind carrier drops at both edges
+       of the range and passes. ``holdoff_edge`` stays a listed known issue: the hold-off still
+       ends inside 4 of 16 ``hdr_fail`` bursts at the edge, with failed peak tests inside them,
+       and no following burst is lost at seed 11. ``holdoff_hdr_fail``, ``holdoff_uw_miss`` and
+       ``holdoff_6db`` are listed known issues that lose good bursts to the energy rule.
    * - 22
      - After a burst much stronger than the next one, its tail keeps S above half the threshold
        for about 6.5 symbols, so with the threshold near 2N the hold-off can outlast the minimum
