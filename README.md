@@ -145,7 +145,9 @@ and check, as the rows above show (Synthesis and timing, Layout).
   the next one. The next burst's preamble then keeps S up and that burst gets no report.
   `holdoff_hdr_fail` and `holdoff_uw_miss` lose 12 and 13 of 32 good bursts on it, and
   `holdoff_6db` 4 of 32 at 6 dB, as the floating-point receiver with the same rule does (Interface,
-  Hold-off after a failed burst, which states the limits).
+  Hold-off after a failed burst, which states the limits). In one pair the two differ: after a UW
+  miss on a noise-free channel with a threshold of 1, the block loses the good burst and the
+  receiver decodes it (`holdoff_uw_miss`, seed 11). That difference has not been traced.
 - `recover_alone` fails. A good burst after a `hdr_fail` burst at minimum guard decodes exactly,
   but it can be detected a few samples away from its detection after silence, so its frequency
   differs by 3 Hz at seed 11 (its TOA can differ by 1/64 symbol). The specification allows this.
