@@ -518,10 +518,42 @@ that misses the preamble estimate.
 With 128 bursts on each side, 5 late losses against none on time fail the test, and so do 9
 against 2. The short run of ``make test`` (``+rounds=3``, 48 bursts on each side) fails at the
 same counts, which there stand for loss rates of 10 % and more.
-On the RTL before the UW frequency estimate, the test with four rounds lost 2 of 64 late headers
-(windows at 32 and 72 symbols, both at -0.125 of the symbol rate) and none of 64 on time, a
-difference of +3.1 % with an interval of -3.0 % to +10.7 %, so it passed. The model lost the same
-counts on those bursts, and block and model failed 3 and 4 bursts of 128.
+
+The figures below are with the UW frequency estimate of frame sync.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Late headers lost
+     - On-time headers lost
+     - Difference and 95 % interval
+     - Bursts failed, block and model
+   * - ``make top-late_4db BUILD=small SEED=11``
+     - 0 of 128
+     - 0 of 128
+     - 0, -2.91 % to +2.91 %
+     - 0 and 2 of 256
+   * - ``make run-top-late_4db BUILD=small SEED=11 SHORT=1``, the short run of ``make test``
+     - 1 of 48
+     - 1 of 48
+     - 0, -8.98 % to +8.98 %
+     - 2 and 3 of 96
+
+Both pass, and so does the model comparison. The two headers lost in the short run are
+``hdr_fail`` at 0 and at 119 symbols, and the model loses the same two. In the full run the model
+loses one on-time header (no report with the window at the preamble start) and truncates one
+payload, on bursts the block decodes. The full run takes 410 s and the short one 176 s of CPU
+time.
+
+We also ran the test with four rounds (``+rounds=4``) on the RTL before the UW frequency estimate,
+with ``CH_THRESHOLD`` then at 2.5 times the noise power. It lost 2 of 64 late headers (windows at
+32 and 72 symbols, both at -0.125 of the symbol rate) and none of 64 on time, a difference of
++3.1 % with an interval of -3.0 % to +10.7 %, so it passed. The model lost the same counts on
+those bursts. With the estimate in place and the threshold still at 2.5 times, the full run lost 2
+of the 32 bursts whose window opened at the preamble start, in the block and the model alike,
+because the long average had not reached the threshold when the window closed. The test has used
+2.25 times since.
 
 ``make top-sweep BUILD=small SEED=11`` passes since the preamble frequency estimate and the UW's
 residual angle went in, and it still passes with the UW frequency estimate, with no failure at any
