@@ -17,8 +17,10 @@ reset value and field mask from the firmware layer's register table, which is bu
 header's macros, so every top-level test exercises the header. We split the work this way because Verilator 5.052 cannot run a DPI-exported task that
 waits on the clock.
 
-``make test BUILD=small SEED=11`` runs the unit tests, the testbench model check, every test named
-in ``dv/tests/top_tests.txt`` and finally the RS cross-check. ``BUILD=large`` runs the same tests on
+``make test BUILD=small SEED=11`` runs the unit tests, the demodulator's late sweep in both builds
+(``make late-sweep``), the testbench model check, every test named in ``dv/tests/top_tests.txt``
+and finally the RS cross-check. The late sweep of the build under test reuses the unit test's
+binary and vectors, and the other build gets its own binary with the late sweep vectors alone. ``BUILD=large`` runs the same tests on
 the large build. A test passes only when its log has a line starting with ``PASS``. Any error, a
 check that could not run, or the watchdog gives a line starting with ``FAIL`` and the reason.
 
@@ -365,15 +367,14 @@ samples before the good burst's preamble, whose acquisition still covers the pre
 at this seed. The simulation takes 188 s.
 
 ``make top-late_esn0 BUILD=small SEED=11`` fails. At 10 and 14 dB every burst reads within the limit
-(means 9.81 and 13.81 dB), but at 20 dB two of the 16 bursts read 17.75 and 18.00 dB, below the
-18.5 dB the limit allows (bursts 21 and 41, on 512 ksym/s channels at -0.125 and +0.125 of the
-symbol rate). The mean at 20 dB is 19.16 dB. All 48 bursts end ``ok`` with every byte right. The
-simulation takes 72 s of CPU time. These figures are with the UW frequency estimate, which these
-bursts get because they miss the preamble estimate. Before it the same run read means of 9.83,
-13.83 and 19.20 dB, and the two low bursts read 17.75 and 18.25 dB.
+(means 9.80 and 13.81 dB), but at 20 dB one of the 16 bursts (burst 21, channel 5) reads 17.75 dB,
+below the 18.5 dB the limit allows, and the mean at 20 dB is 19.19 dB. All 48 bursts end ``ok``
+with every byte right. Before the UW frequency estimate two bursts at 20 dB read 17.75 and 18.25 dB,
+and the means were 9.83, 13.83 and 19.20 dB.
 
 The Es/N0 sweep of the demodulator's unit test (Demodulator page, Amplitude, lock and Es/N0) was
-run again with the UW frequency estimate in place::
+run again with the UW frequency estimate in frame sync, but before the carrier loop dropped the
+entry gear's integrator after that estimate::
 
   make unit-demod BUILD=small SEED=11 \
     SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +esn0_sweep"
@@ -495,9 +496,10 @@ have a TOA RMS error of 0.91/64 symbol and the worst report latency is 734 cycle
 neither the block nor the model fails any of the 56 bursts (``make model-compare``), and their
 TOA errors differ by 0.76/64 symbol RMS. The simulation takes 272 s. ``make top-late_window
 BUILD=large SEED=11`` gives the same figures in 407 s. The bursts are drawn alike in both builds
-and only move to channels 0, 4 and so on up to 28. With the UW frequency estimate of frame sync
-the small-build run gives the same figures, and neither the block nor the model (which applies the
-estimate too) fails any of the 6 dB bursts. We did not rerun the large build.
+and only move to channels 0, 4 and so on up to 28. With the UW frequency estimate of frame sync,
+before the carrier loop dropped the entry gear's integrator after it, the small-build run gave the
+same figures, and neither the block nor the model (which applies the estimate too) failed any of
+the 6 dB bursts. We did not rerun the large build.
 
 On the carrier loop before that rule the same run failed, always with the window 80 or more
 symbols into the preamble. Two 10 dB bursts lost lock after the UW and ended ``truncated``, a
@@ -519,7 +521,8 @@ With 128 bursts on each side, 5 late losses against none on time fail the test, 
 against 2. The short run of ``make test`` (``+rounds=3``, 48 bursts on each side) fails at the
 same counts, which there stand for loss rates of 10 % and more.
 
-The figures below are with the UW frequency estimate of frame sync.
+The figures below were taken with the UW frequency estimate of frame sync, before the carrier loop
+dropped the entry gear's integrator after that estimate, and have not been taken again since.
 
 .. list-table::
    :header-rows: 1
@@ -556,8 +559,8 @@ because the long average had not reached the threshold when the window closed. T
 2.25 times since.
 
 ``make top-sweep BUILD=small SEED=11`` passes since the preamble frequency estimate and the UW's
-residual angle went in, and it still passes with the UW frequency estimate, with no failure at any
-level in the block or the model. Before them, one 10 dB burst at rate 1/2 ended as ``hdr_fail`` after its
+residual angle went in. With the UW frequency estimate, before the entry gear change, it still
+passed with no failure at any level in the block or the model. Before them, one 10 dB burst at rate 1/2 ended as ``hdr_fail`` after its
 UW was found, and at 6 dB the block failed one of its twelve bursts (``hdr_fail`` at rate 5/6)
 where the model failed none. The figures below were taken before that change. ``per_short`` passed with
 ``make top-per_short BUILD=small SEED=11``: the block failed one burst of 32 (``hdr_fail`` at

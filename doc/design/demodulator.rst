@@ -138,7 +138,7 @@ settled.
    * - Entry
      - the first 32 symbols after the UW, transition detector
      - 2\ :sup:`6`
-     - none, or 2\ :sup:`1` without the load
+     - none
    * - Recover
      - symbols 32 to 95 after the UW, or 32 to 191 without the load, transition detector
      - 2\ :sup:`6`
@@ -339,20 +339,25 @@ We fixed it in three steps, each applied only where it is needed:
   symbol after ``data_seen`` (see Carrier). The UW then never moves the loop, and the UW
   correlation sees an NCO at a fixed frequency, so its residual angle is the phase error at the
   middle of the held span.
-* The load sets ``carrier.loaded``. A burst that reaches the UW without it runs the entry gear with
-  a frequency gain of 2\ :sup:`1` and the recover gear with 2\ :sup:`-1` up to symbol 191 after
-  the UW, instead of none and 2\ :sup:`-2` up to symbol 95.
-* Frame sync measures the frequency error from the UW of such a burst (the phase of the first
-  half against the whole UW) and adds it to ``carrier.freq``, and it adds the walk from the middle
-  of the UW to the header to the phase with the residual angle (frame sync page, UW frequency
-  estimate). The header then starts with the noise of that estimate instead of the walk, and the
-  entry gear's integrator takes out what is left of the frequency error.
+* Frame sync measures the frequency error from the UW of a burst without the load (the phase of
+  the first half against the whole UW) and adds it to ``carrier.freq``, and it adds the walk from
+  the middle of the UW to the header to the phase with the residual angle (frame sync page, UW
+  frequency estimate). The header then starts with the error of that estimate instead of the
+  walk.
+* The load sets ``carrier.loaded``. A burst that reaches the UW without it runs the recover gear
+  with a frequency gain of 2\ :sup:`-1` up to symbol 191 after the UW, instead of 2\ :sup:`-2`
+  up to symbol 95. The UW estimate is noisier than the preamble estimate and has a pattern bias
+  of up to 6.8e-4 cycle per symbol, and the longer recover gear keeps the transition detector,
+  which holds up to 90 degrees, until that error is small enough for the track gear.
 
-With a frequency gain of 2\ :sup:`1` the entry gear is a second-order loop with a damping of
-about 0.7 and a natural frequency of about 0.05 radian per symbol, so it removes most of an error
-of 0.0023 cycle per symbol within its 32 symbols. The longer recover gear keeps the transition
-detector, which holds up to 90 degrees, until the frequency error is small enough for the track
-gear. Bursts with the load keep the gains of the table above exactly.
+The entry gear has no integrator in either case. Before the UW estimate a burst without the load
+ran it with a frequency gain of 2\ :sup:`1`, to take out up to 0.0023 cycle per symbol within 32
+symbols. Once the UW estimate had taken that error out, the same gain only turned the transition
+detector's noise into frequency. In the late-detection run at 6 dB (``make unit-demod`` with
+``+late_detection``, channel 7, with the UW estimate and that gain) it moved a burst that left
+the preset with no frequency error to 1.0e-3 cycle per symbol by the end of the entry gear, and
+the mean phase error over data symbols 64 to 191 reached 15.9 degrees. Bursts with the load keep
+the gains of the table above exactly.
 
 The walk from the start of the hold to the end of the UW is the held frequency error times the
 held symbols. The largest we measured is 50.0 degrees, at 10 dB with detection 100 symbols into
@@ -458,6 +463,14 @@ The tolerance is 1.5 dB up to 20 dB and a reading of at least 18 dB above. At 12
 difference of two large numbers, and a few percent of error in the predicted ISI either leaves
 several dB of ISI in the reading or takes the noise moment to zero (the 40 dB ceiling). At 24 dB
 the readings lie between 15.75 and 40 dB. The miss is a known issue.
+
+The UW frequency estimate and the entry gear without an integrator change nothing for a burst
+with the preamble estimate, and the sweep's bursts are detected 8 to 24 symbols into the
+preamble, so the table stands and the sweep was not rerun for them. Late windows do change. With
+windows opening 100 symbols into the preamble at 0.125 of the symbol rate, the mean readings are
+9.80, 13.81 and 19.19 dB at 10, 14 and 20 dB, and one burst of 16 at 20 dB reads 17.75 dB, below
+the 18.5 dB allowed (``make top-late_esn0 BUILD=small SEED=11``). Before the estimate two bursts
+read 17.75 and 18.25 dB.
 
 Context
 -------
@@ -622,7 +635,9 @@ The late-detection run is started with::
 and passes. The testbench prints the phase and frequency error after the frame sync preset and
 at the ends of the entry and recover gears. The channels with detection at 0 and 30 symbols get
 the load (block B of the latter ends with 7 UW symbols and still passes the clean test) and keep
-their frequency through the entry gear as before.
+their frequency through the entry gear as before. On the others the stand-in's UW estimate takes
+the frequency error out exactly, because it works from the true carrier, so the table shows the
+loop's own behaviour after an ideal step.
 
 .. list-table::
    :header-rows: 1
@@ -639,38 +654,38 @@ their frequency through the entry gear as before.
      - 60
      - 1.44e-3
      - 31.6 degrees
-     - 17.5 degrees, 1.44e-3
-     - 8.3 degrees, -1.4e-4
-     - -0.4 degrees, -2.9e-4
+     - 0.7 degrees, 0
+     - -2.6 degrees, 0
+     - -2.5 degrees, -3.9e-5
      - not checked (UW after symbol 97)
    * - 5
      - 60
      - -4.45e-4
      - -9.1 degrees
-     - -5.3 degrees, -4.5e-4
-     - -6.2 degrees, 0
-     - 5.7 degrees, 1.1e-4
+     - -0.1 degrees, 0
+     - -0.8 degrees, 0
+     - 4.6 degrees, 3.0e-5
      - not checked (UW after symbol 97)
    * - 6
      - 100
      - 2.07e-3
      - 43.2 degrees
-     - 25.3 degrees, 2.07e-3
-     - 30.8 degrees, 9.0e-4
-     - 1.2 degrees, -7.9e-5
-     - 9.9 degrees
+     - 1.1 degrees, 0
+     - 6.9 degrees, 0
+     - -7.5 degrees, -2.6e-4
+     - 5.5 degrees
    * - 7
      - 100
      - -1.98e-3
      - -41.4 degrees
-     - -23.9 degrees, -1.98e-3
-     - -16.2 degrees, -8.3e-4
-     - -17.5 degrees, -5.1e-4
-     - 8.2 degrees
+     - -0.7 degrees, 0
+     - -9.6 degrees, 0
+     - -8.7 degrees, 4.1e-5
+     - 4.6 degrees
 
-The large build passes the same run with ``BUILD=large``, its 24 random channels included.
-Channels 6 and 7 pass the phase check with little margin. Both carry about 0.002 cycle per symbol
-into the header, which is close to the largest error this path has to take out at 6 dB.
+Before the UW estimate, channels 6 and 7 started the header 25.3 and -23.9 degrees off with their
+whole frequency error and passed the phase check with little margin (9.9 and 8.2 degrees). The
+large build has not been rerun with ``+late_detection`` since the UW estimate went in.
 
 A fourth set, run with ``+late_sweep``, covers the detection points of the Tracking section of
 the Interface page. It has 64 bursts at 0.125 of the symbol rate, noise-free and at 10 dB, with
@@ -682,22 +697,27 @@ of the range. It is started with::
   make unit-demod BUILD=small SEED=11 \
     SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +late_sweep"
 
-Every burst passes. The noise-free bursts make one decision error in all. At 10 dB the bursts
-make up to 14 errors (the reference receiver makes 5 on that burst), and the closest to its limit
-makes 12 against 13. The largest mean
-phase error over data symbols 64 to 191 is 3.2 degrees noise-free and 7.1 degrees at 10 dB. The
-frequency error at the UW reaches 0.0024 cycle per symbol, and the phase walk from the hold to the
-end of the UW reaches 50.0 degrees.
+Every burst passes. The noise-free bursts make no decision error. At 10 dB the bursts make up to
+14 errors, which is also the closest to its limit (16, the reference receiver makes 5 on that
+burst). The largest mean phase error over data symbols 64 to 191 is 6.0 degrees. The frequency
+error at the UW reaches 0.0024 cycle per symbol, and the phase walk from the hold to the end of
+the UW reaches 50.0 degrees. After the preset the phase is within 10.2 degrees and the frequency
+within 1.5e-3 cycle per symbol. The largest errors are at 115 and 119 symbols, where the loop
+still moves on the first UW chips and the UW estimate takes out only part of that ramp.
 
-The large build draws its 64 bursts differently, and there one burst fails, which is a known
-issue. At 10 dB with detection 119 symbols into the preamble it makes 28 decision errors against a
-limit of 16 (the reference receiver makes 5), without losing lock. The other 63 pass, with at
-most 2 errors noise-free and a phase walk of up to 48.7 degrees. At that detection point the UW
-starts on the second tracked symbol, so its first 15 chips pass through the phase gear, which
-still uses the preamble symbols and moves the phase at random before the data score starts at
-symbol 16. The mean phase over the UW is then no longer the phase at its middle, and this burst
-starts the header 38 degrees off with 0.0023 cycle per symbol and is still 39 degrees off after
-the entry gear. The large build's sweep is started like the small one, with ``BUILD=large``.
+The large build draws its 64 bursts differently, and every burst passes there too, with no error
+noise-free and at most 11 at 10 dB, the closest 8 against a limit of 11. The largest mean phase
+error over data symbols 64 to 191 is 7.8 degrees, the phase walk reaches 48.7 degrees, and after
+the preset the phase is within 9.2 degrees and the frequency within 1.75e-3 cycle per symbol.
+Before the UW estimate one 10 dB burst with detection 119 symbols into the preamble failed here
+with 28 decision errors against its limit of 16. At that detection point the UW starts on the
+second tracked symbol, so its first 15 chips pass through the phase gear, which still uses the
+preamble symbols and moves the phase at random before the data score starts at symbol 16. That
+burst used to start the header 38 degrees off with 0.0023 cycle per symbol. It now starts it
+-9.2 degrees off with -1.75e-3 cycle per symbol, because the phase ramp on the first UW chips
+biases the estimate, and it makes 9 errors (the reference receiver makes 5). The large build's
+sweep is started like the small one, with ``BUILD=large``. ``make test`` runs both sweeps
+(``make late-sweep``).
 
 ``make unit-demod BUILD=small SEED=11`` passes, as does the large build. At 4 dB the error count
 sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. In

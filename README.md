@@ -40,7 +40,8 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   frequency, cubic Farrow timing recovery with an early-late gate on staggered rails, a CORDIC
   derotator with an OQPSK Costas loop, a data-aided frequency estimate over two blocks of the
   preamble loaded before the UW, lock detector and Es/N0 estimator. A burst whose window opens
-  late in its preamble (up to 119 symbols in) is demodulated with the loop held over the UW.
+  late in its preamble (up to 119 symbols in) is demodulated with the loop held over the UW, and
+  frame sync measures its frequency from the two halves of the UW.
 - Unique-word correlation at four timing phases and all four carrier rotations, the residual
   carrier angle of the correlation applied with the rotation, time of arrival to 1/64 symbol,
   header with CRC-8.
@@ -127,19 +128,23 @@ Layout (`make pnr`) has not been run.
   so its TOA differs by 1/64 symbol and its frequency by 2 to 3 Hz. The specification allows this.
   The identity target concerns other channels' load and backpressure, which `identity` checks.
 - A burst detected late enough to miss the preamble frequency estimate (more than 24 symbols into
-  the preamble) starts its header with up to about 30 degrees of phase error, which the loop then
-  pulls in. Clean, 10 dB and 6 dB bursts decode (`late_window`), but a design review's model loses
-  about 12 % of such headers at 4 dB against 0.4 % without the error. No test runs 4 dB late. An
-  estimate of the frequency from the two halves of the UW would remove most of it.
+  the preamble) gets its frequency from the two halves of the UW instead, applied with the residual
+  angle, so its header no longer starts with the walk across the UW (up to about 30 degrees). The
+  UW estimate is taken at the candidate's timing phase, up to an eighth of a symbol from the true
+  instant, and the UW pattern's cross-rail terms then bias it by up to about 8 degrees of phase and
+  6.8e-4 cycle per symbol (Frame sync, UW frequency estimate). Interpolating it to the parabola's
+  fine offset would remove that. The top-level comparison of late and on-time headers at 4 dB
+  against the floating-point receiver has not been run on this revision.
 - With detection 105 to 119 symbols into the preamble the first UW chips still update the carrier
-  loop on the preamble symbols. In the large build's demodulator late sweep (`make unit-demod
-  BUILD=large` with `+late_sweep`) one 10 dB burst at 119 symbols makes 28 decision errors against
-  the bench's limit of 16 (the reference receiver makes 5), so that run fails.
+  loop on the preamble symbols. The UW frequency estimate takes out most of that phase ramp, and
+  the demodulator's late sweep passes in both builds (`make late-sweep`), but such a burst can
+  still leave the UW with up to 1.75e-3 cycle per symbol of frequency error, which the recover
+  gear then takes out.
 - The Es/N0 estimate misses its tolerance in two places. At the edge of the acquisition range above
   about 12 dB, 5 of 32 bursts at 16 dB and 17 of 32 at 20 dB read more than 1.5 dB off, and 3 of 32
   at 24 dB read below 18 dB (demodulator unit test, `+esn0_sweep`). The cross-rail ISI that the
   offset leaves after the matched filter varies with the data. A short burst detected late reads
-  low: `late_esn0` fails on two of 16 such bursts at 20 dB, which read 17.75 and 18.25 dB.
+  low: `late_esn0` fails on one of 16 such bursts at 20 dB, which reads 17.75 dB.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
