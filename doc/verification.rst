@@ -381,7 +381,8 @@ with every byte right. Before the UW frequency estimate two bursts at 20 dB read
 and the means were 9.83, 13.83 and 19.20 dB.
 
 The Es/N0 sweep of the demodulator's unit test (Demodulator page, Amplitude, lock and Es/N0) was
-run again with the UW frequency estimate in place::
+run again with the UW frequency estimate in frame sync, but before the carrier loop dropped the
+entry gear's integrator after that estimate::
 
   make unit-demod BUILD=small SEED=11 \
     SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +esn0_sweep"
@@ -606,9 +607,10 @@ have a TOA RMS error of 0.91/64 symbol and the worst report latency is 734 cycle
 neither the block nor the model fails any of the 56 bursts (``make model-compare``), and their
 TOA errors differ by 0.76/64 symbol RMS. The simulation takes 272 s. ``make top-late_window
 BUILD=large SEED=11`` gives the same figures in 407 s. The bursts are drawn alike in both builds
-and only move to channels 0, 4 and so on up to 28. With the UW frequency estimate of frame sync
-the small-build run gives the same figures, and neither the block nor the model (which applies the
-estimate too) fails any of the 6 dB bursts. We did not rerun the large build.
+and only move to channels 0, 4 and so on up to 28. With the UW frequency estimate of frame sync,
+before the carrier loop dropped the entry gear's integrator after it, the small-build run gave the
+same figures, and neither the block nor the model (which applies the estimate too) failed any of
+the 6 dB bursts. We did not rerun the large build.
 
 On the carrier loop before that rule the same run failed, always with the window 80 or more
 symbols into the preamble. Two 10 dB bursts lost lock after the UW and ended ``truncated``, a
@@ -629,14 +631,47 @@ that misses the preamble estimate.
 With 128 bursts on each side, 5 late losses against none on time fail the test, and so do 9
 against 2. The short run of ``make test`` (``+rounds=3``, 48 bursts on each side) fails at the
 same counts, which there stand for loss rates of 10 % and more.
-On the RTL before the UW frequency estimate, the test with four rounds lost 2 of 64 late headers
-(windows at 32 and 72 symbols, both at -0.125 of the symbol rate) and none of 64 on time, a
-difference of +3.1 % with an interval of -3.0 % to +10.7 %, so it passed. The model lost the same
-counts on those bursts, and block and model failed 3 and 4 bursts of 128.
+
+The figures below were taken with the UW frequency estimate of frame sync, before the carrier loop
+dropped the entry gear's integrator after that estimate, and have not been taken again since.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Late headers lost
+     - On-time headers lost
+     - Difference and 95 % interval
+     - Bursts failed, block and model
+   * - ``make top-late_4db BUILD=small SEED=11``
+     - 0 of 128
+     - 0 of 128
+     - 0, -2.91 % to +2.91 %
+     - 0 and 2 of 256
+   * - ``make run-top-late_4db BUILD=small SEED=11 SHORT=1``, the short run of ``make test``
+     - 1 of 48
+     - 1 of 48
+     - 0, -8.98 % to +8.98 %
+     - 2 and 3 of 96
+
+Both pass, and so does the model comparison. The two headers lost in the short run are
+``hdr_fail`` at 0 and at 119 symbols, and the model loses the same two. In the full run the model
+loses one on-time header (no report with the window at the preamble start) and truncates one
+payload, on bursts the block decodes. The full run takes 410 s and the short one 176 s of CPU
+time.
+
+We also ran the test with four rounds (``+rounds=4``) on the RTL before the UW frequency estimate,
+with ``CH_THRESHOLD`` then at 2.5 times the noise power. It lost 2 of 64 late headers (windows at
+32 and 72 symbols, both at -0.125 of the symbol rate) and none of 64 on time, a difference of
++3.1 % with an interval of -3.0 % to +10.7 %, so it passed. The model lost the same counts on
+those bursts. With the estimate in place and the threshold still at 2.5 times, the full run lost 2
+of the 32 bursts whose window opened at the preamble start, in the block and the model alike,
+because the long average had not reached the threshold when the window closed. The test has used
+2.25 times since.
 
 ``make top-sweep BUILD=small SEED=11`` passes since the preamble frequency estimate and the UW's
-residual angle went in, and it still passes with the UW frequency estimate, with no failure at any
-level in the block or the model. Before them, one 10 dB burst at rate 1/2 ended as ``hdr_fail`` after its
+residual angle went in. With the UW frequency estimate, before the entry gear change, it still
+passed with no failure at any level in the block or the model. Before them, one 10 dB burst at rate 1/2 ended as ``hdr_fail`` after its
 UW was found, and at 6 dB the block failed one of its twelve bursts (``hdr_fail`` at rate 5/6)
 where the model failed none. The figures below were taken before that change. ``per_short`` passed with
 ``make top-per_short BUILD=small SEED=11``: the block failed one burst of 32 (``hdr_fail`` at
