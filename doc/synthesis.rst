@@ -306,9 +306,6 @@ internals and are left out, so the benches' own checks and scoreboards decide.
    * - ``make gls-unit-<unit> BUILD=small``
      - Verilator
      - One unit's modules, cut from the whole block's netlist, under the unit's own bench
-   * - ``make gls-unit-rs BUILD=small``
-     - Pass. 93 reports and 177 codewords (29 beyond t, 730 bytes corrected), every word right
-     - 29 min to build, 8 s to run
    * - ``make gls-reset BUILD=small``
      - Icarus Verilog
      - The whole block's netlist leaving reset from unknown state
@@ -362,16 +359,38 @@ seed 11.
    * - ``make gls-unit-vit BUILD=small``
      - Pass. 48 bursts over 228,247 cycles, every byte and header right, 132.7 Msteps/s
      - 9 min to build, 18 s to run
+   * - ``make gls-unit-rs BUILD=small``
+     - Pass. 93 reports and 177 codewords (29 beyond t, 730 bytes corrected), every word right
+     - 29 min to build, 8 s to run
+   * - ``make gls-unit-fsync BUILD=small``
+     - Pass. 264 bursts over 1,298,973 cycles, every TOA, phase and header check within its limit
+     - 24 min to build, 4 min to run
    * - ``make gls-reset BUILD=small``
-     - Every output known at the end of reset and for 64 idle cycles. 48,947 of 57,771 flops stay unknown
-       after reset from X
-     - 12 min per run, most of it in compiling
+     - Fail. Every output is known at the end of reset and for 64 idle cycles, but the flop check
+       fails on 8,800 flops (below)
+     - 12 to 50 min per run on a loaded machine, most of it in compiling
+
+In the reset test 17,624 of the 57,771 flops left reset with the same value from all zeros and
+from all ones, and 8,800 of those were unknown from X. The ones we looked at are datapath
+registers that the RTL does not reset, such as multiplier products, FFT delay lines, the
+Berlekamp-Massey cells and flop-based RAMs. The first in the list is ``buffer_wdata``, the write
+data register of the acquisition FFT buffer. Their logic happens to give the same value from both
+uniform states, so two uniform starting states do not tell reset flops from others, and the check
+fails on its method. None of the registers inspected is reset in the RTL. Runs from random
+starting states would narrow the set, and each costs about 25 minutes here, so they have not been
+made. The run from X leaves 48,947 flops unknown, and the 294 registers among them with no flop
+set by reset are listed in ``unreset.txt``.
 
 The whole block did not run under ``clean``. Verilator worked on the 427,421-cell netlist for
 39 minutes and had reached 4 GB when the shared machine ran out of memory and ended it, before any
 C++ was compiled. The Viterbi netlist of 32,946 cells took 9 minutes to build and then simulated
 about 37,000 cycles per second, so the build, not the roughly 480,000 cycles of ``clean``, is what
 limits the whole block. We therefore ran the units under their own benches.
+
+Units not run: acquisition (its bench drives ``sw_acq`` and ``sw_acq_spectrum``, which need
+wrappers not yet written), the CORDIC and timing loop benches (synthesis splits their struct ports
+by field) and ingest and control, which have no unit bench. The demodulator has its wrapper
+(``make gls-unit-demod``), but its run has not finished.
 
 
 Layout

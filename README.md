@@ -111,13 +111,19 @@ the row says so.
 | Small build before placement | 427,421 cells, 74,523 um2, 81 macros; worst setup slack +32 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11` |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11` |
-| Netlist leaving reset from X (Icarus) | every output known at the end of reset and for 64 idle cycles | `make gls-reset BUILD=small` |
+| Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11` |
+| Netlist leaving reset from X (Icarus) | every output known at the end of reset and for 64 idle cycles; the flop check fails on its method (known issues) | `make gls-reset BUILD=small` |
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
 
 Layout (`make pnr`) has not been run.
 
 ## Known issues
 
+- `make gls-reset` fails. It takes a flop that leaves reset with the same value from all zeros and
+  from all ones to be set by reset, and 8,800 such flops stay unknown when the netlist starts from
+  X. Those inspected are datapath registers without reset (multiplier products, FFT delay lines,
+  Berlekamp-Massey cells) whose logic gives the same value from both uniform states, so the check
+  needs runs from random states before it can judge the design. Every output is known after reset.
 - The detection hold-off after a failed burst can end inside that burst's payload, because it ends
   on an energy level (half of `CH_THRESHOLD`) and a payload stretch in which both rails alternate
   is a single tone whose power the channelizer's matched filter partly removes, more so towards
