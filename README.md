@@ -116,7 +116,8 @@ the row says so.
 | Small build before placement | 427,421 cells, 74,523 um2, 81 macros; worst setup slack +32 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11` |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11` |
-| Netlist leaving reset from X (Icarus) | every output known at the end of reset and for 64 idle cycles | `make gls-reset BUILD=small` |
+| Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11` |
+| Netlist leaving reset from X (Icarus) | every output known at the end of reset and for 64 idle cycles; the flop check fails on its method (known issues) | `make gls-reset BUILD=small` |
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
 | Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC, -56 ps (TNS -1,752 ps) after global routing, all in the partial sums; 34,761 cells, 8,630 um2, 43 % utilization; fixed in the RTL since, and the rerun met setup after global routing by 1 ps but has not finished routing. Neither run has the first-half sums that the UW frequency estimate added to the correlator since | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4` |
 | Layout of `sw_esn0` alone (the demodulator's worst path, `flush` into the Es/N0 square) | routed, 0 DRC violations, setup +20 ps at WC, hold -2 ps (TNS -14 ps) at BC; 5,647 cells, 696 um2, 46 % utilization, 1.93 GB, 2 h 7 min; the rerun with a 20 ps hold margin has not finished | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=1`, before the hold margin |
@@ -181,3 +182,8 @@ and check, as the rows above show (Synthesis and timing, Layout).
   (worst -410 ps into the loop context macros, whose write-back data comes straight from a port),
   and the other blocks need thousands of hold buffers for it. A register in front of the context
   macros, or port delays against a virtual clock with the tree's latency, would remove it.
+- `make gls-reset` fails. It takes a flop that leaves reset with the same value from all zeros and
+  from all ones to be set by reset, and 8,800 such flops stay unknown when the netlist starts from
+  X. Those inspected are datapath registers without reset (multiplier products, FFT delay lines,
+  Berlekamp-Massey cells) whose logic gives the same value from both uniform states, so the check
+  needs runs from random states before it can judge the design. Every output is known after reset.
