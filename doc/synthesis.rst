@@ -320,7 +320,8 @@ A unit synthesized inside the block keeps its interface signals as flat ports na
 (``\soft_ring.valid``). A thin module in ``dv/gls/<unit>`` carries the RTL unit's name and
 interface ports and connects them to the netlist module, so the unit bench compiles unchanged. The
 Viterbi wrapper also puts the header array back in channel order, because synthesis flattens it
-with channel 0 in the top bits, and hands the bench the engine signals it measures throughput from.
+with channel 0 in the top bits, and the Viterbi wrapper hands the bench the engine signals it
+measures throughput from.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -362,6 +363,10 @@ seed 11.
    * - ``make gls-unit-rs BUILD=small``
      - Pass. 93 reports and 177 codewords (29 beyond t, 730 bytes corrected), every word right
      - 29 min to build, 8 s to run
+   * - ``make gls-unit-demod BUILD=small``
+     - Pass. Two sets of 8 bursts, one per channel, the second from the bench's edge vectors,
+       with every decision error count, timing, frequency and Es/N0 figure within the bench's limits
+     - 61 min to build, 22 s to run
    * - ``make gls-unit-fsync BUILD=small``
      - Pass. 264 bursts over 1,298,973 cycles, every TOA, phase and header check within its limit
      - 24 min to build, 4 min to run
@@ -389,8 +394,7 @@ limits the whole block. We therefore ran the units under their own benches.
 
 Units not run: acquisition (its bench drives ``sw_acq`` and ``sw_acq_spectrum``, which need
 wrappers not yet written), the CORDIC and timing loop benches (synthesis splits their struct ports
-by field) and ingest and control, which have no unit bench. The demodulator has its wrapper
-(``make gls-unit-demod``), but its run has not finished.
+by field) and ingest and control, which have no unit bench.
 
 
 Layout

@@ -111,6 +111,7 @@ the row says so.
 | Small build before placement | 427,421 cells, 74,523 um2, 81 macros; worst setup slack +32 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11` |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11` |
+| Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11` |
 | Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11` |
 | Netlist leaving reset from X (Icarus) | every output known at the end of reset and for 64 idle cycles; the flop check fails on its method (known issues) | `make gls-reset BUILD=small` |
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
