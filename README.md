@@ -162,8 +162,9 @@ and check, as the rows above show (Synthesis and timing, Layout).
   UW estimate is taken at the candidate's timing phase, up to an eighth of a symbol from the true
   instant, and the UW pattern's cross-rail terms then bias it by up to about 8 degrees of phase and
   6.8e-4 cycle per symbol (Frame sync, UW frequency estimate). Interpolating it to the parabola's
-  fine offset would remove that. The top-level comparison of late and on-time headers at 4 dB
-  against the floating-point receiver has not been run on this revision.
+  fine offset would remove that. At 4 dB the late windows lose 0 of 128 headers against 0 of 128
+  on time (`make top-late_4db BUILD=small SEED=11`, 95 % interval of the difference -2.9 % to
+  +2.9 %), so the bias costs nothing measurable there.
 - With detection 105 to 119 symbols into the preamble the first UW chips still update the carrier
   loop on the preamble symbols. The UW frequency estimate takes out most of that phase ramp, and
   the demodulator's late sweep passes in both builds (`make late-sweep`), but such a burst can
