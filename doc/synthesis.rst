@@ -264,7 +264,7 @@ Cells exclude fill and tap cells and include the macros, and area is the placed 
 area. Peak memory and run time were taken with ``/usr/bin/time -v`` around the command, except for
 the first UW correlator run, whose figures come from the flow's own step logs. The machine was
 shared with other jobs at a load of 30 to 45 on 8 cores, so the run times are several times what an
-idle machine needs. No block has passed the check yet.
+idle machine needs. ``sw_esn0`` passes the check, and the other two blocks do not yet.
 
 .. list-table::
    :header-rows: 1
@@ -290,7 +290,18 @@ idle machine needs. No block has passed the check yet.
      - not routed
      - 0.95 GB
      - 2 h 35 min to that point
-   * - ``sw_esn0``, ``make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=1``
+   * - ``sw_esn0``, ``make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2``
+     - Routed, passes
+     - 6,011
+     - 723
+     - 47%
+     - 20 / 0
+     - 16 / 0
+     - 0
+     - 2.51 GB
+     - 42 min from clock tree synthesis
+   * - ``sw_esn0`` without the hold margin, ``make pnr BUILD=large SYN_TOP=sw_esn0
+       NUM_CORES=1``
      - Routed, hold fails
      - 5,647
      - 696
@@ -335,12 +346,14 @@ Es/N0 path
 ~~~~~~~~~~
 
 ``sw_esn0`` routed with no DRC violation and meets setup at WC by 20 ps, on the path from the
-``abs_i`` port into the first stage of the square. Hold at BC fails by 2 ps on short
-register-to-register paths behind the square, the worst from its product register into
-``signal_power``. The flow repairs hold on estimated
-parasitics, and the routed extraction moved that path past the limit. ``config.mk`` now asks for a
-20 ps hold margin (``HOLD_SLACK_MARGIN``) in every layout. A rerun from clock tree synthesis with
-that margin had not finished when these figures were taken.
+``abs_i`` port into the first stage of the square. Its first layout failed hold at BC by 2 ps on
+short register-to-register paths behind the square, the worst from its product register into
+``signal_power``. The flow repairs hold on estimated parasitics, and the routed extraction moved
+those paths past the limit. ``config.mk`` now asks for a 20 ps hold margin (``HOLD_SLACK_MARGIN``)
+in every layout, and with it the block passes with 16 ps of hold slack at BC and the same 20 ps of
+setup slack at WC. That run started from the placed design of the first one, because synthesis,
+floorplan and placement do not read the margin, so its run time covers clock tree synthesis to the
+check.
 
 Ingest unit
 ~~~~~~~~~~~

@@ -107,7 +107,7 @@ the row says so.
 | CI on a clean clone with an empty `HOME` | pass in 44 min 39 s; the steps took 2,652 s (`make test` 1,463 s, mutants 949 s) | `.ci/run` |
 | Large build before placement | 558,556 cells, 135,313 um2, 195 macros; worst setup slack +29 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=large` |
 | Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC, -56 ps (TNS -1,752 ps) after global routing, all in the partial sums; 34,761 cells, 8,630 um2, 43 % utilization; fixed in the RTL since, and the rerun met setup after global routing by 1 ps but has not finished routing | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4`, on the revision before the fix |
-| Layout of `sw_esn0` alone (the demodulator's worst path, `flush` into the Es/N0 square) | routed, 0 DRC violations, setup +20 ps at WC, hold -2 ps (TNS -14 ps) at BC; 5,647 cells, 696 um2, 46 % utilization, 1.93 GB, 2 h 7 min; the rerun with a 20 ps hold margin has not finished | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=1`, before the hold margin |
+| Layout of `sw_esn0` alone (the demodulator's worst path, `flush` into the Es/N0 square) | passes: routed, 0 DRC violations, setup +20 ps at WC, hold +16 ps at BC; 6,011 cells, 723 um2, 47 % utilization, 2.51 GB, 42 min from clock tree synthesis (without the 20 ps hold margin it failed hold by 2 ps) | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
 | Layout of `sw_ingest` alone, small build, with 21 RAM macros | placed with setup +80 ps (17,969 cells, 8,409 um2, 41 % utilization), then stops in clock tree synthesis: 3,323 hold endpoints at BC, worst -410 ps, on paths from ports; 0.80 GB, 1 h 16 min | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
@@ -149,7 +149,8 @@ and check, as the rows above show (Synthesis and timing, Layout).
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
-- No layout passes its check yet, and the whole small build has not been laid out. A unit laid out
+- Of the three blocks laid out alone only `sw_esn0` passes its check, and the whole small build has
+  not been laid out. A unit laid out
   alone fails hold on its ports after clock tree synthesis, because the port delays are taken from
   the ideal clock while our registers see the clock 150 to 300 ps later. `sw_ingest` fails on it
   (worst -410 ps into the loop context macros, whose write-back data comes straight from a port),
