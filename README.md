@@ -114,11 +114,11 @@ the row says so.
 | CI on a clean clone with an empty `HOME` | pass in 44 min 39 s; the steps took 2,652 s (`make test` 1,463 s, mutants 949 s) | `.ci/run` |
 | Large build before placement | 558,556 cells, 135,313 um2, 195 macros; worst setup slack +29 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=large`, on the revision before the known-length hold-off, the UW frequency estimate and the registered UW pattern bits |
 | Small build before placement | 427,421 cells, 74,523 um2, 81 macros; worst setup slack +32 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=small`, on the same earlier revision |
-| Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11` |
-| RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11` |
-| Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11` |
-| Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11` |
-| Netlist leaving reset from X (Icarus) | every output known at the end of reset and for 64 idle cycles; the flop check fails on its method (known issues) | `make gls-reset BUILD=small` |
+| Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
+| RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
+| Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, netlist of the earlier revision above |
+| Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11`, netlist of the earlier revision above |
+| Netlist leaving reset from X (Icarus) | every output known at the end of reset and for 64 idle cycles; the flop check fails on its method (known issues) | `make gls-reset BUILD=small`, netlist of the earlier revision above |
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
 | Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC, -56 ps (TNS -1,752 ps) after global routing, all in the partial sums; 34,761 cells, 8,630 um2, 43 % utilization; fixed in the RTL since, and the rerun met setup after global routing by 1 ps but has not finished routing. Neither run has the first-half sums that the UW frequency estimate added to the correlator since | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4` |
 | Layout of `sw_esn0` alone (the demodulator's worst path, `flush` into the Es/N0 square) | passes: routed, 0 DRC violations, setup +20 ps at WC, hold +16 ps at BC; 6,011 cells, 723 um2, 47 % utilization, 2.51 GB, 42 min from clock tree synthesis (without the 20 ps hold margin it failed hold by 2 ps) | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
