@@ -549,6 +549,11 @@ loses one on-time header (no report with the window at the preamble start) and t
 payload, on bursts the block decodes. The full run takes 410 s and the short one 176 s of CPU
 time.
 
+After the carrier loop dropped the entry gear's integrator, only the short run was taken again. It
+passes with 0 of 48 late headers and 1 of 48 on-time headers lost (difference -2.08 %, interval
+-10.90 % to +5.52 %). The block now decodes the burst at 119 symbols that it lost before, and the
+model still loses it. Block and model fail 1 and 3 bursts of 96, and the model comparison passes.
+
 We also ran the test with four rounds (``+rounds=4``) on the RTL before the UW frequency estimate,
 with ``CH_THRESHOLD`` then at 2.5 times the noise power. It lost 2 of 64 late headers (windows at
 32 and 72 symbols, both at -0.125 of the symbol rate) and none of 64 on time, a difference of
