@@ -103,6 +103,7 @@ the row says so.
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
 | Scheduled windows opening 0 to 119 symbols into the preamble, both edges of the range, clean, 10 dB and 6 dB, 112 bursts | every burst `ok` with every byte right, TOA RMS 0.91/64 symbol at 10 dB, no 6 dB failure in the block or the model | `make top-late_window BUILD=small SEED=11` |
+| Late against on-time windows at 4 dB, lost headers compared with a 95 % Newcombe interval, against the floating-point receiver | 0 of 128 late and 0 of 128 on time (interval -2.9 % to +2.9 %), model comparison passes; on the revision before the entry gear lost its integrator after the UW estimate. The short run of `make test` on the final RTL: 0 of 48 and 1 of 48, passes | `make top-late_4db BUILD=small SEED=11` |
 | Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 24 reports, worst latency 1,003 cycles, TOA RMS 0.839/64 symbol at 12 dB (limit 1.136/64), small build | `make top-full_load BUILD=small SEED=11` |
 | Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 96 reports, worst latency 1,164 cycles, TOA RMS 1.046/64 symbol at 12 dB (limit 1.136/64), large build | `make top-full_load BUILD=large SEED=11` |
 | Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build | `make top-latency_worst BUILD=large SEED=11` |
@@ -162,9 +163,10 @@ and check, as the rows above show (Synthesis and timing, Layout).
   UW estimate is taken at the candidate's timing phase, up to an eighth of a symbol from the true
   instant, and the UW pattern's cross-rail terms then bias it by up to about 8 degrees of phase and
   6.8e-4 cycle per symbol (Frame sync, UW frequency estimate). Interpolating it to the parabola's
-  fine offset would remove that. At 4 dB the late windows lose 0 of 128 headers against 0 of 128
-  on time (`make top-late_4db BUILD=small SEED=11`, 95 % interval of the difference -2.9 % to
-  +2.9 %), so the bias costs nothing measurable there.
+  fine offset would remove that. At 4 dB the late windows lost 0 of 128 headers against 0 of 128
+  on time (95 % interval of the difference -2.9 % to +2.9 %), on the revision before the last
+  carrier loop change, and the short run of `make test` on the final RTL loses 0 of 48 against 1
+  of 48, so the bias costs nothing measurable there.
 - With detection 105 to 119 symbols into the preamble the first UW chips still update the carrier
   loop on the preamble symbols. The UW frequency estimate takes out most of that phase ramp, and
   the demodulator's late sweep passes in both builds (`make late-sweep`), but such a burst can
