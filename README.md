@@ -112,7 +112,7 @@ the row says so.
 | Line and branch coverage, large build | 99.8 % lines, 99.5 % branches, every test-plan cover point seen; the target failed on `per_short`, whose idle channels got a threshold the firmware layer refuses (fixed since, not rerun) | `make coverage BUILD=large SEED=11`, on an earlier revision, before the late-detection, hold-off and window changes |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants` |
-| CI on a clean clone with an empty `HOME` | pass in 44 min 39 s; the steps took 2,652 s (`make test` 1,463 s, mutants 949 s) | `.ci/run` |
+| CI on a clean clone with an empty `HOME` | pass in 44 min 39 s with the steps in sequence (`make test` 1,463 s, mutants 949 s), on the revision before this one; with the lanes side by side it has not yet been timed on an idle machine | `.ci/run` |
 | Large build before placement | 558,556 cells, 135,313 um2, 195 macros; worst setup slack +29 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=large`, on the revision before the known-length hold-off, the UW frequency estimate and the registered UW pattern bits |
 | Small build before placement | 427,421 cells, 74,523 um2, 81 macros; worst setup slack +32 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=small`, on the same earlier revision |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
