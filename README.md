@@ -97,8 +97,7 @@ the row says so.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 39 pass, 4 known issues fail, on the revision before the hold-off to a known last sample | `make test BUILD=small SEED=11` |
-| Hold-off to a truncated burst's last sample, UW limit of 432 symbols and the acquisition split, on the final RTL without the new hold-off tests | `drop_holdoff`, `holdoff_payload`, `drop_toa`, `truncated`, `hdr_fail`, `counters` pass, `holdoff_edge` and `recover_alone` fail as listed; the rest of `make test` was not rerun on this revision | `make top-<name> BUILD=small SEED=11` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 42 pass; the 6 listed known issues fail (`holdoff_edge`, `holdoff_hdr_fail`, `holdoff_uw_miss`, `holdoff_6db`, `late_esn0`, `recover_alone`) | `make test BUILD=small SEED=11`, in `.ci/run` on the final RTL |
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64) | `make top-toa_rms BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
