@@ -132,42 +132,47 @@ Detection
 In search and acquire modes the samples at the cursor are taken in groups of four, starting at
 the sample where search began. For each group the mean sample power
 e = (sum of I\ :sup:`2` + Q\ :sup:`2`) / 4 updates a long average
-E\ :sub:`L` += (e - E\ :sub:`L`) / 16 and a short average S, the mean e of the last four groups.
-Both start from zero when the channel enters search. ``CH_THRESHOLD`` is compared with them in
-the same units (LSB\ :sup:`2`). A ``CH_THRESHOLD`` of 0 or 1 acts as 2, and the register reads
-back the value written.
+E\ :sub:`L` += (e - E\ :sub:`L`) / 16. E\ :sub:`L` starts from zero when the channel enters search
+from idle and after a normal end of burst. ``CH_THRESHOLD`` is compared with it in the same units
+(LSB\ :sup:`2`). A ``CH_THRESHOLD`` of 0 or 1 acts as 2, and the register reads back the value
+written.
 
 A burst is detected after a group when E\ :sub:`L` >= ``CH_THRESHOLD`` and the detection point
 D, the first sample after that group, lies in the open window. Acquisition then sums the samples
 D + 32 to D + 543 four at a time and takes a 128-point FFT of the sums, so bins are 1/128 of the
 symbol rate apart. The strongest bin within ``CH_CFG.ACQ_RANGE`` bins of zero, refined by a
 parabola through it and its neighbours, gives the coarse frequency. The peak passes when 8 times
-its power is at least the summed power of all 128 bins. Tracking then starts at sample D + 544.
+its power is at least the summed power of all 128 bins and that sum is not zero. Tracking then
+starts at sample D + 544.
+
+The energy detector keeps running on the samples of the FFT window. A failed peak test is counted
+in ``CH_PEAK_FAIL`` and returns the channel to search at sample D + 544 with the detector as the
+FFT window left it. A detection decided by the group that ended at D + 543 is then taken at
+D + 544, so while E\ :sub:`L` stays above the threshold the detections repeat 544 samples
+(136 symbols) apart. We call each of them a link of a chain.
 
 After a normal end of burst the channel returns to search at the sample after the burst's last
-sample, with both averages at zero. A failed peak test is counted in ``CH_PEAK_FAIL`` and returns
-the channel to search at sample D + 544 with the energy averages kept, so a new detection follows
-at once while the energy stays above the threshold.
+sample, with E\ :sub:`L` at zero.
 
-Hold-off after a failed burst
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Detection after a failed burst
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A burst that ends in ``hdr_fail``, a UW miss or a truncation may still be on air, and a detection
-inside it could only fail peak tests and hide the next burst. Detection is therefore held off
-after such a burst and after dropped samples. Where the burst's length is known, the hold-off
-lasts exactly to its last sample. Otherwise it ends on the short average S.
+A burst that ends in ``hdr_fail``, a UW miss or a truncation may still be on air. Where its length
+is known, detection is held off to its last sample. Otherwise the channel goes on searching as
+after a failed peak test, and the chain of links finds the next burst.
 
 .. list-table::
    :header-rows: 1
 
    * - Failed burst
-     - Hold-off ends
+     - Search resumes
    * - Truncated after its header was checked, by carrier loss or dropped samples in the payload
        (the ``truncated`` report carries the header)
-     - At the burst's last sample L
-   * - ``hdr_fail``, UW miss, truncated before its header was checked, samples dropped in search
-       or acquire
-     - With the first group, from the fourth on, whose S is below half the threshold
+     - After the burst's last sample L, as after a normal end at L
+   * - ``hdr_fail``, UW miss, truncated before its header was checked
+     - At the cursor, with the detector as the burst's FFT window left it
+   * - Samples dropped in search or acquire
+     - At the next sample to arrive, with the detector as the last group before the drop left it
 
 Known length
 ^^^^^^^^^^^^
@@ -178,58 +183,55 @@ that symbol in samples (integer and fraction) and r the number of payload symbol
 end, counting it, L = floor(tau + 4 (r - 1) + 2.5). For a burst that runs to its end this is the
 last sample given under Tracking. The channel returns to search at its cursor, or after dropped
 samples at the next sample to arrive, and steps its samples with detection held off. The step of
-the first sample at or after L + 1 restarts the group count and both averages from zero, exactly
-as a normal end at L would, and detection follows the usual rule from that sample on. If the
-cursor is already past L + 1, the restart comes with its first sample. Samples dropped during the
-hold-off do not change L.
+the first sample at or after L + 1 restarts the groups and E\ :sub:`L` from zero, exactly as a
+normal end at L would, and detection follows the usual rule from that sample on. If the cursor is
+already past L + 1, the restart comes with its first sample. Samples dropped during the hold-off
+do not change L.
 
 For example, a payload of 2,000 symbols that loses its carrier at payload symbol 1,200 is
 truncated when the lock detector drops, some 20 symbols later at 10 dB, with r of about 780. The
 channel then steps the remaining 3,100 or so samples without detecting and restarts at L + 1. A
-burst that follows at the minimum guard of 8 symbols is detected as after a normal end. The
-hold-off never ends inside the burst, whatever its data, its frequency offset or the Es/N0, and no
-register setting takes part in it.
+burst that follows at the minimum guard of 8 symbols is detected as after a normal end.
 
 Unknown length
 ^^^^^^^^^^^^^^
 
-After ``hdr_fail``, a UW miss, a truncation before the header was checked, or samples dropped in
-search or acquire outside a hold-off of known length, search resumes with the group count and
-both averages at zero. The hold-off ends with the first group, counting from the fourth group of
-the search on, whose S is below half the threshold, that is S < floor(``CH_THRESHOLD`` / 2).
-E\ :sub:`L` restarts from zero at that point, and detection follows the rule above from the next
-group on.
+After ``hdr_fail``, a UW miss or a truncation before the header was checked, the channel returns
+to search at its cursor with the detector state that the failed burst's own FFT window left:
+E\ :sub:`L`, the position in the group of four and a pending detection from the group that ended
+at D + 543. The pending detection is taken at the first sample searched, so while the failed burst
+is still on air the next link follows at once, and the links then repeat 136 symbols apart. Each
+link fails its peak test on the payload. After samples dropped in search or acquire the detector
+keeps the state it had before the drop in the same way. No rule waits for the energy to fall, so
+no threshold setting, power ratio between two bursts or payload pattern holds detection off
+through the next preamble.
 
-Half the threshold is used because S does not stay at the preamble power during a payload. Where
-both rails alternate their symbols, each rail is a tone at half the symbol rate, the envelope is
-flat at the symbol amplitude and the signal power is half that of the preamble. With P the
-preamble's signal power and N the noise power, S of such a stretch near the centre of the band is
-about P/2 + N, while after the burst it falls to N. A preamble is detected only with the threshold
-below P + N, so half of it lies below that payload level. With the threshold midway at N + P/2,
-for example, half of it is N/2 + P/4. A threshold of 0 or 1 acts as 2, which keeps half of it
-above zero. S then has to fall to 0, which takes 16 samples of exact silence, so on a noise-free
-channel the hold-off rarely ends within the minimum guard.
+A link passes the peak test when its FFT window holds enough of the next preamble. How many
+symbols x it needs depends on what fills the rest of the window. With the preamble at signal power
+P, a 4:1 sum of preamble samples carries 16P and the FFT concentrates x of them in one bin, while
+the payload of the failed burst at power P' spreads about c 16 P' per sum over all bins, with c
+near 0.6 after the matched filter. The test 8 |X|\ :sup:`2` >= sum |X|\ :sup:`2` is then
+x\ :sup:`2` >= 16 (x + c (P' / P) (128 - x)). x is 16 symbols when the rest of the window is
+silence, about 39 when the failed burst has the preamble's power and about 116 when it is 20 dB
+stronger. A link that holds fewer fails, and the next link comes 136 symbols after it, so the
+chain detects the next burst at most x symbols into its preamble. This stays inside the 119 symbols
+for which a late detection decodes (Tracking) up to a failed burst about 20 dB stronger than the
+next one. A link that holds at least x passes and tracks from before the UW, and the UW search
+limit of 448 symbols covers a link whose FFT window ends only 16 symbols into the preamble.
 
-The rule has limits that firmware and the system design must allow for.
+A link can also pass on a stretch of a failed payload that is itself a carrier. Bytes 0x00 and
+0xFF code to constant symbols and the format has no scrambler, so a run of such bytes passes the
+peak test like a preamble. The early UW miss (Tracking) ends the search of such a link about 96
+symbols after the data resumes, and the chain goes on from there. A burst whose payload is a
+carrier to its end still looks like a preamble to the links that land on it, and the burst after
+it can be lost. This is the one residual limit of the rule.
 
-* Away from the centre of the band the alternating stretch is a tone at half the symbol rate plus
-  the carrier offset, and the channelizer's matched filter passes less of it. At 0.125 of the
-  symbol rate S of such a stretch falls to about P/20 + N, so the hold-off can end inside a
-  payload, and the channel then detects and fails peak tests inside the abandoned burst, one
-  detection every 544 samples. A detection that lands up to about 92 symbols before the next
-  burst's preamble can pass the peak test on the preamble in the second part of its FFT window.
-  The UW limit of 432 symbols (Tracking) leaves that burst room to find its UW, and detections
-  further ahead fail, so the chain ends on the next burst. At 4 dB the noise alone makes S dip
-  below half the threshold a few times in a thousand groups, with the same effect.
-* Firmware must set ``CH_THRESHOLD`` above twice the S of the noise alone (2N). Near 2N half the
-  threshold is about N, which S of the noise alone straddles, so the hold-off can outlast the
-  minimum guard of 8 symbols even between bursts of equal level. After a burst much stronger than
-  the next one the tail of the strong burst also keeps S above half the threshold for about
-  6.5 symbols after its last symbol. The next burst's preamble then keeps S up, and that burst is
-  lost. A threshold near 3N avoids most of this, which leaves little room at 4 dB, where the
-  preamble gives P + N = 3.5N.
-
-These are listed among the known issues of the block.
+Each link is a detection and follows the window rule (Windows), with one exception. A link taken
+at the first sample searched after a failed link, whether that failed on its peak test or as a
+burst of unknown length, belongs to the window of the failed link and is taken even if that
+window has closed in between. A slot window that opens over the tail of a failed burst therefore
+still catches its own burst. ``CANCEL`` ends this, and the next detection after it needs an open
+window.
 
 Tracking
 ~~~~~~~~
@@ -263,9 +265,20 @@ symbol off after it. The reported ``dfreq`` includes the correction. The loop th
 first 192 symbols after the UW with a wider frequency gain. A burst with the preamble estimate
 gets the residual angle alone.
 
-The UW must end within 432 symbols of D. Otherwise the burst is counted in ``CH_UW_MISS``, gives
-no report, and the channel returns to search with detection held off (Hold-off after a failed
-burst).
+The UW must end within 448 symbols of D. Otherwise the burst is counted in ``CH_UW_MISS``, gives
+no report, and the channel goes on searching (Detection after a failed burst).
+
+The search also ends early, as a UW miss, once modulated data has run clearly longer than the UW
+with no UW candidate confirmed. From the 16th tracked symbol until the UW is found, the carrier
+loop keeps a data score from 0 to 15. A symbol whose I or Q decision leaves the preamble point adds
+2 and any other symbol takes 1 off. A run counter counts the consecutive tracked symbols whose
+updated score is 8 or more and restarts from zero at any symbol whose updated score is below 8.
+When the run reaches 96 symbols and no candidate has been confirmed, the burst is a UW miss at that
+symbol, and search resumes at the cursor after it. A real UW is modulated data of 64 symbols, and
+it is confirmed one symbol after its last symbol, so the run of a real burst never reaches 96
+unless the score stays at 8 or more over more than 30 symbols of preamble. The early
+end matters after a link that passed on a stretch of constant symbols inside a failed payload
+(Detection after a failed burst).
 
 The UW is found at any of the four carrier phase rotations. The header follows it. A header with a
 CRC error or an invalid field gives a ``hdr_fail`` report without bytes. Otherwise the payload is
@@ -282,7 +295,8 @@ the samples *n* with ``open_at`` <= *n* < ``open_at`` + 4 ``len_sym``. A free-ru
 for every sample from the moment it becomes active until it is cancelled.
 
 Windows gate detection only. A burst whose detection point lies in the window runs to its end
-even if the window closes meanwhile. When the cursor in search mode reaches the close of the
+even if the window closes meanwhile. A link taken at once after a failed link belongs to the window of
+that link (Detection after a failed burst). When the cursor in search mode reaches the close of the
 active window, the next window becomes active. A window whose close is already at or behind the
 cursor when it becomes active is discarded, counted in ``CH_WIN_DISCARD`` and flagged in
 ``IRQ_STATUS.WINDOW``. A channel tracking a burst handles its windows when it returns to search,
@@ -306,8 +320,8 @@ dropped and counted in ``CH_DROPPED``. From the first drop on, every further sam
 is dropped too, until the burst in progress has been abandoned. A burst past its UW ends as
 ``truncated``, an earlier one ends without a report. The ring is then emptied, the cursor
 restarts at the next sample to arrive, and the channel searches. Detection is held off to the
-burst's last sample if its header had been checked, and otherwise until S falls below half the
-threshold (Hold-off after a failed burst). Sample numbering is never disturbed, so later TOAs and windows stay exact.
+burst's last sample if its header had been checked. Otherwise the detector goes on with the state
+it had before the drop (Detection after a failed burst). Sample numbering is never disturbed, so later TOAs and windows stay exact.
 
 Disabling a channel
 ~~~~~~~~~~~~~~~~~~~
