@@ -11,7 +11,7 @@ We step all channels through one pipeline and allow at most one step per channel
 step is a pulled sample, a result from the spectrum engine, or a control step for a channel with
 ``fresh``, ``overflow`` or ``disable_request`` set, which needs no sample. Because a channel never
 has two steps in flight, its detector, decimator and detection snapshot can live in a small state
-RAM (one ``sw_ram_1r1w`` word of 296 bits per channel) that is read at stage 2 and written after
+RAM (one ``sw_ram_1r1w`` word of 214 bits per channel) that is read at stage 2 and written after
 stage 7 without any bypass. A channel stays busy for two cycles after its decision so that the
 ingest table shows the new mode and flags before the channel is picked again. Reset clears the
 scheduler, the pipeline, the queues and the spectrum engine. The state RAM is not reset, because a
@@ -47,65 +47,70 @@ LSB\ :sup:`2` and update it exactly as
 
    E\ :sub:`64` := E\ :sub:`64` + floor((16 G - E\ :sub:`64`) / 16)
 
-and compare E\ :sub:`64` >= 64 ``CH_THRESHOLD``. The short sum is the sum of the last four group
-sums (16 S), and only the hold-off uses it, compared as sum < 16 floor(``CH_THRESHOLD`` / 2). The
-register block hands over a threshold of at least 2, so half of it is never 0. Both the group
-count and the averages restart from zero on a fresh step or an overflow.
+and compare E\ :sub:`64` >= 64 ``CH_THRESHOLD``. The register block hands over a threshold of at
+least 2. A fresh step after an enable or a normal end of burst clears the group position, the group
+sum and E\ :sub:`L`.
 
 A group whose E\ :sub:`L` is above the threshold leaves a pending flag in the channel state, and
 the detection itself is decided at the next sample, D, which is the detection point. It is taken
-only if that sample is processed in search mode and D lies in the active window. We wait for
-sample D so that a window popped at the previous sample has already been replaced by the next one.
-A window that closes at D and a next window that opens at D therefore still catch a detection at
-D. The same rule gives the immediate re-detection after a failed peak test, because the last group
-of the acquisition (ending at D + 543) leaves its pending flag and sample D + 544 is the first one
-processed in search again.
+only if that sample is processed in search mode and D lies in the active window, or the channel is
+chained (see below). We wait for sample D so that a window popped at the previous sample has
+already been replaced by the next one. A window that closes at D and a next window that opens at D
+therefore still catch a detection at D. The detector runs on in acquire mode, so the last group of
+the acquisition (ending at D + 543) leaves its pending flag, and sample D + 544 is the first one
+processed in search again after a failed peak test. That is how the links of a chain follow each
+other 544 samples apart.
 
-Hold-off
---------
+After a failed burst
+--------------------
 
-A fresh step with ``rearm_wait`` writes the state with ``armed`` clear, so no group sets the
-pending flag, and with ``rearm_known`` copied from the channel table. The two flags give the two
-hold-offs of the Interface page.
+Frame sync tells us how a burst ended through the ``rearm_wait`` and ``rearm_known`` flags that
+come with ``fresh`` from the ingest channel table. The fresh step handles the three cases.
 
-Without ``rearm_known`` the energy rule applies. No group arms detection until at least four
-groups have been seen since search began and the short sum is below half the threshold.
-E\ :sub:`L` is then set to zero.
+.. list-table::
+   :header-rows: 1
 
-With ``rearm_known`` the channel waits for the sample ``rearm_at`` after the burst's last one,
-which frame sync projects and the ingest keeps per channel. Every step compares its sample number
-with ``rearm_at``, the low 24 bits at stage 2 and the high ones with the borrow at stage 3. The
-first sample step in search at or after ``rearm_at`` that finds ``armed`` clear and
-``rearm_known`` set in the state it has just read restarts the detector at stage 4, before its
-own sample is added, so the groups start at that sample exactly as after a normal end of burst. A
-channel whose cursor is already past ``rearm_at``, after dropped samples, restarts with its first
-sample.
+   * - ``rearm_wait``
+     - ``rearm_known``
+     - Burst ended by
+     - Fresh step
+   * - 0
+     - x
+     - Normal end, or enable from idle
+     - Detector restarted, ``held`` clear
+   * - 1
+     - 1
+     - Truncation after the header was checked
+     - Detector restarted, ``held`` set
+   * - 1
+     - 0
+     - ``hdr_fail``, UW miss, truncation before the header
+     - No write, so the state stays as the FFT window left it
 
-An overflow restarts the detector with detection held off. It keeps ``rearm_known`` if the
-channel was still waiting for ``rearm_at``, because the burst's end has not moved, and otherwise
-starts the energy rule.
+In the last case the state RAM still holds what the failed burst's own FFT window left in it,
+because acquisition never steps a channel in track. E\ :sub:`L`, the group position (always 0 there,
+since 544 is a multiple of four) and the pending flag of the group that ended at D + 543 all carry
+over, and a pending detection is taken at the first sample searched. For example, a burst detected
+at sample 1,000 that fails its header returns at its cursor, say sample 3,200. If the payload was
+still strong at sample 1,543, the link is detected at 3,200 and fails its peak test on the payload
+at 3,743, and the chain goes on from there.
 
-We end the hold-off at half the threshold because S is not steady over an offset-QPSK payload.
-Where both rails alternate their symbols, the raised-cosine pulses turn into a sine on one rail and
-a cosine on the other, so the envelope is flat at the symbol amplitude and the signal power is half
-that of the preamble. With the threshold midway between the noise power and the preamble power, as
-in the top-level tests, such a stretch sits right at the threshold. When the hold-off ended at the
-threshold itself, ``make top-drop_holdoff BUILD=small SEED=11`` showed S of the abandoned burst's
-payload falling to 297,315 LSB\ :sup:`2` at sample 5038 against a ``CH_THRESHOLD`` of 311,749. The
-channel then detected inside the burst and ran FFTs that failed the peak test. Half the threshold
-(155,874) lies well below that payload floor and about three times above the noise power at the
-test's Es/N0 of 10 dB. With the rule at half the threshold the same run detects nothing between the
-first drop (sample 4970) and the next burst, which is detected at sample 6744.
+With ``held`` set the channel waits for the sample ``rearm_at`` after the burst's last one, which
+frame sync projects and the ingest keeps per channel. No group sets the pending flag meanwhile.
+Every step compares its sample number with ``rearm_at``, the low 24 bits at stage 2 and the high
+ones with the borrow at stage 3. The first sample step in search at or after ``rearm_at`` that finds
+``held`` in the state it has just read restarts the detector at stage 4, before its own sample is
+added, so the groups start at that sample exactly as after a normal end of burst. A channel whose
+cursor is already past ``rearm_at``, after dropped samples, restarts with its first sample.
 
-The energy rule still fails at the edge of the acquisition range and at 4 dB (Interface,
-Detection). At 0.125 of the symbol rate the alternating stretch sits at 0.625 of the symbol rate
-after the offset, where the matched filter passes about a tenth of its power, so the payload's S
-can fall below half the threshold. An energy rule cannot tell that stretch from the guard. That is
-why a burst truncated after its header is held off to its known last sample instead. After
-``hdr_fail`` and a UW miss the length is unknown. Following such a burst in track mode until its
-own symbol level falls was weighed and not built, because below about 8 dB the noise alone keeps
-that level up through an 8-symbol guard, and the next burst's preamble then keeps it up for good,
-so the next burst would be lost where the energy rule only detects it late.
+An overflow in search or acquire keeps E\ :sub:`L`, the pending flag and ``held``, and clears only
+the group position and the group sum. The groups then start again at the next sample to arrive, and
+a group cut short by the drop is forgotten. We read "the detector as the last group before the
+drop left it" on the Interface page that way. With a drop right after a group that set the pending
+flag, the detection is taken at the first sample after the drop if that sample is in the window.
+With a drop in the middle of a group, the first group after the drop decides, so the earliest
+detection is four samples after the drop. A hold-off to a known sample is unaffected, because the
+burst's end has not moved.
 
 Windows
 -------
@@ -128,6 +133,27 @@ step in flight when the command lands skips its upkeep, and its retirement would
 anyway. A step that enters the pipeline in the cycle of the command already reads the new window,
 so it does its upkeep as usual.
 
+Chained links
+-------------
+
+A link taken at the first sample searched after a failed link belongs to the failed link's window,
+even if that window has closed in between (Interface, Detection after a failed burst). We keep one
+flop per channel for this, ``chained``, beside the seen flag in ``sw_acq``. Every detection sets it,
+and it survives a failed peak test, track and a fresh step after a burst of unknown length. The first
+sample step in search writes it again with its own outcome, so it is set only while the next
+sample searched follows a detection at once. Every other fresh step, a disable and a drop in
+acquire clear it. A drop in search leaves it alone, because the first sample searched is then the
+one after the drop. ``CANCEL`` clears it through ``cfg.window_cancel``, a pulse per channel from the
+window registers, and wins over a step decided in the same cycle.
+
+A chained detection does not touch the window sets. The failed link's window was popped when the
+cursor passed its close, either at the failed peak test (the upkeep for D + 543) or at the first
+sample after the return, and the step that takes the chained link does its upkeep on the active
+window as usual. A next window whose close has already passed is popped and counted as discarded
+by that same step, after the detection event. For example, with slot windows [300, 400) and
+[500, 600) and a strong noise burst from sample 200, the link at 300 fails at 843 and pops the first
+window. The link at 844 is chained, and its step discards the second window.
+
 Acquisition
 -----------
 
@@ -139,8 +165,8 @@ together with the next odd one, so the buffer needs no write mask. The spectrum 
 one slot per cycle. It reads a word on the even slot and keeps the odd half for the next cycle.
 After sample D + 543 the channel is queued for the FFT and takes
 no more steps until its result is back. The result step then applies, in this order, a pending
-disable (mode idle), an overflow (search with flush and hold-off), a pass (track, with the result
-record) or a failure (``EventPeakFail`` and search, detector state kept).
+disable (mode idle), an overflow (search with flush, groups restarted), a pass (track, with the
+result record) or a failure (``EventPeakFail`` and search, detector state kept).
 
 FFT
 ---
@@ -185,7 +211,9 @@ The coarse frequency is (k + delta) 2\ :sup:`17` in units of 2\ :sup:`-24` cycle
 
 Parabolic interpolation of power over a rectangular window is biased. For a clean tone the error
 reaches 0.28 bin, about 0.22 % of the symbol rate, which the carrier loop removes. The peak test
-passes when 8 P\ :sub:`0` is at least the sum of all 128 powers, using the full 32-bit P.
+passes when 8 P\ :sub:`0` is at least the sum of all 128 powers, using the full 32-bit P, and that
+sum is not zero. A frame of exact silence would otherwise pass with 0 >= 0. The sum is taken over
+the rounded powers, so a frame whose bins all round to zero also fails.
 
 Measured results
 ----------------
@@ -213,19 +241,53 @@ Verification
 
 ``make unit-acq`` runs ``tb_acq``. It checks the 128 bins of every frame against numpy within 32
 LSB, the peak test and the coarse frequency against a numpy model of the peak search (the tolerance
-is 0.01 bin plus the effect of rounding the components), back-to-back frames, and a reset with
-frames in flight. Then it drives the whole unit with a behavioural ingest and register model through
-eight channel scenarios: a free-running and a scheduled window, a burst caught by the next window,
-an empty window discarded at once and then an open window replaced by ``ARM`` with ``CANCEL`` with
-one that has already closed, a noise burst that fails the peak test repeatedly, a hold-off inside a
-burst whose tail carries half the preamble power at a threshold midway between noise and preamble,
-the same burst held off to its last sample with the next burst 32 samples later, a hold-off to a
-sample that has already passed, a disable while acquiring and an overflow while searching. The expected updates,
-events and pops come from a sample-exact Python model of the rules above. The bound checkers
-``sw_acq_chk``, ``sw_acq_step_chk``, ``sw_acq_spectrum_chk`` and ``sw_acq_peak_chk`` cover queue
-overflow, the pull handshake, one step and one update per channel, updates only from search and
-acquire, both hold-offs ending exactly where their rules say with E\ :sub:`L` cleared, no detection
-while held off, a new window starting unseen, and post-processing finishing before the next frame.
+is 0.01 bin plus the effect of rounding the components), back-to-back frames, an all-zero frame that
+must fail, and a reset with frames in flight. Then it drives the whole unit with a behavioural ingest
+and register model through 15 channel scenarios, eight channels at a time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Case
+   * - 0, 1
+     - Hold-off to a known sample inside a burst, with the next burst 32 samples later, and one that
+       has already passed
+   * - 2
+     - A burst caught by the next window
+   * - 3
+     - An empty window discarded at once, then an open free-running window replaced by ``ARM`` with
+       ``CANCEL`` with one that has already closed
+   * - 4
+     - A noise burst that fails the peak test link after link, then a tone burst
+   * - 5
+     - Return after a burst of unknown length into silence, with the pending detection taken at the
+       first sample searched
+   * - 6, 7
+     - Disable while acquiring, overflow while searching noise
+   * - 8
+     - A slot window that closes during a failed link, a queued window discarded by the chained
+       link, and the chain running on to the next burst
+   * - 9
+     - The same with ``CANCEL`` during the first link, so the chain stops
+   * - 10
+     - Return after a burst of unknown length whose slot has closed, and the chain to the next burst
+   * - 11, 12
+     - A drop in search just after a pending group, and a drop in acquire halfway through a group
+   * - 13
+     - A drop during a hold-off to a known sample
+   * - 14
+     - A noise-free channel at threshold 2, where two links fail on frames with no power
+
+The expected updates, events and pops come from a sample-exact Python model of the rules above,
+written from the Interface page. The bound checkers ``sw_acq_chk``, ``sw_acq_step_chk``,
+``sw_acq_spectrum_chk`` and ``sw_acq_peak_chk`` cover queue overflow, the pull handshake, one step
+and one update per channel, updates only from search and acquire, a state kept through a failed
+peak test and a return after a burst of unknown length, a restart on every other return, a drop
+that keeps E\ :sub:`L` and the pending flag, a pending detection taken at the next sample searched
+in the window or after a failed link and nowhere else, ``CANCEL`` ending a chain, the hold-off to a
+known sample ending exactly at ``rearm_at``, a new window starting unseen, and post-processing
+finishing before the next frame.
 
 A reset of the whole unit in mid-scenario and back-pressure on the pull port longer than a few
 cycles are not covered by this test.

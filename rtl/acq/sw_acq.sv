@@ -46,6 +46,8 @@ module sw_acq #(
   logic [NumChannels-1:0] window_new;
   logic [NumChannels-1:0] window_seen;
   logic [NumChannels-1:0] window_changed;
+  logic [NumChannels-1:0] window_cancel;
+  logic [NumChannels-1:0] chained;
   logic [NumChannels-1:0] searching;
   logic [NumChannels-1:0] control_needed;
   logic [NumChannels-1:0] eligible;
@@ -74,6 +76,7 @@ module sw_acq #(
     for (int channel = 0; channel < NumChannels; channel++) begin
       window_valid[channel] = cfg.window_valid[channel];
       window_new[channel] = cfg.window_new[channel];
+      window_cancel[channel] = cfg.window_cancel[channel];
       searching[channel] = (acq.mode[channel] == ModeSearch) || (acq.mode[channel] == ModeAcquire);
       control_needed[channel] = acq.disable_request[channel] || acq.overflow[channel]
           || acq.fresh[channel];
@@ -171,6 +174,7 @@ module sw_acq #(
   logic step_wait;
   logic step_unwait;
   logic step_seen;
+  logic step_chained;
   logic update_valid;
   logic [ChannelIndexWidth-1:0] update_channel;
   mode_e update_mode;
@@ -222,11 +226,13 @@ module sw_acq #(
       .window_view_tag_i     (cfg.window_view_tag),
       .window_seen_i         (window_seen),
       .window_changed_i      (window_changed),
+      .chained_i             (chained),
       .step_valid_o          (step_valid),
       .step_channel_o        (step_channel),
       .step_wait_o           (step_wait),
       .step_unwait_o         (step_unwait),
       .step_seen_o           (step_seen),
+      .step_chained_o        (step_chained),
       .update_valid_o        (update_valid),
       .update_channel_o      (update_channel),
       .update_mode_o         (update_mode),
@@ -285,6 +291,7 @@ module sw_acq #(
       waiting <= '0;
       window_seen <= '0;
       window_changed <= '0;
+      chained <= '0;
     end else begin
       for (int channel = 0; channel < NumChannels; channel++) begin
         if (request_load && (queued_result_valid
@@ -310,6 +317,13 @@ module sw_acq #(
           window_seen[channel] <= 1'b0;
         end else if (step_valid && (step_channel == ChannelIndexWidth'(channel))) begin
           window_seen[channel] <= step_seen;
+        end
+
+        // CANCEL ends a chain's hold on its window, also against a step decided in the same cycle
+        if (window_cancel[channel]) begin
+          chained[channel] <= 1'b0;
+        end else if (step_valid && (step_channel == ChannelIndexWidth'(channel))) begin
+          chained[channel] <= step_chained;
         end
 
         // A step entering in the cycle of a command wins, because its view already shows the new

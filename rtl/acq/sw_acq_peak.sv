@@ -1,7 +1,8 @@
 // Peak search over the FFT bins of one frame. Bin powers are written to one of two banks while
 // the strongest bin within the acquisition range and the total power are tracked. After the
 // frame the two neighbours of the peak are read back, a parabola through the three powers
-// refines the frequency, and the peak test compares 8 times the peak with the total.
+// refines the frequency, and the peak test compares 8 times the peak with the total. A frame
+// whose total is zero fails.
 
 module sw_acq_peak #(
     parameter int unsigned ChannelIndexWidth = 5
@@ -218,6 +219,7 @@ module sw_acq_peak #(
   logic test_high_greater;
   logic test_high_equal;
   logic test_low_ge;
+  logic test_power;
   logic divider_start;
   logic divider_busy;
   logic divider_done;
@@ -323,6 +325,7 @@ module sw_acq_peak #(
         test_high_greater <= scaled_peak[PowerSumWidth-1:SplitBit] > post_sum[PowerSumWidth-1:SplitBit];
         test_high_equal   <= scaled_peak[PowerSumWidth-1:SplitBit] == post_sum[PowerSumWidth-1:SplitBit];
         test_low_ge <= scaled_peak[SplitBit-1:0] >= post_sum[SplitBit-1:0];
+        test_power <= post_sum != '0;
       end
       PostSplit: begin
         numerator <= term_low - term_high;
@@ -372,7 +375,7 @@ module sw_acq_peak #(
   always_ff @(posedge clk_i) begin
     if (post_state == PostFinish) begin
       result_channel_o <= post_channel;
-      result_pass_o    <= test_high_greater || (test_high_equal && test_low_ge);
+      result_pass_o    <= test_power && (test_high_greater || (test_high_equal && test_low_ge));
       result_freq_o    <= (FreqWidth'(post_k) <<< BinFreqShift) + delta_freq;
     end
   end

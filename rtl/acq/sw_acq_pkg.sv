@@ -7,11 +7,8 @@ package sw_acq_pkg;
   // Energy detector
   localparam int unsigned PowerWidth = 2 * SampleWidth;
   localparam int unsigned GroupSumWidth = PowerWidth + 2;
-  localparam int unsigned ShortSumWidth = GroupSumWidth + EnergyShortShift;
   localparam int unsigned LongFracWidth = 6;
   localparam int unsigned LongWidth = GroupSumWidth - 2 + LongFracWidth;
-  localparam int unsigned GroupCountWidth = 3;
-  localparam int unsigned HoldOffGroups = 4;
 
   // What a step of the acquisition pipeline carries
   typedef enum logic [1:0] {
@@ -61,14 +58,9 @@ package sw_acq_pkg;
   // Per-channel state kept in the state RAM between steps
   typedef struct packed {
     logic [1:0] group_position;
-    logic [GroupCountWidth-1:0] group_count;
-    logic armed;
-    logic rearm_known;
+    logic held;
     logic pending;
     logic [GroupSumWidth-1:0] group_sum;
-    logic [GroupSumWidth-1:0] history_0;
-    logic [GroupSumWidth-1:0] history_1;
-    logic [GroupSumWidth-1:0] history_2;
     logic [LongWidth-1:0] long_average;
     logic [OffsetWidth-1:0] offset;
     fft_input_t decimated;

@@ -47,6 +47,7 @@ module sw_acq_step
     input  logic [   WindowTagWidth-1:0] window_view_tag_i,
     input  logic [      NumChannels-1:0] window_seen_i,
     input  logic [      NumChannels-1:0] window_changed_i,
+    input  logic [      NumChannels-1:0] chained_i,
 
     // Decided step
     output logic                         step_valid_o,
@@ -54,6 +55,7 @@ module sw_acq_step
     output logic                         step_wait_o,
     output logic                         step_unwait_o,
     output logic                         step_seen_o,
+    output logic                         step_chained_o,
 
     // Registered outcomes
     output logic                                update_valid_o,
@@ -118,20 +120,16 @@ module sw_acq_step
     logic rearm_reached;
     logic held;
     logic rearmed;
-    logic [ShortSumWidth-1:0] recent_pair;
-    logic [ShortSumWidth-1:0] older_pair;
     logic signed [LongWidth:0] long_step;
     logic [HalfCountWidth-1:0] open_low;
     logic open_borrow;
     logic [HalfCountWidth-1:0] close_low;
     logic close_borrow;
-    logic [ShortSumWidth-1:0] short_sum;
     logic [LongWidth-1:0] long_next;
     logic at_or_after_open;
     logic before_close;
     logic close_reached;
     logic long_above;
-    logic short_below_half;
   } step_t;
 
   logic signed [LongWidth:0] scaled_group;
@@ -146,9 +144,10 @@ module sw_acq_step
   channel_state_t next_state;
   logic active;
   logic group_end;
-  logic holdoff_ends;
   logic rearm_here;
   logic in_window;
+  logic chained;
+  logic unknown_return;
   logic upkeep;
   logic seen_now;
   logic state_write;
@@ -168,6 +167,7 @@ module sw_acq_step
   logic decide_request;
   logic decide_wait;
   logic decide_unwait;
+  logic decide_chained;
 
   logic [Stages-1:0] stage_valid;
   step_t stage[Stages];
@@ -179,22 +179,28 @@ module sw_acq_step
   logic [HalfCountWidth:0] rearm_difference;
 
   // Detector state as a new search leaves it
-  function automatic channel_state_t restart(channel_state_t previous, logic armed);
+  function automatic channel_state_t restart(channel_state_t previous, logic held);
     channel_state_t cleared;
     cleared = previous;
     cleared.group_position = '0;
-    cleared.group_count = '0;
-    cleared.armed = armed;
-    cleared.rearm_known = 1'b0;
+    cleared.held = held;
     cleared.pending = 1'b0;
     cleared.group_sum = '0;
-    cleared.history_0 = '0;
-    cleared.history_1 = '0;
-    cleared.history_2 = '0;
     cleared.long_average = '0;
     cleared.offset = '0;
     cleared.decimated = '0;
     return cleared;
+  endfunction
+
+  // After dropped samples the groups start again at the next sample to arrive, and a group cut
+  // short by the drop is forgotten. The long average, the pending flag and a hold-off to a known
+  // sample carry over.
+  function automatic channel_state_t drop(channel_state_t previous);
+    channel_state_t kept;
+    kept = previous;
+    kept.group_position = '0;
+    kept.group_sum = '0;
+    return kept;
   endfunction
 
   // A channel held off after a burst of known length restarts its detector at the step of the
@@ -203,8 +209,8 @@ module sw_acq_step
       - {1'b0, stage[2].view.rearm_at[CountWidth-1:HalfCountWidth]}
       - (HalfCountWidth + 1)'(stage[2].rearm_borrow);
   assign rearm_here = (stage[3].kind == StepSample) && (stage[3].view.mode == ModeSearch)
-      && !state_rdata.armed && state_rdata.rearm_known && stage[3].rearm_reached;
-  assign state_read = rearm_here ? restart(state_rdata, 1'b1) : state_rdata;
+      && state_rdata.held && stage[3].rearm_reached;
+  assign state_read = rearm_here ? restart(state_rdata, 1'b0) : state_rdata;
 
   always_comb begin
     entry = '0;
@@ -296,7 +302,7 @@ module sw_acq_step
     // known sample ends
     stage[4] <= stage[3];
     stage[4].state <= state_read;
-    stage[4].held <= !state_rdata.armed && state_rdata.rearm_known;
+    stage[4].held <= state_rdata.held;
     stage[4].rearmed <= rearm_here;
     stage[4].group_sum <= state_read.group_sum + GroupSumWidth'(stage[3].power);
     stage[4].decimated.i <= state_read.decimated.i + FftInWidth'(stage[3].sample.i);
@@ -310,14 +316,10 @@ module sw_acq_step
       stage[4].count_carry <= 1'b0;
     end
 
-    // Averages, and the upper half of the sample number
+    // Long average, and the upper half of the sample number
     stage[5] <= stage[4];
     stage[5].count[CountWidth-1:HalfCountWidth] <=
         stage[4].count[CountWidth-1:HalfCountWidth] + HalfCountWidth'(stage[4].count_carry);
-    stage[5].recent_pair <= ShortSumWidth'(stage[4].state.history_0)
-        + ShortSumWidth'(stage[4].state.history_1);
-    stage[5].older_pair <= ShortSumWidth'(stage[4].state.history_2)
-        + ShortSumWidth'(stage[4].group_sum);
     stage[5].long_step <= scaled_group - long_before;
 
     // Lower halves of the window compares
@@ -326,7 +328,6 @@ module sw_acq_step
         {1'b0, stage[5].count[HalfCountWidth-1:0]} - {1'b0, stage[5].view.open_at[HalfCountWidth-1:0]};
     {stage[6].close_borrow, stage[6].close_low} <=
         {1'b0, stage[5].count[HalfCountWidth-1:0]} - {1'b0, stage[5].view.close_at[HalfCountWidth-1:0]};
-    stage[6].short_sum <= stage[5].recent_pair + stage[5].older_pair;
     stage[6].long_next <= LongWidth'(long_current + (stage[5].long_step >>> EnergyLongShift));
 
     // Upper halves and the threshold compares
@@ -336,10 +337,6 @@ module sw_acq_step
     stage[7].close_reached <= !close_difference[HalfCountWidth]
         || ((close_difference == '1) && (stage[6].close_low == '1));
     stage[7].long_above <= stage[6].long_next >= (LongWidth'(stage[6].view.threshold) << LongFracWidth);
-    // The hold-off compares with half the threshold, because a payload stretch with both rails
-    // alternating carries half the preamble power and would end it inside the burst
-    stage[7].short_below_half <= stage[6].short_sum
-        < (ShortSumWidth'(stage[6].view.threshold >> 1) << (2 + EnergyShortShift));
   end
 
   // Long average in signed form
@@ -361,14 +358,15 @@ module sw_acq_step
   assign active = stage_valid[7]
       && ((current.view.mode == ModeSearch) || (current.view.mode == ModeAcquire));
   assign group_end = (current.state.group_position == 2'd3);
-  assign holdoff_ends = !current.state.armed && !current.state.rearm_known
-      && (current.view.mode == ModeSearch)
-      && (current.state.group_count >= GroupCountWidth'(HoldOffGroups - 1))
-      && current.short_below_half;
   assign in_window = current.view.window_valid
       && (current.view.window_free_run || (current.at_or_after_open && current.before_close));
   assign seen_now = window_seen_i[current.channel] || current.view.window_free_run
       || current.before_close;
+
+  // A link at the first sample searched after a failed link belongs to the failed link's window,
+  // even if that window has closed since
+  assign chained = chained_i[current.channel];
+  assign unknown_return = current.view.rearm_wait && !current.view.rearm_known;
 
   always_comb begin
     next_state = current.state;
@@ -381,6 +379,7 @@ module sw_acq_step
     decide_buffer_write = 1'b0;
     decide_request = 1'b0;
     decide_wait = 1'b0;
+    decide_chained = chained;
     upkeep = 1'b0;
 
     decide_unwait = stage_valid[Stages-1] && (current.kind == StepResult);
@@ -389,11 +388,12 @@ module sw_acq_step
       decide_update = 1'b1;
       if (current.view.disable_request) begin
         decide_mode = ModeIdle;
+        decide_chained = 1'b0;
       end else if (current.view.overflow) begin
         decide_flush = 1'b1;
-        next_state = restart(current.state, 1'b0);
-        next_state.rearm_known = !current.state.armed && current.state.rearm_known;
+        next_state = drop(current.state);
         decide_state_write = 1'b1;
+        decide_chained = 1'b0;
       end else if (current.result_pass) begin
         decide_mode = ModeTrack;
       end else begin
@@ -401,19 +401,25 @@ module sw_acq_step
         upkeep = 1'b1;
       end
     end else if (active && current.view.disable_request) begin
-      decide_update = 1'b1;
-      decide_mode   = ModeIdle;
+      decide_update  = 1'b1;
+      decide_mode    = ModeIdle;
+      decide_chained = 1'b0;
     end else if (active && current.view.overflow) begin
       decide_update = 1'b1;
       decide_flush = 1'b1;
-      next_state = restart(current.state, 1'b0);
-      next_state.rearm_known = !current.state.armed && current.state.rearm_known;
+      next_state = drop(current.state);
       decide_state_write = 1'b1;
+      decide_chained = chained && (current.view.mode == ModeSearch);
     end else if (active && current.view.fresh) begin
+      // A burst of unknown length leaves the detector as its own FFT window left it
       decide_update = 1'b1;
-      next_state = restart(current.state, !current.view.rearm_wait);
-      next_state.rearm_known = current.view.rearm_wait && current.view.rearm_known;
-      decide_state_write = 1'b1;
+      if (unknown_return) begin
+        decide_chained = chained;
+      end else begin
+        next_state = restart(current.state, current.view.rearm_wait);
+        decide_state_write = 1'b1;
+        decide_chained = 1'b0;
+      end
     end else if (active && current.kind == StepSample) begin
       decide_state_write = 1'b1;
 
@@ -422,18 +428,8 @@ module sw_acq_step
       next_state.pending = 1'b0;
       if (group_end) begin
         next_state.group_sum = '0;
-        next_state.history_0 = current.group_sum;
-        next_state.history_1 = current.state.history_0;
-        next_state.history_2 = current.state.history_1;
         next_state.long_average = current.long_next;
-        next_state.pending = current.state.armed && current.long_above;
-        if (current.state.group_count != GroupCountWidth'(HoldOffGroups)) begin
-          next_state.group_count = current.state.group_count + 1'b1;
-        end
-        if (holdoff_ends) begin
-          next_state.armed = 1'b1;
-          next_state.long_average = '0;
-        end
+        next_state.pending = !current.state.held && current.long_above;
       end else begin
         next_state.group_sum = current.group_sum;
       end
@@ -442,8 +438,10 @@ module sw_acq_step
         upkeep = 1'b1;
 
         // Detection at the first sample after a group
-        if (current.state.pending && in_window) begin
+        decide_chained = 1'b0;
+        if (current.state.pending && (in_window || chained)) begin
           decide_detect = 1'b1;
+          decide_chained = 1'b1;
           decide_update = 1'b1;
           decide_mode = ModeAcquire;
           next_state.detect_count = current.count;
@@ -538,6 +536,7 @@ module sw_acq_step
   assign step_wait_o = decide_wait;
   assign step_unwait_o = decide_unwait;
   assign step_seen_o = decide_seen;
+  assign step_chained_o = decide_chained;
   assign window_read_o = stage_valid[0];
   assign window_read_channel_o = stage[0].channel;
 

@@ -32,7 +32,9 @@ module sw_acq_chk #(
     input logic                                  fft_push,
     input logic                                  fft_fifo_ready,
     input logic          [      NumChannels-1:0] window_new,
-    input logic          [      NumChannels-1:0] window_seen
+    input logic          [      NumChannels-1:0] window_seen,
+    input logic          [      NumChannels-1:0] window_cancel,
+    input logic          [      NumChannels-1:0] chained
 );
 
   import sw_pkg::*;
@@ -80,6 +82,8 @@ module sw_acq_chk #(
     assert property (waiting[channel] |-> mode[channel] == ModeAcquire);
     new_window_unseen :
     assert property (window_new[channel] |=> !window_seen[channel]);
+    cancel_ends_chain :
+    assert property (window_cancel[channel] |=> !chained[channel]);
   end
 
 endmodule
@@ -115,5 +119,7 @@ bind sw_acq sw_acq_chk #(
     .fft_push(fft_push),
     .fft_fifo_ready(fft_fifo_ready),
     .window_new(window_new),
-    .window_seen(window_seen)
+    .window_seen(window_seen),
+    .window_cancel(window_cancel),
+    .chained(chained)
 );

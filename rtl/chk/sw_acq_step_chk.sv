@@ -1,27 +1,34 @@
 // Assertions on the acquisition step pipeline
 
 module sw_acq_step_chk (
-    input logic                                            clk_i,
-    input logic                                            rst_ni,
-    input logic                                            step_valid,
-    input logic                                            step_sample,
-    input sw_pkg::mode_e                                   step_mode,
-    input logic                                            step_control,
-    input logic          [                            1:0] group_position,
-    input logic          [sw_acq_pkg::GroupCountWidth-1:0] group_count,
-    input logic                                            armed_before,
-    input logic                                            known_before,
-    input logic                                            armed_after,
-    input logic                                            state_write,
-    input logic          [  sw_acq_pkg::ShortSumWidth-1:0] short_sum,
-    input logic          [     sw_pkg::ThresholdWidth-1:0] threshold,
-    input logic                                            long_average_zero,
-    input logic                                            held,
-    input logic                                            rearmed,
-    input logic          [         sw_pkg::CountWidth-1:0] count,
-    input logic          [         sw_pkg::CountWidth-1:0] rearm_at,
-    input logic                                            detect,
-    input logic          [                            1:0] group_position_after
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      step_valid,
+    input logic                                      step_active,
+    input logic                                      step_sample,
+    input logic                                      step_result,
+    input sw_pkg::mode_e                             step_mode,
+    input logic                                      fresh,
+    input logic                                      overflow,
+    input logic                                      disable_request,
+    input logic                                      rearm_wait,
+    input logic                                      rearm_known,
+    input logic                                      state_write,
+    input logic                                      held_before,
+    input logic                                      held_after,
+    input logic                                      pending_before,
+    input logic                                      pending_after,
+    input logic          [sw_acq_pkg::LongWidth-1:0] long_average_before,
+    input logic          [sw_acq_pkg::LongWidth-1:0] long_average_after,
+    input logic          [                      1:0] group_position_after,
+    input logic                                      held,
+    input logic                                      rearmed,
+    input logic          [   sw_pkg::CountWidth-1:0] count,
+    input logic          [   sw_pkg::CountWidth-1:0] rearm_at,
+    input logic                                      in_window,
+    input logic                                      chained_before,
+    input logic                                      chained_after,
+    input logic                                      detect
 );
 
   import sw_pkg::*;
@@ -31,26 +38,55 @@ module sw_acq_step_chk (
 
   default disable iff (!rst_ni);
 
+  logic control;
   logic search_sample;
+  logic fresh_step;
+  logic unknown_return;
+  logic drop_step;
 
-  assign search_sample = step_valid && step_sample && !step_control && (step_mode == ModeSearch);
+  assign control = fresh || overflow || disable_request;
+  assign search_sample = step_valid && step_sample && !control && (step_mode == ModeSearch);
+  assign fresh_step = step_valid && step_active && !step_result && !disable_request && !overflow
+      && fresh;
+  assign unknown_return = rearm_wait && !rearm_known;
+  assign drop_step = step_valid && step_active && !disable_request && overflow;
 
-  // Energy hold-off ends exactly at the fourth or a later group whose S is below half the threshold
-  logic holdoff_step;
-  logic holdoff_group;
+  // The state RAM changes only for channels in search and acquire
+  write_only_active :
+  assert property (state_write |-> step_valid && step_active);
 
-  assign holdoff_step = search_sample && !armed_before && !known_before;
-  assign holdoff_group = (group_position == 2'd3)
-      && (group_count >= sw_acq_pkg::GroupCountWidth'(sw_acq_pkg::HoldOffGroups - 1))
-      && ((short_sum >> (2 + sw_pkg::EnergyShortShift))
-          < sw_acq_pkg::ShortSumWidth'(threshold >> 1));
+  // A return after a burst of unknown length keeps the detector as the FFT window left it, and
+  // every other return starts it from zero
+  unknown_return_keeps_state :
+  assert property (fresh_step && unknown_return |-> !state_write && (chained_after == chained_before));
+  known_return_restarts :
+  assert property (fresh_step && !unknown_return |->
+      state_write && (long_average_after == '0) && !pending_after && (group_position_after == 2'd0)
+      && (held_after == rearm_wait) && !chained_after);
 
-  holdoff_end_rule :
-  assert property (holdoff_step && state_write && armed_after |-> holdoff_group);
-  holdoff_end_taken :
-  assert property (holdoff_step && holdoff_group |-> state_write && armed_after);
-  holdoff_end_clears_long_average :
-  assert property (holdoff_step && state_write && armed_after |-> long_average_zero);
+  // A failed peak test leaves the state alone
+  failed_link_keeps_state :
+  assert property (step_valid && step_active && step_result && !disable_request && !overflow |->
+      !state_write && (chained_after == chained_before));
+
+  // Dropped samples restart the groups only
+  drop_keeps_detector :
+  assert property (drop_step |->
+      state_write && (long_average_after == long_average_before)
+      && (pending_after == pending_before) && (held_after == held_before)
+      && (group_position_after == 2'd0));
+  drop_in_acquire_ends_chain :
+  assert property (drop_step && (step_result || (step_mode == ModeAcquire)) |-> !chained_after);
+
+  // A pending detection is taken at the next sample searched, inside the window or right after a
+  // failed link, and nowhere else
+  pending_taken :
+  assert property (search_sample && pending_before && (in_window || chained_before) |-> detect);
+  detect_rule :
+  assert property (step_valid && detect |->
+      search_sample && pending_before && (in_window || chained_before) && !held_before);
+  chain_only_at_first_sample :
+  assert property (search_sample |-> chained_after == detect);
 
   // A hold-off to a known sample restarts the detector exactly at the first sample at or after
   // rearm_at, and no group ends it earlier
@@ -60,11 +96,11 @@ module sw_acq_step_chk (
   assert property (search_sample && held && (count >= rearm_at) |-> rearmed);
   rearm_restarts_detector :
   assert property (search_sample && rearmed |->
-      state_write && armed_after && long_average_zero && (group_position_after == 2'd1));
+      state_write && !held_after && (long_average_after == '0) && (group_position_after == 2'd1));
   known_hold_kept :
-  assert property (search_sample && held && !rearmed |-> state_write && !armed_after);
-  detect_only_armed :
-  assert property (step_valid && detect |-> armed_before);
+  assert property (search_sample && held && !rearmed |-> state_write && held_after);
+  no_pending_while_held :
+  assert property (state_write && held_after |-> !pending_after);
 
 endmodule
 
@@ -72,22 +108,29 @@ bind sw_acq_step sw_acq_step_chk u_step_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .step_valid(stage_valid[Stages-1]),
+    .step_active(active),
     .step_sample(current.kind == StepSample),
+    .step_result(current.kind == StepResult),
     .step_mode(current.view.mode),
-    .step_control(current.view.fresh || current.view.overflow || current.view.disable_request),
-    .group_position(current.state.group_position),
-    .group_count(current.state.group_count),
-    .armed_before(current.state.armed),
-    .known_before(current.state.rearm_known),
-    .armed_after(next_state.armed),
+    .fresh(current.view.fresh),
+    .overflow(current.view.overflow),
+    .disable_request(current.view.disable_request),
+    .rearm_wait(current.view.rearm_wait),
+    .rearm_known(current.view.rearm_known),
     .state_write(decide_state_write),
-    .short_sum(current.short_sum),
-    .threshold(current.view.threshold),
-    .long_average_zero(next_state.long_average == '0),
+    .held_before(current.state.held),
+    .held_after(next_state.held),
+    .pending_before(current.state.pending),
+    .pending_after(next_state.pending),
+    .long_average_before(current.state.long_average),
+    .long_average_after(next_state.long_average),
+    .group_position_after(next_state.group_position),
     .held(current.held),
     .rearmed(current.rearmed),
     .count(current.count),
     .rearm_at(current.view.rearm_at),
-    .detect(decide_detect),
-    .group_position_after(next_state.group_position)
+    .in_window(in_window),
+    .chained_before(chained),
+    .chained_after(decide_chained),
+    .detect(decide_detect)
 );

@@ -66,8 +66,8 @@ module sw_channel_regs #(
       end
     end
 
-    // A threshold of 0 or 1 acts as 2, because the hold-off after a failed burst ends only when
-    // the short average falls below half of it. Reads return the value written.
+    // A threshold of 0 or 1 acts as 2, so that the long average of a noise-free channel never
+    // detects on exact silence. Reads return the value written.
     assign threshold_o[ch] = (threshold_q[ch][ThresholdWidth-1:1] == '0) ?
         ThresholdWidth'(MinThreshold) : threshold_q[ch];
   end

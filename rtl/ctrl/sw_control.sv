@@ -197,6 +197,7 @@ module sw_control #(
       .read_data_o           (window_read_data),
       .window_valid_o        (cfg.window_valid),
       .window_new_o          (cfg.window_new),
+      .window_cancel_o       (cfg.window_cancel),
       .window_read_channel_i (cfg.window_read_channel),
       .window_view_valid_o   (window_view_valid),
       .window_view_free_run_o(window_view_free_run),

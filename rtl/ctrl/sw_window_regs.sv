@@ -29,6 +29,7 @@ module sw_window_regs #(
     // Active window to the datapath, its view for one channel, and its retirement
     output logic [           NumChannels-1:0] window_valid_o,
     output logic [           NumChannels-1:0] window_new_o,
+    output logic [           NumChannels-1:0] window_cancel_o,
     input  logic [     ChannelIndexWidth-1:0] window_read_channel_i,
     output logic                              window_view_valid_o,
     output logic                              window_view_free_run_o,
@@ -241,6 +242,7 @@ module sw_window_regs #(
 
     assign window_valid_o[ch]  = slot_valid[ch][active_slot[ch]];
     assign window_new_o[ch]    = fill[ch] && (fill_slot[ch] == slot_new);
+    assign window_cancel_o[ch] = command && apply_cancel;
     assign active_window_o[ch] = slot_valid[ch][active_slot[ch]];
     assign next_window_o[ch]   = slot_valid[ch][!active_slot[ch]];
   end

@@ -20,9 +20,10 @@ interface sw_cfg_if #(
   logic [ThresholdWidth-1:0] threshold[NumChannels];
 
   // Active window, its view for one channel a cycle after the request, and its retirement.
-  // window_new pulses when a command puts a window into the active set.
+  // window_new pulses when a command puts a window into the active set, window_cancel on CANCEL.
   logic [NumChannels-1:0] window_valid;
   logic [NumChannels-1:0] window_new;
+  logic [NumChannels-1:0] window_cancel;
   logic [$clog2(NumChannels)-1:0] window_read_channel;
   window_t window_view;
   logic [WindowTagWidth-1:0] window_view_tag;
@@ -44,6 +45,7 @@ interface sw_cfg_if #(
       output threshold,
       output window_valid,
       output window_new,
+      output window_cancel,
       input window_read_channel,
       output window_view,
       output window_view_tag,
@@ -66,6 +68,7 @@ interface sw_cfg_if #(
       input threshold,
       input window_valid,
       input window_new,
+      input window_cancel,
       output window_read_channel,
       input window_view,
       input window_view_tag,

@@ -50,7 +50,6 @@ package sw_pkg;
 
   // Detection and acquisition geometry, in symbols from the detection point
   localparam int unsigned EnergyLongShift = 4;
-  localparam int unsigned EnergyShortShift = 2;
   localparam int unsigned FftStartSymbols = 8;
   localparam int unsigned FftPoints = 128;
   localparam int unsigned TrackStartSymbols = FftStartSymbols + FftPoints;

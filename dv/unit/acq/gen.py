@@ -42,7 +42,8 @@ def expected(i, q, acq_range):
     p0 = power[peak % POINTS]
     low = power[(peak - 1) % POINTS]
     high = power[(peak + 1) % POINTS]
-    passed = PEAK_TEST * p0 >= total
+    # A frame with no power fails
+    passed = total > 0 and PEAK_TEST * p0 >= total
     check_pass = total == 0 or abs(PEAK_TEST * p0 / total - 1.0) > 0.01
 
     numerator = high - low
@@ -98,9 +99,13 @@ STREAM = 6000
 NOISE = 30.0
 UPDATE_ACK, UPDATE_ACQUIRE, UPDATE_SEARCH, UPDATE_TRACK, UPDATE_IDLE, UPDATE_FLUSH = range(6)
 EVENT_PEAK_FAIL, EVENT_DISCARD, EVENT_DETECT = 1, 3, 4
-SPECIAL_NONE, SPECIAL_DISABLE, SPECIAL_OVERFLOW, SPECIAL_REPLACE = range(4)
-# Hold-off on entry: none, the energy rule, or up to a known sample (any value from 0 on)
-REARM_NONE, REARM_ENERGY = -1, -2
+# Special actions of the testbench. DROP overflows the ring at the step for sample a, so samples
+# a to b - 1 are lost. RETURN sends the channel back to search at sample a after its first track,
+# as after a burst of unknown length. CANCEL writes CANCEL just before the step for sample a.
+(SPECIAL_NONE, SPECIAL_DISABLE, SPECIAL_OVERFLOW, SPECIAL_REPLACE, SPECIAL_DROP, SPECIAL_RETURN,
+ SPECIAL_CANCEL) = range(7)
+# Hold-off on entry: none, or up to a known sample (any value from 0 on)
+REARM_NONE = -1
 # ARM with CANCEL lands just before the step for this sample
 REPLACE_SAMPLE = 300
 
@@ -115,101 +120,120 @@ class Window:
         return self.free_run or self.open_at <= n < self.close_at
 
 
-def model_channel(i, q, threshold, acq_range, windows, rearm, replace_at=None):
-    """rearm is REARM_NONE, REARM_ENERGY or the sample at which a known hold-off ends."""
+def model_channel(i, q, threshold, acq_range, windows, rearm, special=SPECIAL_NONE, a=0, b=0):
+    """rearm is REARM_NONE or the sample at which a known hold-off ends."""
     updates = [(UPDATE_ACK, 0, 0, 0)]
     events = []
     pops = []
     windows = list(windows)
     active = windows.pop(0) if windows else None
     seen = False
-    position = count = 0
-    armed = rearm == REARM_NONE
-    known = rearm >= 0
+    position = 0
+    held = rearm >= 0
     pending = False
+    chained = False
     group_sum = 0
-    history = [0, 0, 0]
     long_average = 0
     mode = "search"
     detect = offset = 0
+    returned = False
     sums_i = np.zeros(POINTS, dtype=int)
     sums_q = np.zeros(POINTS, dtype=int)
 
     def upkeep(n):
         nonlocal active, seen
         if active is None:
-            return
+            return []
         seen_now = seen or active.free_run or n < active.close_at
         if not active.free_run and active.close_at <= n + 1:
             pops.append(int(not seen_now))
-            if not seen_now:
-                events.append(EVENT_DISCARD)
             active = windows.pop(0) if windows else None
             seen = False
-        else:
-            seen = seen_now
+            return [EVENT_DISCARD] if not seen_now else []
+        seen = seen_now
+        return []
 
-    for n in range(len(i)):
-        if n == replace_at:
+    n = 0
+    while n < len(i):
+        if special == SPECIAL_REPLACE and n == REPLACE_SAMPLE:
             active = windows.pop(0) if windows else None
             seen = False
+            chained = False
+        if special == SPECIAL_CANCEL and n == a:
+            active = None
+            windows = []
+            chained = False
+        # Dropped samples restart the groups at the next sample and keep the rest, except that a
+        # drop in acquire abandons the detection and its hold on the window
+        if special == SPECIAL_DROP and n == a:
+            assert mode == "search" or offset < ACQUIRE
+            updates.append((UPDATE_FLUSH, 0, 0, 0))
+            if mode == "acquire":
+                chained = False
+            mode = "search"
+            position = group_sum = 0
+            n = b
+            continue
         # A hold-off to a known sample restarts the detector at that sample or the first one after
-        if mode == "search" and not armed and known and n >= rearm:
-            armed, known, pending = True, False, False
-            position = count = group_sum = long_average = 0
-            history = [0, 0, 0]
+        if mode == "search" and held and n >= rearm:
+            held = pending = False
+            position = group_sum = long_average = 0
         power = int(i[n]) ** 2 + int(q[n]) ** 2
-        check = pending and mode == "search" and active is not None and active.holds(n)
+        in_window = active is not None and active.holds(n)
+        check = pending and mode == "search" and (in_window or chained)
         group_sum += power
         pending = False
         if position == 3:
             long_next = long_average + ((16 * group_sum - long_average) >> 4)
-            short_sum = group_sum + sum(history)
-            history = [group_sum] + history[:2]
-            pending = armed and long_next >= threshold << LONG_FRAC
+            pending = not held and long_next >= threshold << LONG_FRAC
             long_average = long_next
-            count = min(count + 1, 4)
-            # The hold-off ends when S = short_sum / 16 is below half the threshold
-            below_half = short_sum < (threshold >> 1) << 4
-            if mode == "search" and not armed and not known and count >= 4 and below_half:
-                armed = True
-                long_average = 0
             group_sum = 0
         position = (position + 1) % 4
 
         if mode == "search":
-            upkeep(n)
+            discards = upkeep(n)
+            chained = check
             if check:
                 events.append(EVENT_DETECT)
                 updates.append((UPDATE_ACQUIRE, n, 0, 0))
                 mode = "acquire"
                 detect = n
                 offset = 1
+                sums_i[:] = 0
+                sums_q[:] = 0
+            events.extend(discards)
+            n += 1
             continue
 
         if offset >= SKIP:
             sums_i[(offset - SKIP) // 4] += int(i[n])
             sums_q[(offset - SKIP) // 4] += int(q[n])
         offset += 1
+        n += 1
         if offset == ACQUIRE:
             _, _, passed, _, check_pass, freq, tolerance = expected(sums_i, sums_q, acq_range)
             assert check_pass
             if passed:
                 updates.append((UPDATE_TRACK, detect, freq, tolerance))
-                return updates, events, pops
+                if special != SPECIAL_RETURN or returned:
+                    return updates, events, pops
+                # Back from a burst of unknown length with the detector as the FFT window left it
+                updates.append((UPDATE_ACK, 0, 0, 0))
+                returned = True
+                mode = "search"
+                n = a
+                continue
             events.append(EVENT_PEAK_FAIL)
             updates.append((UPDATE_SEARCH, detect + ACQUIRE, 0, 0))
             mode = "search"
-            upkeep(detect + ACQUIRE - 1)
-            sums_i[:] = 0
-            sums_q[:] = 0
+            events.extend(upkeep(detect + ACQUIRE - 1))
     return updates, events, pops
 
 
-def stream(rng, parts):
+def stream(rng, parts, noise=NOISE):
     """Noise with tone or noise bursts given as (start, length, amplitude, cycles per symbol)."""
     n = np.arange(STREAM)
-    x = NOISE * (rng.standard_normal(STREAM) + 1j * rng.standard_normal(STREAM))
+    x = noise * (rng.standard_normal(STREAM) + 1j * rng.standard_normal(STREAM))
     for start, length, amplitude, freq in parts:
         span = slice(start, start + length)
         if freq is None:
@@ -225,46 +249,69 @@ def stream(rng, parts):
 def make_scenario(rng):
     free = Window(True, 0, 0)
     threshold = 20000
-    channels = []
-    # Search entered inside a burst with detection held off to its last sample. The burst's tail
-    # carries half its power, like a payload stretch with both rails alternating, and the next
-    # burst follows at the minimum guard of 32 samples.
     level = 400
     tail = int(level / np.sqrt(2))
     midway = int(2 * NOISE ** 2 + level ** 2 / 2)
+    plain = (SPECIAL_NONE, 0, 0)
+    channels = []
+    # Search entered inside a burst with detection held off to its last sample. The burst's tail
+    # carries half its power and the next burst follows at the minimum guard of 32 samples.
     channels.append((stream(rng, [(0, 700, level, 0.051), (700, 800, tail, 0.051),
-                                  (1532, 1400, level, -0.03)]), midway, 32, [free], 1500,
-                     SPECIAL_NONE))
+                                  (1532, 1400, level, -0.03)]), midway, 32, [free], 1500, plain))
     # Scheduled window around the burst start, offset near the range edge, and a hold-off to a
     # known sample that has already passed
     channels.append((stream(rng, [(1500, 1400, 500, -0.118)]), threshold, 16,
-                     [Window(False, 1000, 2400)], 0, SPECIAL_NONE))
+                     [Window(False, 1000, 2400)], 0, plain))
     # First window closes before the burst, the queued one catches it
     channels.append((stream(rng, [(2000, 1400, 700, 0.02)]), threshold, 8,
-                     [Window(False, 100, 1800), Window(False, 2300, 4000)], REARM_NONE,
-                     SPECIAL_NONE))
+                     [Window(False, 100, 1800), Window(False, 2300, 4000)], REARM_NONE, plain))
     # Empty window discarded at once, then free run. ARM with CANCEL then replaces the free run,
     # which has been open, with a window that closed long ago, and a free run is queued behind it
     channels.append((stream(rng, [(900, 1400, 400, -0.07)]), threshold, 32,
                      [Window(False, 0, 0), free, Window(False, 100, 200), free], REARM_NONE,
-                     SPECIAL_REPLACE))
+                     (SPECIAL_REPLACE, 0, 0)))
     # Noise burst fails the peak test until it ends, then a tone burst
     channels.append((stream(rng, [(300, 1500, 400, None), (3200, 1400, 500, 0.09)]), threshold, 32,
-                     [free], REARM_NONE, SPECIAL_NONE))
-    # Search entered inside a burst with detection held off. The burst's tail carries half its
-    # power, like a payload stretch with both rails alternating, and the threshold sits midway
-    # between the noise and the preamble, so S of the tail stays above half the threshold.
-    level = 400
-    tail = int(level / np.sqrt(2))
-    midway = int(2 * NOISE ** 2 + level ** 2 / 2)
-    channels.append((stream(rng, [(0, 600, level, 0.03), (600, 900, tail, 0.03),
-                                  (2500, 1400, level, -0.03)]), midway, 32, [free], REARM_ENERGY,
-                     SPECIAL_NONE))
+                     [free], REARM_NONE, plain))
+    # Back to search in the silence after a burst of unknown length. The pending detection of
+    # the FFT window's last group is taken at the first sample, the link fails on the noise, and
+    # the next burst is detected as usual.
+    channels.append((stream(rng, [(300, 700, level, 0.03), (2500, 1400, level, -0.03)]), threshold,
+                     32, [free], REARM_NONE, (SPECIAL_RETURN, 1400, 0)))
     # Disabled while acquiring
     channels.append((stream(rng, [(800, 1400, 600, 0.01)]), threshold, 32, [free], REARM_NONE,
-                     SPECIAL_DISABLE))
+                     (SPECIAL_DISABLE, 0, 0)))
     # Ring overflow while searching noise
-    channels.append((stream(rng, []), threshold, 32, [free], REARM_NONE, SPECIAL_OVERFLOW))
+    channels.append((stream(rng, []), threshold, 32, [free], REARM_NONE,
+                     (SPECIAL_OVERFLOW, 0, 0)))
+    # A slot window closes while its link fails on a strong noise burst. The chain goes on past
+    # the close and past a queued window that is discarded, and tracks the tone burst after it.
+    slots = [Window(False, 300, 400), Window(False, 500, 600)]
+    channels.append((stream(rng, [(200, 1300, 400, None), (1500, 1400, 500, 0.05)]), threshold,
+                     32, slots, REARM_NONE, plain))
+    # The same with CANCEL while the first link acquires, so the chain stops at the close
+    channels.append((stream(rng, [(200, 1300, 400, None), (1500, 1400, 500, 0.05)]), threshold,
+                     32, slots, REARM_NONE, (SPECIAL_CANCEL, 600, 0)))
+    # Back to search inside the noise of a failed burst after its slot has closed. The links go
+    # on outside the window until one passes on the next burst.
+    channels.append((stream(rng, [(300, 600, level, 0.03), (900, 800, level, None),
+                                  (2000, 1400, level, -0.05)]), threshold, 32,
+                     [Window(False, 300, 400)], REARM_NONE, (SPECIAL_RETURN, 1200, 0)))
+    # Drop in search just after a group that left a pending detection. The window opens at the
+    # first sample after the drop, which takes the detection.
+    channels.append((stream(rng, [(200, 1600, level, 0.02)]), threshold, 32,
+                     [Window(False, 1000, 3000)], REARM_NONE, (SPECIAL_DROP, 804, 1000)))
+    # Drop in acquire halfway through a group. The groups restart at the next sample with the long
+    # average kept, so the next detection follows one group later.
+    channels.append((stream(rng, [(200, 1600, level, -0.02)]), threshold, 32,
+                     [Window(False, 400, 3000)], REARM_NONE, (SPECIAL_DROP, 602, 1001)))
+    # Drop during a hold-off to a known sample, which still ends at that sample
+    channels.append((stream(rng, [(0, 1900, level, 0.04), (2032, 1400, 500, -0.03)]), threshold,
+                     32, [free], 2000, (SPECIAL_DROP, 700, 1100)))
+    # Noise-free channel at the lowest threshold. The long average of a short carrier stays above
+    # it well into the silence, and the links that land there see frames with no power and fail.
+    channels.append((stream(rng, [(0, 400, level, 0.02), (2000, 1400, level, 0.06)], noise=0.0),
+                     2, 32, [Window(False, 420, 6000)], REARM_NONE, plain))
     return channels
 
 
@@ -272,10 +319,9 @@ def write_scenario(path, rng):
     lines = []
     channels = make_scenario(rng)
     lines.append(f"{len(channels)} {STREAM}")
-    for (i, q), threshold, acq_range, windows, rearm, special in channels:
-        replace_at = REPLACE_SAMPLE if special == SPECIAL_REPLACE else None
-        updates, events, pops = model_channel(i, q, threshold, acq_range, windows, rearm,
-                                              replace_at)
+    for (i, q), threshold, acq_range, windows, rearm, (special, a, b) in channels:
+        updates, events, pops = model_channel(i, q, threshold, acq_range, windows, rearm, special,
+                                              a, b)
         if special == SPECIAL_DISABLE:
             cut = [k for k, u in enumerate(updates) if u[0] == UPDATE_ACQUIRE][0]
             updates = updates[:cut + 1] + [(UPDATE_IDLE, 0, 0, 0)]
@@ -284,9 +330,9 @@ def write_scenario(path, rng):
         elif special == SPECIAL_OVERFLOW:
             assert len(updates) == 1 and not events and not pops
             updates = updates + [(UPDATE_FLUSH, 0, 0, 0)]
-        lines.append(f"{threshold} {acq_range} {rearm} {special} {len(windows)}")
+        lines.append(f"{threshold} {acq_range} {rearm} {special} {a} {b} {len(windows)}")
         lines.extend(f"{int(w.free_run)} {w.open_at} {w.close_at}" for w in windows)
-        lines.extend(f"{a} {b}" for a, b in zip(i, q))
+        lines.extend(f"{x} {y}" for x, y in zip(i, q))
         lines.append(str(len(updates)))
         lines.extend(" ".join(str(v) for v in u) for u in updates)
         lines.append(" ".join(str(v) for v in [len(events)] + events))

@@ -12,7 +12,9 @@ module tb_acq_scenario #(
 
   import sw_pkg::*;
 
-  localparam int unsigned MaxScenario = 8;
+  localparam int unsigned MaxScenario = 16;
+  localparam int unsigned RoundChannels = (NumChannels < 8) ? NumChannels : 8;
+  localparam int unsigned Slots = RoundChannels + 1;
   localparam int unsigned MaxWindows = 4;
   localparam int unsigned MaxSamples = 8192;
   localparam int unsigned MaxLog = 64;
@@ -21,6 +23,7 @@ module tb_acq_scenario #(
   localparam int unsigned DisableDelay = 100;
   localparam int unsigned OverflowCycle = 8000;
   localparam int unsigned ReplaceSample = 300;
+  localparam int unsigned ReturnDelay = 200;
   localparam int unsigned RunLimit = 600000;
   localparam int unsigned DrainCycles = 4000;
 
@@ -33,6 +36,9 @@ module tb_acq_scenario #(
   localparam int SpecialDisable = 1;
   localparam int SpecialOverflow = 2;
   localparam int SpecialReplace = 3;
+  localparam int SpecialDrop = 4;
+  localparam int SpecialReturn = 5;
+  localparam int SpecialCancel = 6;
 
   sw_cfg_if #(.NumChannels(NumChannels)) cfg ();
   sw_acq_if #(.NumChannels(NumChannels)) acq ();
@@ -48,10 +54,12 @@ module tb_acq_scenario #(
 
   window_t window_table[NumChannels];
   logic [NumChannels-1:0] window_new;
+  logic [NumChannels-1:0] window_cancel;
 
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_window_valid
-    assign cfg.window_valid[channel] = window_table[channel].valid;
-    assign cfg.window_new[channel]   = window_new[channel];
+    assign cfg.window_valid[channel]  = window_table[channel].valid;
+    assign cfg.window_new[channel]    = window_new[channel];
+    assign cfg.window_cancel[channel] = window_cancel[channel];
   end
 
   always @(posedge clk) begin
@@ -68,31 +76,38 @@ module tb_acq_scenario #(
       .events(events.source)
   );
 
-  // Scenario from the vectors
+  // Scenarios from the vectors, run in rounds of up to RoundChannels channels. Channel c of a
+  // round runs scenario round_base + c.
+  int scenario_count;
+  int round_base;
   int channel_count;
   int sample_count;
-  int threshold[MaxScenario];
-  int acq_range[MaxScenario];
-  // Hold-off on entry: -1 none, -2 the energy rule, otherwise the sample at which it ends
-  longint rearm[MaxScenario];
-  int special[MaxScenario];
-  int window_count[MaxScenario];
-  longint window_free[MaxScenario][MaxWindows];
-  longint window_open[MaxScenario][MaxWindows];
-  longint window_close[MaxScenario][MaxWindows];
-  int stream_i[MaxScenario][MaxSamples];
-  int stream_q[MaxScenario][MaxSamples];
-  int expect_updates[MaxScenario];
-  longint expect_update[MaxScenario][MaxLog][4];
-  int expect_events[MaxScenario];
-  int expect_event[MaxScenario][MaxLog];
-  int expect_pops[MaxScenario];
-  int expect_pop[MaxScenario][MaxLog];
+  int threshold[Slots];
+  int acq_range[Slots];
+  // Hold-off on entry: -1 none, otherwise the sample at which it ends
+  longint rearm[Slots];
+  int special[Slots];
+  longint special_a[Slots];
+  longint special_b[Slots];
+  int window_count[Slots];
+  longint window_free[Slots][MaxWindows];
+  longint window_open[Slots][MaxWindows];
+  longint window_close[Slots][MaxWindows];
+  int stream_i[Slots][MaxSamples];
+  int stream_q[Slots][MaxSamples];
+  int expect_updates[Slots];
+  longint expect_update[Slots][MaxLog][4];
+  int expect_events[Slots];
+  int expect_event[Slots][MaxLog];
+  int expect_pops[Slots];
+  int expect_pop[Slots][MaxLog];
 
+  // Reads every scenario and keeps those of the round, the others go to the spare slot
   task automatic load_scenario();
     string path;
     int file;
     int count;
+    int channel;
     if (!$value$plusargs("vectors=%s", path)) begin
       path = ".";
     end
@@ -102,15 +117,24 @@ module tb_acq_scenario #(
       error_count++;
       return;
     end
-    count = $fscanf(file, "%d %d", channel_count, sample_count);
-    for (int channel = 0; channel < channel_count; channel++) begin
+    count = $fscanf(file, "%d %d", scenario_count, sample_count);
+    if (scenario_count > int'(MaxScenario)) begin
+      $display("ERROR: %0d scenarios, at most %0d", scenario_count, MaxScenario);
+      error_count++;
+      scenario_count = MaxScenario;
+    end
+    for (int scenario = 0; scenario < scenario_count; scenario++) begin
+      channel = (scenario >= round_base && scenario < round_base + int'(RoundChannels))
+          ? scenario - round_base : int'(RoundChannels);
       count = $fscanf(
           file,
-          "%d %d %d %d %d",
+          "%d %d %d %d %d %d %d",
           threshold[channel],
           acq_range[channel],
           rearm[channel],
           special[channel],
+          special_a[channel],
+          special_b[channel],
           window_count[channel]
       );
       for (int window = 0; window < window_count[channel]; window++) begin
@@ -146,6 +170,8 @@ module tb_acq_scenario #(
       end
     end
     $fclose(file);
+    channel_count = scenario_count - round_base;
+    if (channel_count > int'(RoundChannels)) channel_count = RoundChannels;
   endtask
 
   // Behavioural ingest and register state
@@ -157,6 +183,9 @@ module tb_acq_scenario #(
   logic disable_request[NumChannels];
   int window_next[NumChannels];
   int disable_countdown[NumChannels];
+  int return_countdown[NumChannels];
+  logic returned[NumChannels];
+  logic idle_request;
   longint cycle;
   longint enable_cycle;
   logic running;
@@ -165,12 +194,12 @@ module tb_acq_scenario #(
   longint return_count[ReturnLatency];
 
   // Logs
-  int updates_seen[MaxScenario];
-  longint update_log[MaxScenario][MaxLog][3];
-  int events_seen[MaxScenario];
-  int event_log[MaxScenario][MaxLog];
-  int pops_seen[MaxScenario];
-  int pop_log[MaxScenario][MaxLog];
+  int updates_seen[Slots];
+  longint update_log[Slots][MaxLog][3];
+  int events_seen[Slots];
+  int event_log[Slots][MaxLog];
+  int pops_seen[Slots];
+  int pop_log[Slots][MaxLog];
 
   function automatic longint available(int channel);
     longint arrived;
@@ -191,9 +220,11 @@ module tb_acq_scenario #(
   endfunction
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      cycle <= 0;
+    if (!rst_n || idle_request) begin
+      if (!rst_n) cycle <= 0;
+      else cycle <= cycle + 1;
       window_new <= '0;
+      window_cancel <= '0;
       for (int stage = 0; stage < ReturnLatency; stage++) begin
         return_valid[stage] = 1'b0;
       end
@@ -207,12 +238,15 @@ module tb_acq_scenario #(
         overflow[channel] = 1'b0;
         disable_request[channel] = 1'b0;
         disable_countdown[channel] = 0;
+        return_countdown[channel] = 0;
+        returned[channel] = 1'b0;
         window_next[channel] = 0;
-        set_window(channel);
+        window_table[channel] = '0;
       end
     end else begin
       cycle <= cycle + 1;
       window_new <= '0;
+      window_cancel <= '0;
 
       // Enable the scenario channels
       if (running && cycle == enable_cycle) begin
@@ -254,6 +288,21 @@ module tb_acq_scenario #(
           window_next[acq.pull_channel]++;
           set_window(int'(acq.pull_channel));
           window_new[acq.pull_channel] <= 1'b1;
+          window_cancel[acq.pull_channel] <= 1'b1;
+        end
+
+        // CANCEL alone, just before the step
+        if (int'(acq.pull_channel) < channel_count && special[acq.pull_channel] == SpecialCancel
+            && return_count[0] == special_a[acq.pull_channel]) begin
+          window_next[acq.pull_channel]  = window_count[acq.pull_channel];
+          window_table[acq.pull_channel] = '0;
+          window_cancel[acq.pull_channel] <= 1'b1;
+        end
+
+        // Ring overflow seen by the step of this sample, which is dropped with the ones after it
+        if (int'(acq.pull_channel) < channel_count && special[acq.pull_channel] == SpecialDrop
+            && return_count[0] == special_a[acq.pull_channel]) begin
+          overflow[acq.pull_channel] = 1'b1;
         end
       end
 
@@ -266,7 +315,8 @@ module tb_acq_scenario #(
         value   = 0;
         if (acq.update_flush) begin
           kind = UpdateFlush;
-          cursor[channel] = available(channel);
+          cursor[channel] = (channel < channel_count && special[channel] == SpecialDrop)
+              ? special_b[channel] : available(channel);
           overflow[channel] = 1'b0;
         end else begin
           case (acq.update_mode)
@@ -307,6 +357,10 @@ module tb_acq_scenario #(
             && special[channel] == SpecialDisable) begin
           disable_countdown[channel] = DisableDelay;
         end
+        if (acq.update_mode == ModeTrack && channel < channel_count
+            && special[channel] == SpecialReturn && !returned[channel]) begin
+          return_countdown[channel] = ReturnDelay;
+        end
       end
 
       // Window retirement
@@ -341,6 +395,18 @@ module tb_acq_scenario #(
         if (special[channel] == SpecialOverflow && running
             && cycle == enable_cycle + OverflowCycle) begin
           overflow[channel] = 1'b1;
+        end
+
+        // Back to search after a burst of unknown length
+        if (return_countdown[channel] > 0) begin
+          return_countdown[channel]--;
+          if (return_countdown[channel] == 0) begin
+            returned[channel] = 1'b1;
+            mode[channel] = ModeSearch;
+            fresh[channel] = 1'b1;
+            rearm_wait[channel] = 1'b1;
+            cursor[channel] = special_a[channel];
+          end
         end
       end
 
@@ -377,8 +443,8 @@ module tb_acq_scenario #(
   // Compare the logs with the model
   task automatic check_channel(int channel);
     if (updates_seen[channel] != expect_updates[channel]) begin
-      $display("ERROR: channel %0d has %0d updates, expected %0d", channel, updates_seen[channel],
-               expect_updates[channel]);
+      $display("ERROR: scenario %0d has %0d updates, expected %0d", round_base + channel,
+               updates_seen[channel], expect_updates[channel]);
       error_count++;
     end
     for (
@@ -388,45 +454,45 @@ module tb_acq_scenario #(
       longint freq_error;
       kind = expect_update[channel][index][0];
       if (update_log[channel][index][0] != kind) begin
-        $display("ERROR: channel %0d update %0d is kind %0d, expected %0d", channel, index,
-                 update_log[channel][index][0], kind);
+        $display("ERROR: scenario %0d update %0d is kind %0d, expected %0d", round_base + channel,
+                 index, update_log[channel][index][0], kind);
         error_count++;
       end else if (update_log[channel][index][1] != expect_update[channel][index][1]) begin
-        $display("ERROR: channel %0d update %0d at sample %0d, expected %0d", channel, index,
-                 update_log[channel][index][1], expect_update[channel][index][1]);
+        $display("ERROR: scenario %0d update %0d at sample %0d, expected %0d", round_base + channel,
+                 index, update_log[channel][index][1], expect_update[channel][index][1]);
         error_count++;
       end else if (kind == UpdateTrack) begin
         freq_error = update_log[channel][index][2] - expect_update[channel][index][2];
         if (freq_error < 0) freq_error = -freq_error;
         if (freq_error > expect_update[channel][index][3]) begin
-          $display("ERROR: channel %0d coarse frequency %0d, expected %0d", channel,
+          $display("ERROR: scenario %0d coarse frequency %0d, expected %0d", round_base + channel,
                    update_log[channel][index][2], expect_update[channel][index][2]);
           error_count++;
         end
       end
     end
     if (events_seen[channel] != expect_events[channel]) begin
-      $display("ERROR: channel %0d has %0d events, expected %0d", channel, events_seen[channel],
-               expect_events[channel]);
+      $display("ERROR: scenario %0d has %0d events, expected %0d", round_base + channel,
+               events_seen[channel], expect_events[channel]);
       error_count++;
     end else begin
       for (int index = 0; index < events_seen[channel]; index++) begin
         if (event_log[channel][index] != expect_event[channel][index]) begin
-          $display("ERROR: channel %0d event %0d is %0d, expected %0d", channel, index,
-                   event_log[channel][index], expect_event[channel][index]);
+          $display("ERROR: scenario %0d event %0d is %0d, expected %0d", round_base + channel,
+                   index, event_log[channel][index], expect_event[channel][index]);
           error_count++;
         end
       end
     end
     if (pops_seen[channel] != expect_pops[channel]) begin
-      $display("ERROR: channel %0d has %0d window pops, expected %0d", channel, pops_seen[channel],
-               expect_pops[channel]);
+      $display("ERROR: scenario %0d has %0d window pops, expected %0d", round_base + channel,
+               pops_seen[channel], expect_pops[channel]);
       error_count++;
     end else begin
       for (int index = 0; index < pops_seen[channel]; index++) begin
         if (pop_log[channel][index] != expect_pop[channel][index]) begin
-          $display("ERROR: channel %0d pop %0d discarded %0d, expected %0d", channel, index,
-                   pop_log[channel][index], expect_pop[channel][index]);
+          $display("ERROR: scenario %0d pop %0d discarded %0d, expected %0d", round_base + channel,
+                   index, pop_log[channel][index], expect_pop[channel][index]);
           error_count++;
         end
       end
@@ -439,6 +505,9 @@ module tb_acq_scenario #(
           && cursor[channel] < sample_count) begin
         return 1'b0;
       end
+      if (return_countdown[channel] > 0) begin
+        return 1'b0;
+      end
     end
     return 1'b1;
   endfunction
@@ -447,39 +516,55 @@ module tb_acq_scenario #(
     int waited;
     done = 1'b0;
     running = 1'b0;
+    idle_request = 1'b0;
     error_count = 0;
     enable_cycle = 0;
-    for (int channel = 0; channel < MaxScenario; channel++) begin
-      updates_seen[channel] = 0;
-      events_seen[channel] = 0;
-      pops_seen[channel] = 0;
-    end
+    scenario_count = 0;
+    channel_count = 0;
     wait (start);
-    load_scenario();
-    for (int channel = 0; channel < channel_count; channel++) begin
-      cfg.threshold[channel] = ThresholdWidth'(threshold[channel]);
-      cfg.acq_range[channel] = AcqRangeWidth'(acq_range[channel]);
-      set_window(channel);
-    end
-    @(posedge clk);
-    enable_cycle = cycle + 10;
-    running = 1'b1;
-    waited = 0;
-    while (!(settled() && cycle > enable_cycle) && waited < RunLimit) begin
+    round_base = 0;
+    do begin
+      for (int channel = 0; channel < Slots; channel++) begin
+        updates_seen[channel] = 0;
+        events_seen[channel] = 0;
+        pops_seen[channel] = 0;
+      end
+      load_scenario();
+      for (int channel = 0; channel < channel_count; channel++) begin
+        cfg.threshold[channel] = ThresholdWidth'(threshold[channel]);
+        cfg.acq_range[channel] = AcqRangeWidth'(acq_range[channel]);
+        set_window(channel);
+      end
       @(posedge clk);
-      waited++;
-    end
-    if (waited >= RunLimit) begin
-      $display("ERROR: scenario did not finish");
-      error_count++;
-    end
-    repeat (DrainCycles) @(posedge clk);
-    for (int channel = 0; channel < channel_count; channel++) begin
-      check_channel(channel);
-      $display("scenario channel %0d: %0d updates, %0d events, %0d window pops", channel,
-               updates_seen[channel], events_seen[channel], pops_seen[channel]);
-    end
-    $display("scenario finished at cycle %0d", cycle);
+      enable_cycle = cycle + 10;
+      running = 1'b1;
+      waited = 0;
+      while (!(settled() && cycle > enable_cycle) && waited < RunLimit) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= RunLimit) begin
+        $display("ERROR: scenario round from %0d did not finish", round_base);
+        error_count++;
+      end
+      repeat (DrainCycles) @(posedge clk);
+      for (int channel = 0; channel < channel_count; channel++) begin
+        check_channel(channel);
+        $display("scenario %0d: %0d updates, %0d events, %0d window pops", round_base + channel,
+                 updates_seen[channel], events_seen[channel], pops_seen[channel]);
+      end
+
+      // Every channel idle with empty windows before the next round
+      running = 1'b0;
+      @(negedge clk);
+      idle_request = 1'b1;
+      repeat (4) @(posedge clk);
+      @(negedge clk);
+      idle_request = 1'b0;
+      repeat (4) @(posedge clk);
+      round_base += RoundChannels;
+    end while (round_base < scenario_count);
+    $display("scenarios finished at cycle %0d", cycle);
     done = 1'b1;
   end
 
