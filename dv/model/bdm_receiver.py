@@ -25,6 +25,7 @@ ENTRY_SYMBOLS = 32
 DATA_SCORE_FIRST = 16
 DATA_SCORE_LIMIT = 15
 DATA_SCORE_SWITCH = 8
+DATA_RUN_LIMIT = 96
 CLEAN_BLOCK_FRACTION = 0.75
 RECOVER_END = 96
 RECOVER_END_UNLOADED = 192
@@ -35,7 +36,6 @@ GEARS = {
     "entry": (6, None),
     "recover": (6, -2),
     "track": (3, -3),
-    "entry_unloaded": (6, 1),
     "recover_unloaded": (6, -1),
 }
 TIMING_GAINS = (5, -6)
@@ -48,7 +48,8 @@ WINDOW_AMPLITUDE = 15.0
 WINDOW_LIMIT = 31
 UW_OFFSET_LIMIT = 63.0 / 64.0
 FIRST_VISIT = 64
-LAST_VISIT = 296
+LAST_VISIT = 312
+SEARCH_SAMPLES = 4 * (LAST_VISIT + 2) + 8
 
 # Lock detector windows and the level that drops lock
 LOCK_LEVEL_SYMBOLS = 32
@@ -119,35 +120,38 @@ class EnergyDetector:
         self.threshold = max(threshold, MIN_THRESHOLD)
         self.restart(start)
 
-    def restart(self, start, held=False):
-        """Search from start with both averages at zero, held off after a failed burst of
-        unknown length."""
+    def restart(self, start):
+        """Search from start with E_L at zero, as after a normal end of burst."""
         self.position = start
         self.long_average = 0.0
-        self.recent = []
-        self.groups = 0
-        self.held = held
+        self.pending = False
+
+    def resume(self, cursor):
+        """Search from the cursor with the state the last FFT window left, after a failed burst
+        of unknown length. A pending detection is taken at the cursor."""
+        self.position = cursor
+
+    def group(self):
+        value = float(self.power[self.position:self.position + 4].sum()) / 4.0
+        self.position += 4
+        self.long_average += (value - self.long_average) / 16.0
+        return self.long_average >= self.threshold
+
+    def run_through(self, end):
+        """Groups of an FFT window up to end, leaving the last group's detection pending."""
+        while self.position < end:
+            self.pending = self.group()
 
     def next_detection(self, not_before, before=None):
-        """Detection point D, the first sample after a group whose long average reaches the
-        threshold, at or after not_before and, for a scheduled window, before its close."""
+        """Detection point D at or after not_before and, for a scheduled window, before its
+        close. A pending detection is a link after a failed one and is taken whatever the window."""
+        if self.pending:
+            self.pending = False
+            return self.position
         while self.position + 4 <= len(self.power):
             if before is not None and self.position + 4 >= before:
                 return None
-            group = float(self.power[self.position:self.position + 4].sum()) / 4.0
-            self.recent = (self.recent + [group])[-4:]
-            self.groups += 1
-            self.position += 4
-
-            # A hold-off ends with the first group from the fourth on whose short average S is
-            # below half the threshold, and E_L starts again from zero there
-            if self.held:
-                if self.groups >= 4 and sum(self.recent) / 4.0 < self.threshold // 2:
-                    self.held = False
-                    self.long_average = 0.0
-                continue
-            self.long_average += (group - self.long_average) / 16.0
-            if self.long_average >= self.threshold and self.position >= not_before:
+            if self.group() and self.position >= not_before:
                 return self.position
         return None
 
@@ -161,7 +165,8 @@ def acquire(samples, detection, acq_bins):
     peak = int(bins[int(np.argmax(power[bins % FFT_POINTS]))])
     centre = power[peak % FFT_POINTS]
     delta = parabola(power[(peak - 1) % FFT_POINTS], centre, power[(peak + 1) % FFT_POINTS])
-    return (peak + delta) / FFT_POINTS, 8.0 * centre >= power.sum()
+    total = power.sum()
+    return (peak + delta) / FFT_POINTS, total > 0.0 and 8.0 * centre >= total
 
 
 # Symbol tracking
@@ -188,6 +193,7 @@ class Tracker:
         self.correction_sums = [0.0, 0.0]
         self.previous = (1.0, 1.0, 0.0)
         self.data_score = 0
+        self.data_run = 0
         self.data_seen = False
         self.loaded = False
 
@@ -245,8 +251,9 @@ class Tracker:
         self.count += 1
 
     def score_data(self, k, i_tau, q_half):
-        """Data score before the UW. Returns whether the symbol may update the loop, which needs
-        both decisions on the preamble point, a score of 0 in the context and no data seen."""
+        """Data score and its run before the UW. Returns whether the symbol may update the loop,
+        which needs both decisions on the preamble point, a score of 0 in the context and no data
+        seen."""
         if k < DATA_SCORE_FIRST:
             return True
         score = self.data_score
@@ -256,6 +263,7 @@ class Tracker:
             self.data_score = max(0, score - 1)
         else:
             self.data_score = min(DATA_SCORE_LIMIT, score + 2)
+        self.data_run = self.data_run + 1 if self.data_score >= DATA_SCORE_SWITCH else 0
         if score >= DATA_SCORE_SWITCH:
             self.data_seen = True
         return runs
@@ -294,8 +302,11 @@ class Tracker:
         if j > 0:
             error = ((previous_b != b) * a * q_tau
                      - (previous_a != a) * previous_b * previous_i_half)
-        gear = "entry" if j < ENTRY_SYMBOLS else "recover"
-        self.carrier_step(error, gear if self.loaded else gear + "_unloaded")
+        if j < ENTRY_SYMBOLS:
+            gear = "entry"
+        else:
+            gear = "recover" if self.loaded else "recover_unloaded"
+        self.carrier_step(error, gear)
 
     def preamble_estimate(self, k, point, correction):
         block = None
@@ -490,42 +501,48 @@ def receive(samples, threshold, acq_bins, uw_select, max_depth=8, window=None, g
     window is a scheduled window as (open, close) in samples of the stretch, and group_start the
     first sample of a group of four, where the block's search began modulo 4."""
     # Silence after the stretch lets a burst near its end finish the UW search
-    samples = np.concatenate([np.asarray(samples, dtype=complex), np.zeros(4 * (LAST_VISIT + 2) + 8)])
+    samples = np.concatenate([np.asarray(samples, dtype=complex), np.zeros(SEARCH_SAMPLES)])
     power = samples.real ** 2 + samples.imag ** 2
     detector = EnergyDetector(power, threshold, group_start % 4)
-    not_before, close = (0, None) if window is None else window
+    opening, close = (0, None) if window is None else window
     while True:
-        detection = detector.next_detection(not_before, close)
-        if detection is None or detection + TRACK_START + 4 * (LAST_VISIT + 2) + 8 > len(samples):
+        detection = detector.next_detection(opening, close)
+        if detection is None or detection + TRACK_START + SEARCH_SAMPLES > len(samples):
             return None
+        detector.run_through(detection + TRACK_START)
         coarse, passed = acquire(samples, detection, acq_bins)
         if passed:
-            break
-        not_before = detection + TRACK_START
-    return track(samples, detection, coarse, uw_select, max_depth)
+            return track(samples, detection, coarse, uw_select, max_depth)
 
 
-def receive_all(samples, threshold, acq_bins, uw_select, max_depth=8, window=None, group_start=0):
-    """Every report of a stretch of one channel's samples, in order, with detection held off
-    after each failed burst as the block does. Arguments as for receive."""
-    samples = np.concatenate([np.asarray(samples, dtype=complex), np.zeros(4 * (LAST_VISIT + 2) + 8)])
+def receive_all(samples, threshold, acq_bins, uw_select, max_depth=8, window=None, group_start=0, misses=None):
+    """Every report of a stretch of one channel's samples, in order, with search resumed after
+    each burst as the block does. Arguments as for receive. A list given as misses collects
+    every UW miss as (D, symbol at which the search ended, whether it ended early)."""
+    samples = np.concatenate([np.asarray(samples, dtype=complex), np.zeros(SEARCH_SAMPLES)])
     power = samples.real ** 2 + samples.imag ** 2
     detector = EnergyDetector(power, threshold, group_start % 4)
-    not_before, close = (0, None) if window is None else window
+    opening, close = (0, None) if window is None else window
     reports = []
     while True:
-        detection = detector.next_detection(not_before, close)
-        if detection is None or detection + TRACK_START + 4 * (LAST_VISIT + 2) + 8 > len(samples):
+        detection = detector.next_detection(opening, close)
+        if detection is None or detection + TRACK_START + SEARCH_SAMPLES > len(samples):
             return reports
+        detector.run_through(detection + TRACK_START)
         coarse, passed = acquire(samples, detection, acq_bins)
         if not passed:
-            not_before = detection + TRACK_START
             continue
-        report, resume, held = follow(samples, detection, coarse, uw_select, max_depth)
+        report, resume, known, miss = follow(samples, detection, coarse, uw_select, max_depth)
         if report is not None:
             reports.append(report)
-        detector.restart(resume, held)
-        not_before = max(not_before, resume)
+        if miss is not None and misses is not None:
+            misses.append((detection,) + miss)
+
+        # A known end restarts E_L, any other failure leaves the FFT window's state to the next link
+        if known:
+            detector.restart(resume)
+        else:
+            detector.resume(resume)
 
 
 def track(samples, detection, coarse, uw_select, max_depth):
@@ -533,20 +550,29 @@ def track(samples, detection, coarse, uw_select, max_depth):
 
 
 def follow(samples, detection, coarse, uw_select, max_depth):
-    """The report of one burst, or None for a UW miss, the sample where search resumes, and
-    whether detection is held off there because the burst's end is unknown."""
+    """The report of one burst, or None for a UW miss, the sample where search resumes, whether
+    the burst's end is known there, and for a UW miss the symbol that ended the search and
+    whether that was the early end."""
     tracker = Tracker(samples.tolist(), detection, coarse)
     search = UwSearch(uw_select)
     states = []
+    early_end = None
     for visit in range(LAST_VISIT + 2):
         values = tracker.record()
         search.add(values, tracker.tau(), tracker.count)
         tracker.update(values)
         states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded))
+        if early_end is None and tracker.data_run == DATA_RUN_LIMIT:
+            early_end = visit
     found = search.find()
     report = dict(detection=detection, coarse=coarse)
+
+    # Symbol k is fetched at D + 544 + 4k until the UW is found. A candidate confirmed on the
+    # symbol that completes the data run wins.
+    if early_end is not None and (found is None or found[0] + 1 > early_end):
+        return None, detection + TRACK_START + 4 * (early_end + 1), False, (early_end, True)
     if found is None:
-        return None, tracker.base + 4, True
+        return None, detection + TRACK_START + 4 * (LAST_VISIT + 1), False, (LAST_VISIT, False)
 
     # Preset from the candidate, then continue from the state after the confirming visit
     visit, alignment, phase, sign, offset, theta, theta_half = found
@@ -574,17 +600,17 @@ def follow(samples, detection, coarse, uw_select, max_depth):
     soft = []
     for _ in range(model.HEADER_SYMBOLS):
         if not tracker.fits():
-            return dict(report, status="truncated"), tracker.base + 4, True
+            return dict(report, status="truncated"), tracker.base, False, None
         values = tracker.record()
         tracker.update(values)
         if not lock.update(values):
-            return dict(report, status="truncated"), tracker.base + 4, True
+            return dict(report, status="truncated"), tracker.base, False, None
         soft += [soft_decision(values[1].real, tracker.amplitude), soft_decision(values[3].imag, tracker.amplitude)]
     bits = model.viterbi(np.array(soft, dtype=float), 0, 46)
     word, crc = header_fields(bits)
     report["header"] = word
     if not header_valid(word, crc, max_depth):
-        return dict(report, status="hdr_fail"), tracker.base + 4, True
+        return dict(report, status="hdr_fail"), tracker.base, False, None
 
     # Payload
     rate = word >> 29
@@ -600,12 +626,12 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         tau = tracker.tau()
         last = math.floor(tau + 4.0 * (symbols - index - 1) + 2.5)
         if not tracker.fits():
-            return dict(report, status="truncated"), max(last + 1, tracker.base + 4), False
+            return dict(report, status="truncated"), max(last + 1, tracker.base), True, None
         values = tracker.record()
         tracker.update(values)
         if not lock.update(values):
-            return dict(report, status="truncated"), max(last + 1, tracker.base + 4), False
+            return dict(report, status="truncated"), max(last + 1, tracker.base), True, None
         soft += [soft_decision(values[1].real, tracker.amplitude), soft_decision(values[3].imag, tracker.amplitude)]
     delivered, corrected = decode_payload(np.array(soft[:coded], dtype=float), rate, rs_code, kprime, depth)
     status = "rs_fail" if 0xFF in corrected else "ok"
-    return dict(report, status=status, bytes=delivered, corrected=corrected), last + 1, False
+    return dict(report, status=status, bytes=delivered, corrected=corrected), last + 1, True, None
