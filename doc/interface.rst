@@ -207,17 +207,57 @@ no threshold setting, power ratio between two bursts or payload pattern holds de
 through the next preamble.
 
 A link passes the peak test when its FFT window holds enough of the next preamble. How many
-symbols x it needs depends on what fills the rest of the window. With the preamble at signal power
-P, a 4:1 sum of preamble samples carries 16P and the FFT concentrates x of them in one bin, while
-the payload of the failed burst at power P' spreads about c 16 P' per sum over all bins, with c
-near 0.6 after the matched filter. The test 8 |X|\ :sup:`2` >= sum |X|\ :sup:`2` is then
-x\ :sup:`2` >= 16 (x + c (P' / P) (128 - x)). x is 16 symbols when the rest of the window is
-silence, about 39 when the failed burst has the preamble's power and about 116 when it is 20 dB
-stronger. A link that holds fewer fails, and the next link comes 136 symbols after it, so the
-chain detects the next burst at most x symbols into its preamble. This stays inside the 119 symbols
-for which a late detection decodes (Tracking) up to a failed burst about 20 dB stronger than the
-next one. A link that holds at least x passes and tracks from before the UW, and the UW search
-limit of 448 symbols covers a link whose FFT window ends only 16 symbols into the preamble.
+symbols x it needs depends on what fills the rest of the window, because the payload of the
+failed burst spreads its power over all bins while the preamble puts nearly all of its own into
+one. We count x from the I-rail instant of the first preamble symbol to the end of the FFT window.
+The table gives the largest x at which a window still failed and the smallest at which one
+passed, with a random payload of the failed burst ending at the minimum guard of 8 symbols before
+the preamble. Each figure is the extreme over 500 draws of both bursts' carrier offsets (up to
+0.125 of the symbol rate), phases and timing, taken at every window end from 16 symbols before the
+preamble to 136 symbols into it with the peak test above. In the 10 dB columns the next burst has
+an Es/N0 of 10 dB and the failed burst shares its noise. The script is ``dv/model/chain_sweep.py``
+(``--trials 500 --seed 11``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Before the preamble
+     - Largest failing x, noise-free
+     - Largest failing x, 10 dB
+     - Smallest passing x, noise-free
+     - Smallest passing x, 10 dB
+   * - Silence
+     - 16.0
+     - 27.7
+     - 15.7
+     - 9.3
+   * - Failed burst 10 dB weaker
+     - 24.3
+     - 32.0
+     - 6.0
+     - -5.4
+   * - Failed burst of equal power
+     - 50.1
+     - 53.0
+     - 8.1
+     - 11.4
+   * - Failed burst 20 dB stronger
+     - 116.8
+     - 117.9
+     - -8.1
+     - 88.7
+
+A link that holds fewer than the largest failing x can fail, and the next link comes 136 symbols
+after it, so the chain detects the next burst at most that many symbols into its preamble. This
+stays inside the 119 symbols for which a late detection decodes (Tracking) up to a failed burst
+20 dB stronger than the next one, with about one symbol to spare at 10 dB. A link that passes
+tracks from before the UW, and the UW then ends 455 - x symbols after D, so the UW search limit of
+448 symbols covers every link that passes with x of 7.5 or more. A pass below that is rare (3 of
+the 4,000 draws) and comes from the failed burst's own payload adding to the peak bin. Such a link
+ends in a UW miss. After a miss at the limit search resumes behind the UW, and the next burst is
+lost. The early end can resume it in time for a late detection, as in the draw at x = -8.1, where
+the search ended at tracked symbol 117, the next link followed 110 symbols into the preamble and
+the burst decoded.
 
 A link can also pass on a stretch of a failed payload that is itself a carrier. Bytes 0x00 and
 0xFF code to constant symbols and the format has no scrambler, so a run of such bytes passes the
