@@ -586,13 +586,15 @@ suits all its bursts. ``per_short``, ``sweep``, ``late_window`` and ``late_4db``
 ``per`` runs only under ``make per`` (see Packet error rate).
 
 The floating-point receiver demodulates every burst of the stretch it is given, in order, and
-restarts its search after each one as the Interface page says (Detection, and Hold-off after a
-failed burst). After a truncation past the header it restarts at the projected last sample L + 1.
-After ``hdr_fail``, a UW miss or a truncation before the header it holds detection off until S
-falls below half the threshold, with a threshold of 0 or 1 taken as 2. ``per.py`` then takes the
-first report within four symbols of the dumped burst's true TOA. With this receiver ``make
-model-compare BUILD=small SEED=11`` passes for ``per_short``, ``sweep`` and ``late_window`` on the
-revision with the known-length hold-off, none of their noisy bursts failing on either side.
+resumes its search after each one as the Interface page says (Detection, and Detection after a
+failed burst). After a normal end, or a truncation past the header, it restarts at the sample
+after the burst's last sample with E\ :sub:`L` at zero. After ``hdr_fail``, a UW miss or a
+truncation before the header it goes on from the cursor with the detector state that the burst's
+own FFT window left, so a pending detection becomes the next link at once. ``per.py`` then takes
+the first report within four symbols of the dumped burst's true TOA. With the earlier hold-off
+rule ``make model-compare BUILD=small SEED=11`` passed for ``per_short``, ``sweep`` and
+``late_window`` on the revision with the known-length hold-off, none of their noisy bursts failing
+on either side. It has not been run again with the chain of links.
 
 ``late_window`` dumps each burst's window and the sample where the channel's search began, so
 the model detects inside the same window with the same groups of four. The hold-off tests of
@@ -1113,11 +1115,12 @@ Floating-point model
 bound. ``dv/model/bdm_receiver.py`` is a receiver for one channel written from the design pages.
 It takes a stretch of 12-bit samples and goes through the same steps as the block:
 
-- energy detection on groups of four samples and the detection point D, with the immediate
-  re-detection after a failed peak test and, for a burst in a scheduled window, D held inside
-  the window,
+- energy detection on groups of four samples and the detection point D, with the detector
+  running on through every FFT window, the next link taken at once after a failed peak test or a
+  failed burst of unknown length, even past the close of a scheduled window, and otherwise D held
+  inside the window,
 - the 128-point FFT of the preamble sums, the peak within ``ACQ_RANGE``, the parabola and the
-  peak test,
+  peak test, which an FFT frame with no power fails,
 - cubic Farrow interpolation at tau - 1 to tau + 3 and the carrier NCO, with the quadrant, phase,
   pull-in and settle gears, the data score that skips updates and starts the hold early when a
   late detection runs into the UW, the hold from symbol 96 and the two-block preamble frequency
@@ -1125,9 +1128,11 @@ It takes a stretch of 12-bit samples and goes through the same steps as the bloc
 - the UW search on four timing phases with the 6-bit window, the in-phase metrics for the
   candidate and its confirmation, the parabola through the complex metrics with its bias table,
   the rotation and the residual angle,
+- the UW search limit at tracked symbol 312 (448 symbols after D), and the early UW miss once the
+  data score's run reaches 96 symbols with no candidate confirmed,
 - the TOA, the timing preset and the phase turn, then the entry and recover gears on the
-  transition detector (with their wider gains and longer recover gear for a burst without the
-  load), the track gear and the early-late timing loop,
+  transition detector (with the wider frequency gain and longer recover gear for a burst without
+  the load), the track gear and the early-late timing loop,
 - the lock detector, the header with its CRC and field checks, 4-bit soft decisions, the
   depunctured soft Viterbi decoder (vectorized over the 64 states) and ``reedsolo``.
 
@@ -1144,11 +1149,61 @@ looked for here first:
   root of 2, the value of a clean preamble block without the CORDIC gain.
 - A test that dumps the sample where the block's search began gets its groups of four aligned to
   that sample, as the block takes them. Otherwise the groups start at the first dumped sample.
+- After ``hdr_fail`` or a truncation in the header, search resumes at the sample where the next
+  symbol would have been fetched, as after a UW miss.
 
 On noise-free preambles at zero and 0.05 cycle per symbol the model loads a frequency within
 5e-6 cycle per symbol of the truth for every starting phase. With block A on symbols 0 to 31, as
 an earlier version of the design had it, the error reached 4.8e-4 cycle per symbol after a
 quadrant turn of three quarters, because symbol 0 is measured before the turn.
+
+Early UW miss on real bursts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The early UW miss must never end the search of a real burst at the lowest Es/N0 of the PER runs,
+rate 1/2 at 2 dB (point ``0_8``). ``dv/model/early_end.py`` draws bursts as the ``per`` test
+does (k' = 64, RS(255,223), I = 1, random carrier offset within 0.125 of the symbol rate, phase,
+timing, UW select, lead of 16 to 64 and guard of 8 to 32 symbols, and one threshold for every 12
+bursts midway between their noise and preamble powers), runs the floating-point receiver on each
+and counts every UW miss and how it ended. ``--run-limit`` replaces the run of 96 for comparison::
+
+   cd dv/model
+   python3 early_end.py --bursts 2000 --esn0 2 --seed 11
+   python3 early_end.py --bursts 2000 --esn0 2 --seed 11 --run-limit 100000
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data run that ends the search
+     - Searches ended early
+     - UW misses at the limit
+     - Bursts without a report
+     - Bursts not ``ok``
+   * - 96 symbols
+     - 285
+     - 0
+     - 285
+     - 605
+   * - none
+     - 0
+     - 0
+     - 0
+     - 379
+
+The early end ends 285 of the 2,000 searches, between tracked symbols 114 and 177, and 226 of those
+bursts would have decoded without it, so the rule fails its own condition. In the cases we
+traced, the carrier loop sits off the preamble point on the preamble itself. The quadrant gear
+decides on the first tracked symbol alone, which at 2 dB is often a quadrant or two wrong. Once
+the data score stops the loop from symbol 16 on, nothing brings it back, and block B fails its
+magnitude test because noise lifts the amplitude estimate, so the preamble estimate is not loaded
+either. Every preamble symbol then leaves the preamble point, the score stays at 15, and the run
+reaches 96 before the UW. An example is the first burst of the run above (seed
+8746786137845098540, amplitude 277, 0.0207 cycle per symbol, D 8.8 symbols into the preamble):
+the first symbol reads 9 degrees against about -110 degrees on the symbols after it, block B's
+mean is 289 against a limit of 295, and the score stays at 14 or 15 from symbol 22 to the end of
+the search at symbol 114.
+Without the early end the UW correlation resolves the rotation and the residual angle, and most
+such bursts decode.
 
 ``bdm_model.py --mcrb`` prints the TOA bound, ``--toa`` the model's own TOA spread, and
 ``--per RATE`` sweeps the packet error rate of the model alone.

@@ -165,8 +165,7 @@ and check, as the rows above show (Synthesis and timing, Layout).
   fine offset would remove that. At 4 dB the late windows lost 0 of 128 headers against 0 of 128
   on time (95 % interval of the difference -2.9 % to +2.9 %), on the revision before the last
   carrier loop change, and the short run of `make test` on the final RTL loses 0 of 48 against 1
-  of 48, so the bias costs nothing measurable there. The floating-point receiver still gives such
-  a burst an entry-gear frequency integrator after the UW estimate, which the RTL no longer has.
+  of 48, so the bias costs nothing measurable there.
 - With detection 105 to 119 symbols into the preamble the first UW chips still update the carrier
   loop on the preamble symbols. The UW frequency estimate takes out most of that phase ramp, and
   the demodulator's late sweep passes in both builds (`make late-sweep`), but such a burst can
