@@ -1174,24 +1174,41 @@ and counts every UW miss and how it ended. ``--run-limit`` replaces the run of 9
 .. list-table::
    :header-rows: 1
 
-   * - Data run that ends the search
+   * - Es/N0 and bursts
+     - Data run that ends the search
      - Searches ended early
      - UW misses at the limit
      - Bursts without a report
      - Bursts not ``ok``
-   * - 96 symbols
+   * - 2 dB, 2,000
+     - 96 symbols
      - 285
      - 0
      - 285
      - 605
-   * - none
+   * - 2 dB, 2,000
+     - none
      - 0
      - 0
      - 0
      - 379
+   * - 4 dB, 1,000
+     - 96 symbols
+     - 21
+     - 0
+     - 21
+     - 31
+   * - 4 dB, 1,000
+     - none
+     - 0
+     - 0
+     - 0
+     - 10
 
-The early end ends 285 of the 2,000 searches, between tracked symbols 114 and 177, and 226 of those
-bursts would have decoded without it, so the rule fails its own condition. In the cases we
+At 2 dB the early end ends 285 of the 2,000 searches, between tracked symbols 114 and 177, and
+226 of those bursts would have decoded without it, so the rule fails its own condition. At 4 dB,
+near the 1 % point of rate 1/2, it still triples the bursts lost (``--bursts 1000 --esn0 4``
+with 2 processes). In the cases we
 traced, the carrier loop sits off the preamble point on the preamble itself. The quadrant gear
 decides on the first tracked symbol alone, which at 2 dB is often a quadrant or two wrong. Once
 the data score stops the loop from symbol 16 on, nothing brings it back, and block B fails its
