@@ -1207,8 +1207,8 @@ and counts every UW miss and how it ended. ``--run-limit`` replaces the run of 9
 
 At 2 dB the early end ends 285 of the 2,000 searches, between tracked symbols 114 and 177, and
 226 of those bursts would have decoded without it, so the rule fails its own condition. At 4 dB,
-near the 1 % point of rate 1/2, it still triples the bursts lost (``--bursts 1000 --esn0 4``
-with 2 processes). In the cases we
+near the 1 % point of rate 1/2, it still triples the bursts lost (``--bursts 1000 --esn0 4
+--seed 11``). In the cases we
 traced, the carrier loop sits off the preamble point on the preamble itself. The quadrant gear
 decides on the first tracked symbol alone, which at 2 dB is often a quadrant or two wrong. Once
 the data score stops the loop from symbol 16 on, nothing brings it back, and block B fails its
