@@ -264,7 +264,7 @@ A link can also pass on a stretch of a failed payload that is itself a carrier. 
 peak test like a preamble. The early UW miss (Tracking) ends the search of such a link about 96
 symbols after the data resumes, and the chain goes on from there. A burst whose payload is a
 carrier to its end still looks like a preamble to the links that land on it, and the burst after
-it can be lost. This is the one residual limit of the rule.
+it can be lost. This and the rare early pass above are the residual limits of the rule.
 
 Each link is a detection and follows the window rule (Windows), with one exception. A link taken
 at the first sample searched after a failed link, whether that failed on its peak test or as a
