@@ -591,10 +591,12 @@ failed burst). After a normal end, or a truncation past the header, it restarts 
 after the burst's last sample with E\ :sub:`L` at zero. After ``hdr_fail``, a UW miss or a
 truncation before the header it goes on from the cursor with the detector state that the burst's
 own FFT window left, so a pending detection becomes the next link at once. ``per.py`` then takes
-the first report within four symbols of the dumped burst's true TOA. With the earlier hold-off
-rule ``make model-compare BUILD=small SEED=11`` passed for ``per_short``, ``sweep`` and
-``late_window`` on the revision with the known-length hold-off, none of their noisy bursts failing
-on either side. It has not been run again with the chain of links.
+the first report within four symbols of the dumped burst's true TOA. With the chain rule in the
+RTL and in this receiver, ``make model-compare BUILD=small SEED=11`` passes after the short runs of
+``per_short``, ``sweep``, ``late_window`` and ``late_4db`` and the full runs of the four hold-off
+tests. Block and model fail none of their compared bursts, except 1 and 3 of the 96 in
+``late_4db``, and the short runs of ``chain_windows``, ``chain_runs`` and ``chain_sweep`` compare
+with no failure on either side too.
 
 ``late_window`` dumps each burst's window and the sample where the channel's search began, so
 the model detects inside the same window with the same groups of four. The hold-off tests of
