@@ -595,8 +595,10 @@ the first report within four symbols of the dumped burst's true TOA. With the ch
 RTL and in this receiver, ``make model-compare BUILD=small SEED=11`` passes after the short runs of
 ``per_short``, ``sweep``, ``late_window`` and ``late_4db`` and the full runs of the four hold-off
 tests. Block and model fail none of their compared bursts, except 1 and 3 of the 96 in
-``late_4db``, and the short runs of ``chain_windows``, ``chain_runs`` and ``chain_sweep`` compare
-with no failure on either side too.
+``late_4db``. ``per.py counts`` also passes on the short runs of ``chain_windows``, ``chain_runs``,
+``chain_sweep``, ``holdoff_spacing``, ``chain_runs_end`` and ``chain_carrier``. Block and model
+lose the same 2 of 8 good bursts in ``chain_runs_end`` and the same 1 of 8 in ``chain_carrier``,
+and none elsewhere.
 
 ``late_window`` dumps each burst's window and the sample where the channel's search began, so
 the model detects inside the same window with the same groups of four. The hold-off tests of
