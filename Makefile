@@ -175,6 +175,10 @@ $(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/ob
 # A statistical test runs shorter in make test and in full by name (make top-<name>)
 SHORT_ARGS_toa_rms := +bursts=16
 SHORT_ARGS_late_4db := +rounds=3
+SHORT_ARGS_chain_runs := +rounds=2
+SHORT_ARGS_chain_runs_end := +rounds=1
+SHORT_ARGS_chain_carrier := +rounds=1
+SHORT_ARGS_chain_windows := +rounds=1
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it
 run-top-%:
@@ -236,6 +240,7 @@ run-per-%:
 # known-issue list prints its verdict without deciding make test.
 MODEL_TESTS := per_short sweep late_window late_4db
 MODEL_ALL_TESTS := holdoff_hdr_fail holdoff_uw_miss holdoff_truncated holdoff_6db
+MODEL_ALL_TESTS += chain_runs chain_runs_end chain_carrier chain_windows
 
 model-compare:
 	status=0; \

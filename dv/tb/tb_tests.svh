@@ -4,6 +4,7 @@
 `include "tb_tests_late.svh"
 `include "tb_tests_review.svh"
 `include "tb_tests_holdoff_sweep.svh"
+`include "tb_tests_chain.svh"
 
 class tb_tests;
 
@@ -64,6 +65,7 @@ class tb_tests;
       "holdoff_edge": tb_review_tests::start(env, name);
       "late_esn0": tb_review_tests::start(env, name);
       "holdoff_hdr_fail", "holdoff_uw_miss", "holdoff_truncated", "holdoff_6db": tb_holdoff_sweep::start(env, name);
+      "chain_runs", "chain_runs_end", "chain_carrier", "chain_windows": tb_chain_tests::start(env, name);
       "per", "per_short", "sweep": begin
         tb_per_tests extra = new(env);
         extra.run(name);
