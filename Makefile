@@ -172,13 +172,15 @@ LONG_TESTS := $(shell grep -v '^\#' dv/tests/long_tests.txt 2>/dev/null)
 $(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/obj/tb_top
 	$(MAKE) --no-print-directory run-top-$*
 
-# A statistical test runs shorter in make test and in full by name (make top-<name>)
-SHORT_ARGS_toa_rms := +bursts=16
-SHORT_ARGS_late_4db := +rounds=3
+# The chain tests run one or two rounds per channel in make test and four by name
 SHORT_ARGS_chain_runs := +rounds=2
 SHORT_ARGS_chain_runs_end := +rounds=1
 SHORT_ARGS_chain_carrier := +rounds=1
 SHORT_ARGS_chain_windows := +rounds=1
+
+# A statistical test runs shorter in make test and in full by name (make top-<name>)
+SHORT_ARGS_toa_rms := +bursts=16
+SHORT_ARGS_late_4db := +rounds=3
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it
 run-top-%:
@@ -240,7 +242,6 @@ run-per-%:
 # known-issue list prints its verdict without deciding make test.
 MODEL_TESTS := per_short sweep late_window late_4db
 MODEL_ALL_TESTS := holdoff_hdr_fail holdoff_uw_miss holdoff_truncated holdoff_6db
-MODEL_ALL_TESTS += chain_runs chain_runs_end chain_carrier chain_windows
 
 model-compare:
 	status=0; \
@@ -257,6 +258,9 @@ model-compare:
 	    fi; \
 	  done; \
 	  test $$status -eq 0
+
+# The chain tests dump their good bursts for model-compare like the hold-off tests
+MODEL_ALL_TESTS += chain_runs chain_runs_end chain_carrier chain_windows
 
 # Coverage
 

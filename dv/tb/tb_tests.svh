@@ -1,10 +1,10 @@
 // Top-level tests
 
 `include "tb_tests_per.svh"
+`include "tb_tests_chain.svh"
 `include "tb_tests_late.svh"
 `include "tb_tests_review.svh"
 `include "tb_tests_holdoff_sweep.svh"
-`include "tb_tests_chain.svh"
 
 class tb_tests;
 
@@ -60,12 +60,12 @@ class tb_tests;
       "counters": counters();
       "disable_regs": disable_regs();
       "reset_traffic": reset_traffic();
+      "chain_runs", "chain_runs_end", "chain_carrier", "chain_windows": tb_chain_tests::start(env, name);
       "late_window": tb_late_tests::start(env);
       "late_4db": tb_late_low::start(env);
       "holdoff_edge": tb_review_tests::start(env, name);
       "late_esn0": tb_review_tests::start(env, name);
       "holdoff_hdr_fail", "holdoff_uw_miss", "holdoff_truncated", "holdoff_6db": tb_holdoff_sweep::start(env, name);
-      "chain_runs", "chain_runs_end", "chain_carrier", "chain_windows": tb_chain_tests::start(env, name);
       "per", "per_short", "sweep": begin
         tb_per_tests extra = new(env);
         extra.run(name);
