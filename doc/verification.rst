@@ -522,6 +522,84 @@ Long runs
        errors. Reports leave 272 cycles apart, so the output of 1,784 bytes per report sets most
        of that figure
 
+Chain after a failed burst
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests put a good burst at the minimum guard of 8 symbols behind a failed one, on eight
+channels at 64, 512, 128 and 256 ksym/s with ``ACQ_RANGE`` at 12.5 %. Even channels are
+noise-free and odd ones at 10 dB unless the table says otherwise. Every report is held to the
+reference model, matched to its burst by TOA, so the good burst must be ``ok`` with every byte
+right and its Es/N0 within the limit of the Interface page. ``make test`` runs the number of
+rounds per channel given in the Makefile (``SHORT_ARGS_chain_*``), and ``make top-<test>`` runs
+four. Every good burst is dumped with all samples from the start of its search for the
+floating-point receiver.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Beyond the report checks
+   * - ``chain_runs``
+     - ``hdr_fail`` bursts at rate 1/2, RS(255,239), I = 1, k' from 100 to 120, with a run of 8
+       or 16 bytes of 0x00 or 0xFF at the start, in the middle (moved over 20 bytes) or at the
+       end of the data. One case in 13 is k' = 40 with its last 8 data bytes 0x00
+     - ``CH_UW_MISS`` at least the number of 16-byte runs. A detection that follows a tracked link
+       comes no later than 160 symbols after the later of the run's end and the link's first
+       scored symbol, so the early UW miss and not the UW limit ended that link
+   * - ``chain_runs_end``
+     - the last 16 data bytes 0x00 or 0xFF at every inner rate, k' from 100 to 120, both bursts at
+       0 Hz offset and with one carrier phase
+     - as ``chain_runs``
+   * - ``chain_carrier``
+     - every data byte 0x00 (so the whole payload is a carrier), any rate, k' from 40 to 100.
+       Even channels send it with a bad header, odd ones with a valid header. Channels 0, 1, 4
+       and 5 are noise-free
+     - behind the ``hdr_fail`` carrier the good burst may be lost, and only a report that does
+       come is checked. Behind the valid one it must decode
+   * - ``chain_windows``
+     - the good burst in a scheduled window opening 64 or 117 symbols before its preamble and
+       lasting 128 or 1,024 symbols, over the tail of a failed burst 20 or 10 dB stronger or
+       10 dB weaker at equal noise. On channels 1, 3 and 5 the failed burst has its own slot
+       window, which closes in its header, so the chain of links carries on past that close. The
+       good bursts are at 10 dB, at 20 dB behind a weaker burst and noise-free on channels 6
+       and 7
+     - ``CH_WIN_DISCARD`` 0
+
+All four are in the known-issues list. The runs below used ``BUILD=small SEED=11`` on the RTL
+and floating-point receiver of the chain rule. The short runs took 91, 56, 47 and 55 s of CPU
+time in the order of the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``chain_runs``, 2 rounds
+     - 16 of 16 good bursts ``ok``, as in the floating-point receiver, and ``CH_UW_MISS`` 1 or 2
+       per channel. Fails on the ``hdr_fail`` report of burst 22, which reads 11.75 dB for
+       10.00 dB sent
+   * - ``chain_runs``, 4 rounds
+     - 31 of 32 good bursts ``ok``. The one lost is behind the case with k' = 40 (channel 4,
+       noise-free). The link after sample 10,851 passed on the run, which ends at 11,036, and
+       tracked from after that end, so only about 40 scored parity symbols came before the guard.
+       Its early UW miss came after sample 12,131, 132 symbols into the good preamble, too late for
+       the late-detection path
+   * - ``chain_runs_end``, 1 round
+     - 6 of 8 good bursts ``ok``. At rates 3/4 and 5/6 the link that passed on the run searched
+       to the UW limit (D + 1,796) and the good burst got no report. The floating-point receiver
+       loses the same two
+   * - ``chain_carrier``, 1 round
+     - behind the ``hdr_fail`` carrier 3 of 4 good bursts ``ok`` and one lost, as in the
+       floating-point receiver. The carrier bursts with a valid header at 10 dB end ``truncated``
+       on channels 3 and 7. The floating-point receiver decodes the one on channel 3 and also
+       truncates the one on channel 7
+   * - ``chain_windows``, 1 round
+     - 8 of 8 good bursts ``ok``, as in the floating-point receiver. Fails on the ``hdr_fail``
+       report of burst 6 in a slot window, which reads 18.25 dB for 20.00 dB sent
+   * - ``chain_windows``, 4 rounds
+     - passes, 32 of 32 good bursts ``ok``, 233 s of CPU time
+
 Tests against the floating-point receiver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
