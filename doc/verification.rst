@@ -580,8 +580,8 @@ time in the order of the table.
        per channel. Fails on the ``hdr_fail`` report of burst 22, which reads 11.75 dB for
        10.00 dB sent
    * - ``chain_runs``, 4 rounds
-     - 31 of 32 good bursts ``ok``. The one lost is behind the case with k' = 40 (channel 4,
-       noise-free). The link after sample 10,851 passed on the run, which ends at 11,036, and
+     - 31 of 32 good bursts ``ok``, and the floating-point receiver loses the same one. It is
+       behind the case with k' = 40 (channel 4, noise-free). The link after sample 10,851 passed on the run, which ends at 11,036, and
        tracked from after that end, so only about 40 scored parity symbols came before the guard.
        Its early UW miss came after sample 12,131, 132 symbols into the good preamble, too late for
        the late-detection path
@@ -589,11 +589,18 @@ time in the order of the table.
      - 6 of 8 good bursts ``ok``. At rates 3/4 and 5/6 the link that passed on the run searched
        to the UW limit (D + 1,796) and the good burst got no report. The floating-point receiver
        loses the same two
+   * - ``chain_runs_end``, 4 rounds
+     - 17 of 32 good bursts ``ok``. The 15 lost are spread over every rate (2 of 7 at rate 1/2, 3
+       of 7 at 2/3, 5 of 6 at 3/4, 3 of 6 at 5/6, 2 of 6 at 7/8), 209 s of CPU time
    * - ``chain_carrier``, 1 round
      - behind the ``hdr_fail`` carrier 3 of 4 good bursts ``ok`` and one lost, as in the
        floating-point receiver. The carrier bursts with a valid header at 10 dB end ``truncated``
        on channels 3 and 7. The floating-point receiver decodes the one on channel 3 and also
        truncates the one on channel 7
+   * - ``chain_carrier``, 4 rounds
+     - 12 of 16 good bursts behind the ``hdr_fail`` carrier ``ok`` and 4 lost, all 16 behind the
+       valid carrier ``ok``. Two of the 8 valid carrier bursts at 10 dB end ``truncated``
+       (channel 3), and one ``hdr_fail`` report reads 11.75 dB for 10.00 dB sent
    * - ``chain_windows``, 1 round
      - 8 of 8 good bursts ``ok``, as in the floating-point receiver. Fails on the ``hdr_fail``
        report of burst 6 in a slot window, which reads 18.25 dB for 20.00 dB sent

@@ -292,7 +292,8 @@ class tb_chain_tests;
     window_close[g.id] = window_open[g.id] + 4 * window_length[g.id];
     env.regs.sw_window(s, window_open[g.id], window_length[g.id]);
 
-    // The channel must get back to search past the window's close before the next pair
+    // A window that closes after the good burst gets noise up to its close, so that the channel
+    // searches past it before the next pair. The gap is empty for a window that closed earlier.
     gap(s, int'(window_close[g.id] - g.last_sample_index) + 4 * TailSymbols, load.sigma_of(g));
     dump(s, g);
     push_rest(s);
