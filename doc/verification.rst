@@ -590,8 +590,11 @@ time in the order of the table.
        to the UW limit (D + 1,796) and the good burst got no report. The floating-point receiver
        loses the same two
    * - ``chain_runs_end``, 4 rounds
-     - 17 of 32 good bursts ``ok``. The 15 lost are spread over every rate (2 of 7 at rate 1/2, 3
-       of 7 at 2/3, 5 of 6 at 3/4, 3 of 6 at 5/6, 2 of 6 at 7/8), 209 s of CPU time
+     - 18 of 32 good bursts ``ok``. The 14 lost are spread over every rate (1 of 7 at rate 1/2,
+       3 of 7 at 2/3, 5 of 6 at 3/4, 3 of 6 at 5/6, 2 of 6 at 7/8), and the floating-point
+       receiver loses the same 14 and 4 more. On channel 4 the search of a link over a lost good
+       burst also runs through the next failed burst's UW, which then gets no report. 209 s of CPU
+       time
    * - ``chain_carrier``, 1 round
      - behind the ``hdr_fail`` carrier 3 of 4 good bursts ``ok`` and one lost, as in the
        floating-point receiver. The carrier bursts with a valid header at 10 dB end ``truncated``
