@@ -293,7 +293,7 @@ class tb_chain_tests;
     env.regs.sw_window(s, window_open[g.id], window_length[g.id]);
 
     // A window that closes after the good burst gets noise up to its close, so that the channel
-    // searches past it before the next pair. The gap is empty for a window that closed earlier.
+    // searches past it before the next pair. After an earlier close the gap is shorter or empty.
     gap(s, int'(window_close[g.id] - g.last_sample_index) + 4 * TailSymbols, load.sigma_of(g));
     dump(s, g);
     push_rest(s);
