@@ -172,6 +172,12 @@ LONG_TESTS := $(shell grep -v '^\#' dv/tests/long_tests.txt 2>/dev/null)
 $(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/obj/tb_top
 	$(MAKE) --no-print-directory run-top-$*
 
+# The chain tests run one or two rounds per channel in make test and four by name
+SHORT_ARGS_chain_runs := +rounds=2
+SHORT_ARGS_chain_runs_end := +rounds=1
+SHORT_ARGS_chain_carrier := +rounds=1
+SHORT_ARGS_chain_windows := +rounds=1
+
 # A statistical test runs shorter in make test and in full by name (make top-<name>)
 SHORT_ARGS_toa_rms := +bursts=16
 SHORT_ARGS_late_4db := +rounds=3
@@ -252,6 +258,9 @@ model-compare:
 	    fi; \
 	  done; \
 	  test $$status -eq 0
+
+# The chain tests dump their good bursts for model-compare like the hold-off tests
+MODEL_ALL_TESTS += chain_runs chain_runs_end chain_carrier chain_windows
 
 # Coverage
 
