@@ -20,16 +20,20 @@ endif
 RTL_F := rtl/build_$(BUILD).f
 CHK_F := rtl/chk/chk.f
 
-# Compiler cache for the Verilator builds, shared with the mutant copies
+# Compiler cache for the Verilator builds, shared with the mutant copies. Paths are hashed
+# relative to the tree, so a copy elsewhere hits on the testbench's absolute include path.
 OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 CCACHE_DIR ?= $(CURDIR)/build/ccache
-export OBJCACHE CCACHE_DIR
+CCACHE_BASEDIR := $(CURDIR)
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 
 # Every simulation is built with line and user coverage and leaves a coverage.dat in its own
 # folder, so make coverage reports from what make test left. Verilator's .cpp grouping is off
 # because the groups follow the job count and the file sizes, so one changed line in a mutant
-# copy would change every group and defeat the compiler cache.
-VERILATOR_BASE_FLAGS := --binary --timing --assert -j $(JOBS) --output-groups 0 \
+# copy would change every group and defeat the compiler cache. Long functions are split because
+# the top-level bench's clocked logic otherwise lands in one 17,000-line function, which alone
+# takes gcc about ten CPU minutes and holds up every top-level test.
+VERILATOR_BASE_FLAGS := --binary --timing --assert -j $(JOBS) --output-groups 0 --output-split-cfuncs 2000 \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-MULTITOP
 VERILATOR_FLAGS := $(VERILATOR_BASE_FLAGS) --coverage-line --coverage-user
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \

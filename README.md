@@ -80,10 +80,12 @@ environment and runs lint and elab on both builds, the small build's tests, the 
 from those tests, the proofs and the mutants, in three lanes side by side. The tests are built with coverage, so `make
 coverage` after `make test` only merges and reports.
 
-Some runs are too long for CI and run by name only: `make top-full_load`, `make
-top-latency_worst`, the full `make top-toa_rms` (`make test` runs it with 16 bursts per Es/N0) and
-`make per`. The netlist simulations (`make gls`, `make gls-unit-<unit>`, `make gls-reset`) run on
-the netlist of `make synth` for the same build, outside CI. `make test` runs `per_short`, a 32-burst subset of the packet error rate comparison.
+Some runs are too long for CI and run by name only: `make top-full_load`, `make top-latency_worst`,
+the full `make top-toa_rms` (`make test` runs it with 16 bursts per Es/N0), the full `make
+top-late_4db` (`make test` runs 3 of its 8 rounds) and `make per`. The netlist simulations (`make
+gls`, `make gls-unit-<unit>`, `make gls-reset`) run on the netlist of `make synth` for the same
+build, outside CI. `make test` runs `per_short`, a 32-burst subset of the packet error rate
+comparison.
 
 The register header for firmware is `sw/include/sw_bdm_regs.h`. The firmware calls written against
 it (`sw/include/sw_bdm_fw.h`, `sw/src/sw_bdm_fw.c`) are plain C99, and every top-level test makes
