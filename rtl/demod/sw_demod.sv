@@ -405,6 +405,7 @@ module sw_demod
       .square_i  (entry.ctx.carrier.moment_square),
       .uw_found_i(entry.uw_found),
       .uw_seen_i (entry.ctx.carrier.uw_seen),
+      .loaded_i  (entry.ctx.carrier.loaded),
       .count_o   (moment_count),
       .abs_o     (moment_abs),
       .square_o  (moment_square),

@@ -1,8 +1,9 @@
 // Decision-directed moments for the Es/N0 estimate, taken over the decision rails from the
-// symbol where frame sync reports the UW. Each average starts as a plain mean (shift by the
-// leading one of the count) and becomes a running average over 256 symbols. A third moment
-// detects the cross-rail ISI that a carrier offset leaves after the channelizer's matched
-// filter, so the estimate can take its power out of the noise.
+// symbol where frame sync reports the UW, or from later in the recover gear for a burst without
+// the preamble estimate. Each average starts as a plain mean (shift by the leading one of the
+// count) and becomes a running average over 256 symbols. A third moment detects the cross-rail
+// ISI that a carrier offset leaves after the channelizer's matched filter, so the estimate can
+// take its power out of the noise.
 
 module sw_esn0_moments
   import sw_pkg::*;
@@ -18,6 +19,7 @@ module sw_esn0_moments
     input  logic [MomentSquareWidth-1:0] square_i,
     input  logic                         uw_found_i,
     input  logic                         uw_seen_i,
+    input  logic                         loaded_i,
     output logic [ MomentCountWidth-1:0] count_o,
     output logic [   MomentAbsWidth-1:0] abs_o,
     output logic [MomentSquareWidth-1:0] square_o,
@@ -34,6 +36,10 @@ module sw_esn0_moments
   localparam int unsigned SquareFraction = MomentSquareWidth - SquareWidth;
   localparam int unsigned ProductWidth = 2 * InterpWidth;
   localparam logic [MomentCountWidth-1:0] CountMax = MomentCountWidth'(2 ** MomentShiftMax);
+  // A burst that missed the preamble estimate restarts its averages 48 symbols after the UW,
+  // because the entry gear and the first symbols of the recover gear, whose integrator starts
+  // there, still turn the phase by a few degrees. At high Es/N0 that reads as noise.
+  localparam int unsigned LateMomentStart = EntryGearSymbols + 16;
 
   logic [3:0] valid;
   logic valid_square;
@@ -41,7 +47,8 @@ module sw_esn0_moments
   logic [InterpWidth-1:0] magnitude_q;
   logic [RailSumWidth-1:0] level[2];
   logic [MomentCountWidth-1:0] count[2];
-  logic [3:0] shift[2];
+  logic [MomentCountWidth-1:0] position;
+  logic [3:0] shift;
   logic [SquareWidth-1:0] power;
   logic signed [MomentAbsWidth+1:0] abs_difference;
   logic signed [MomentSquareWidth+1:0] square_difference;
@@ -81,10 +88,9 @@ module sw_esn0_moments
   // correlation with the Q rail in any average of a few hundred symbols
   assign rail_level = $signed({1'b0, InterpWidth'(abs_i >> (AbsFraction + 1))});
 
-  // Rails and the averaging shift
+  // Rails and the place in the average
   always_ff @(posedge clk_i) begin
     logic [MomentCountWidth-1:0] previous;
-    logic [5:0] msb;
     logic signed [InterpWidth:0] residual;
     if (measure.valid) begin
       magnitude_i <= magnitude(measure.interp[1].i);
@@ -104,8 +110,11 @@ module sw_esn0_moments
           measure.interp[3].q
       ));
       previous = (uw_found_i && uw_seen_i) ? count_i : '0;
-      msb = leading_one(48'(previous) + 48'd1);
-      shift[0] <= (msb > 6'(MomentShiftMax)) ? 4'(MomentShiftMax) : 4'(msb);
+      if (!loaded_i && previous >= MomentCountWidth'(LateMomentStart) && previous != CountMax) begin
+        position <= previous - MomentCountWidth'(LateMomentStart);
+      end else begin
+        position <= previous;
+      end
       count[0] <= (previous == CountMax) ? CountMax : previous + 1'b1;
     end
   end
@@ -133,9 +142,11 @@ module sw_esn0_moments
   );
 
   always_ff @(posedge clk_i) begin
+    logic [5:0] msb;
+    msb = leading_one(48'(position) + 48'd1);
+    shift <= (msb > 6'(MomentShiftMax)) ? 4'(MomentShiftMax) : 4'(msb);
     level[1] <= level[0];
     cross_term[1] <= cross_term[0];
-    shift[1] <= shift[0];
     count[1] <= count[0];
   end
 
@@ -155,16 +166,16 @@ module sw_esn0_moments
       count_o <= uw_found_i ? count[1] : '0;
       abs_o <= uw_found_i ? MomentAbsWidth'($signed(
           {2'b0, abs_i}
-      ) + (abs_difference >>> shift[1])) : '0;
+      ) + (abs_difference >>> shift)) : '0;
       cross_o <= uw_found_i ? MomentCrossWidth'((CrossWidth + 2)'(cross_i) +
-                                               (cross_difference >>> shift[1])) : '0;
+                                               (cross_difference >>> shift)) : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_square) begin
       square_o <= uw_found_i ?
-          MomentSquareWidth'($signed({2'b0, square_i}) + (square_difference >>> shift[1])) : '0;
+          MomentSquareWidth'($signed({2'b0, square_i}) + (square_difference >>> shift)) : '0;
     end
   end
 
