@@ -276,11 +276,12 @@ Where that test is not yet in the suite, the row says so.
      - The Es/N0 moments start at the UW, inside the loop's transient after a late detection, so a
        short late burst reads low (6.0 dB for 10 dB in the review's model).
      - Medium
-     - None in this revision.
-     - ``late_esn0``, a listed known issue. Its 48 shortest bursts with the window 100 symbols into
-       the preamble read 9.80, 13.81 and 19.19 dB on average at 10, 14 and 20 dB with the UW
-       estimate, and one at 20 dB reads 17.75 dB, below the tolerance (two before the estimate).
-       The review model's deeper readings were not seen.
+     - A burst without the preamble estimate restarts its moments 48 symbols after the UW, past
+       the entry gear and the start of the recover gear's integrator.
+     - ``late_esn0``. Its 48 shortest bursts with the window 100 symbols into the preamble read
+       9.77, 14.06 and 19.34 dB on average at 10, 14 and 20 dB, and the lowest at 20 dB reads
+       18.5 dB, exactly the tolerance (17.75 dB before the restart). The review model's deeper
+       readings were not seen.
    * - 27
      - With detection 105 to 119 symbols into the preamble the first UW chips fall in the phase
        gear, which still updates on the preamble symbols and turns the phase by up to 48 degrees.

@@ -374,11 +374,12 @@ at this seed. The simulation takes 188 s. The same run on the revision with the 
 hold-off, which keeps the energy rule after ``hdr_fail``, gives the same picture on the same
 channels.
 
-``make top-late_esn0 BUILD=small SEED=11`` fails. At 10 and 14 dB every burst reads within the limit
-(means 9.80 and 13.81 dB), but at 20 dB one of the 16 bursts (burst 21, channel 5) reads 17.75 dB,
-below the 18.5 dB the limit allows, and the mean at 20 dB is 19.19 dB. All 48 bursts end ``ok``
-with every byte right. Before the UW frequency estimate two bursts at 20 dB read 17.75 and 18.25 dB,
-and the means were 9.83, 13.83 and 19.20 dB.
+``make top-late_esn0 BUILD=small SEED=11`` passes since the moments of a burst without the
+preamble estimate restart 48 symbols after the UW (Demodulator page, Es/N0 after a late
+detection). The means are 9.77, 14.06 and 19.34 dB at 10, 14 and 20 dB, and all 48 bursts end
+``ok`` with every byte right. The margin is nil at this seed, because burst 21 (channel 5) reads
+18.5 dB at 20 dB, exactly the lowest the limit allows. With the moments from the UW it read
+17.75 dB and the test failed.
 
 The Es/N0 sweep of the demodulator's unit test (Demodulator page, Amplitude, lock and Es/N0) was
 run again with the UW frequency estimate in frame sync, but before the carrier loop dropped the

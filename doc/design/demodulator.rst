@@ -464,13 +464,50 @@ difference of two large numbers, and a few percent of error in the predicted ISI
 several dB of ISI in the reading or takes the noise moment to zero (the 40 dB ceiling). At 24 dB
 the readings lie between 15.75 and 40 dB. The miss is a known issue.
 
-The UW frequency estimate and the entry gear without an integrator change nothing for a burst
-with the preamble estimate, and the sweep's bursts are detected 8 to 24 symbols into the
-preamble, so the table stands and the sweep was not rerun for them. Late windows do change. With
-windows opening 100 symbols into the preamble at 0.125 of the symbol rate, the mean readings are
-9.80, 13.81 and 19.19 dB at 10, 14 and 20 dB, and one burst of 16 at 20 dB reads 17.75 dB, below
-the 18.5 dB allowed (``make top-late_esn0 BUILD=small SEED=11``). Before the estimate two bursts
-read 17.75 and 18.25 dB.
+The sweep's bursts are detected 8 to 24 symbols into the preamble and get the load, so the late
+restart below leaves them alone. The sweep was rerun after it and gives the table above exactly.
+
+Es/N0 after a late detection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A burst without the load restarts its moments 48 symbols after the UW. Its header starts with
+the error of the UW frequency estimate, the entry gear pulls that in without an integrator, and
+the recover gear's integrator starts at symbol 32 with a gain of 2\ :sup:`-1`. Over those 48
+symbols the phase moves by a few degrees, and the other rail's half-symbol sample leaks into the
+decision through it. At high Es/N0 that leak is larger than the noise. From symbol 48 the
+averages start again as plain means, so the restart costs nothing but symbols.
+``carrier.moment_count`` still counts from the UW, because it also selects the loop gears.
+
+The shortest burst (rate 7/8, I = 1, k' = 1) has only about 125 symbols after the UW, all of them
+in the recover gear, so it has no settled part to average. We chose the restart from the records
+of the 48 bursts of ``late_esn0`` (windows 100 symbols into the preamble at 0.125 of the symbol
+rate). Averaged over the 16 bursts at 20 dB, symbols 0 to 15 and 32 to 47 after the UW read
+1.5 dB below the true Es/N0, and symbols 16 to 31 and those from 48 on 0.4 to 0.9 dB below. A
+floating-point replay of the moments on those records with a restart at 0, 32, 48, 64 and 96
+symbols gave a worst 20 dB reading 2.1, 1.9, 1.4, 1.5 and 2.5 dB low. A later restart takes out
+little more of the bias and leaves too few symbols. The remaining bias at 20 dB is the recover
+gear's phase wander, which the moments do not remove.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - Moments from the UW (mean, range)
+     - Restart at 48 symbols (mean, range)
+   * - 10 dB
+     - 9.80 dB, within 1.5 dB
+     - 9.77 dB, 8.75 to 10.75 dB
+   * - 14 dB
+     - 13.81 dB, within 1.5 dB
+     - 14.06 dB, 13.0 to 15.0 dB
+   * - 20 dB
+     - 19.19 dB, lowest 17.75 dB
+     - 19.34 dB, 18.5 to 20.25 dB
+
+Both columns come from ``make top-late_esn0 BUILD=small SEED=11``, 16 bursts per level, the first
+on the revision before the restart. The test
+passes with the restart, but the lowest 20 dB burst reads exactly the 18.5 dB that the limit
+allows, so another seed can fail it.
 
 Context
 -------

@@ -97,7 +97,7 @@ the row says so.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 42 pass; the 6 listed known issues fail (`holdoff_edge`, `holdoff_hdr_fail`, `holdoff_uw_miss`, `holdoff_6db`, `late_esn0`, `recover_alone`) | `make test BUILD=small SEED=11`, in `.ci/run` on the final RTL |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 42 pass; the 6 listed known issues fail (`holdoff_edge`, `holdoff_hdr_fail`, `holdoff_uw_miss`, `holdoff_6db`, `late_esn0`, `recover_alone`) | `make test BUILD=small SEED=11`, in `.ci/run`, on the revision before the late Es/N0 restart, after which `late_esn0` passes alone and joined the tests |
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64) | `make top-toa_rms BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
@@ -175,8 +175,11 @@ and check, as the rows above show (Synthesis and timing, Layout).
 - The Es/N0 estimate misses its tolerance in two places. At the edge of the acquisition range above
   about 12 dB, 5 of 32 bursts at 16 dB and 17 of 32 at 20 dB read more than 1.5 dB off, and 3 of 32
   at 24 dB read below 18 dB (demodulator unit test, `+esn0_sweep`). The cross-rail ISI that the
-  offset leaves after the matched filter varies with the data. A short burst detected late reads
-  low: `late_esn0` fails on one of 16 such bursts at 20 dB, which reads 17.75 dB.
+  offset leaves after the matched filter varies with the data. A short burst detected late still
+  reads about 0.7 dB low at 20 dB, because its moments run in the recover gear's phase wander. Its
+  moments now restart 48 symbols after the UW, and `make top-late_esn0 BUILD=small SEED=11` passes
+  with means of 9.77, 14.06 and 19.34 dB at 10, 14 and 20 dB, but its lowest 20 dB burst reads
+  exactly the 18.5 dB that the limit allows.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
