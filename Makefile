@@ -175,6 +175,8 @@ $(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/ob
 # A statistical test runs shorter in make test and in full by name (make top-<name>)
 SHORT_ARGS_toa_rms := +bursts=16
 SHORT_ARGS_late_4db := +rounds=3
+SHORT_ARGS_chain_sweep := +short
+SHORT_ARGS_holdoff_spacing := +pairs=2
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it
 run-top-%:
@@ -235,7 +237,8 @@ run-per-%:
 # tests dump only good bursts, each behind a failed one, and compare all of them. A test in the
 # known-issue list prints its verdict without deciding make test.
 MODEL_TESTS := per_short sweep late_window late_4db
-MODEL_ALL_TESTS := holdoff_hdr_fail holdoff_uw_miss holdoff_truncated holdoff_6db
+MODEL_ALL_TESTS := holdoff_hdr_fail holdoff_uw_miss holdoff_truncated holdoff_6db \
+  holdoff_edge chain_sweep holdoff_spacing
 
 model-compare:
 	status=0; \

@@ -309,7 +309,7 @@ truncated burst is held off to its last sample.
 ``drop_holdoff`` repeats the first run of ``drop_toa`` and requires that nothing is detected
 between the first drop and the end of the overflowing burst. The drop comes in the payload, so
 the burst is truncated with its header and detection is held off to its projected last sample
-(Interface, Hold-off after a failed burst). ``make top-drop_holdoff BUILD=small SEED=11`` passes.
+(Interface, Detection after a failed burst). ``make top-drop_holdoff BUILD=small SEED=11`` passes.
 
 ``holdoff_payload`` follows a failed burst through to its end. The burst is at rate 1/2 with about
 2,200 payload symbols, and its data bytes are 0xAA in runs of 48 positions per codeword. At rate
@@ -354,9 +354,10 @@ Two tests cover the edge of the acquisition range (``ACQ_RANGE`` at 12.5 %, carr
        10 dB. ``CH_THRESHOLD`` is N + P/2, with N the noise power at 10 dB and P the weakest
        preamble's signal power
      - one report per burst (``hdr_fail`` for the first of a pair, exact payload for the second),
-       exactly one detection inside each preamble and none elsewhere, read from ``CH_DETECT`` as
-       the samples arrive, ``CH_OK`` and ``CH_HDR_FAIL`` equal to the pair count,
-       ``CH_PEAK_FAIL`` and ``CH_UW_MISS`` 0
+       the detections of the chain rule read from ``CH_DETECT`` as the samples arrive (see below),
+       ``CH_OK`` and ``CH_HDR_FAIL`` equal to the pair count, ``CH_UW_MISS`` 0 and
+       ``CH_DETECT`` less ``CH_PEAK_FAIL`` equal to twice the pair count. Every good burst is also
+       dumped for the floating-point receiver
    * - ``late_esn0``
      - 48 of the shortest legal bursts (rate 7/8, RS(255,239), I = 1, k' = 1) on eight channels,
        each alone in a scheduled window of 32 symbols opening 100 symbols into the preamble,
@@ -392,16 +393,19 @@ the Demodulator page. The reading minus the true Es/N0 has a mean of -0.72, -0.4
 +3.14 dB at 12, 16, 20 and 24 dB, with 1, 5 and 17 bursts of 32 outside the 1.5 dB tolerance up to
 20 dB and 3 below 18 dB at 24 dB, so the run fails as before.
 
-Four tests put a good burst at the minimum guard of 8 symbols behind every failed burst, so
-they cover both ways the hold-off of the Interface page ends (Interface, Hold-off after a failed
-burst). Each runs eight channels at 64, 512, 128 and 256 ksym/s with ``ACQ_RANGE`` at 12.5 % of
-the symbol rate, four pairs per channel. The failed burst is at rate 1/2 with RS(255,239), I = 1
-and k' from 32 to 48, and its data bytes are random or all 0xAA. With 0xAA both rails alternate
-from the header to the last 128 symbols, which are parity. The good burst has a random inner rate
-(rate 1/2 at 6 dB), a random RS code, I = 1 and k' up to 16. Both bursts of a pair sit at one
-carrier offset, zero or either edge of the range. Pair k of a channel takes combination k + 4 g
-of the six offsets and payloads, where g counts the channels before it at the same Es/N0, so at
-every Es/N0 of a test each offset meets both payloads.
+Detection after a failed burst
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Five tests put a good burst behind every failed burst, at the minimum guard of 8 symbols unless
+the table says otherwise (Interface, Detection after a failed burst). Each runs eight channels at
+64, 512, 128 and 256 ksym/s with ``ACQ_RANGE`` at 12.5 % of the symbol rate, four pairs per
+channel. The failed burst is at rate 1/2 with RS(255,239), I = 1 and k' from 32 to 48, and its
+data bytes are random or all 0xAA. With 0xAA both rails alternate from the header to the last 128
+symbols, which are parity. The good burst has a random inner rate (rate 1/2 at 6 dB), a random RS
+code, I = 1 and k' up to 16. Both bursts of a pair sit at one carrier offset, zero or either edge
+of the range. Pair k of a channel takes combination k + 4 g of the six offsets and payloads, where
+g counts the channels before it at the same Es/N0, so at every Es/N0 of a test each offset meets
+both payloads.
 
 ``CH_THRESHOLD`` is 0 or 1 on the noise-free channels, the lowest values the register takes,
 which act as 2. On the noisy channels it is 2N + 1 or 3N, with N the noise power. On the channels
@@ -429,57 +433,71 @@ power, and the good bursts there are at 100 to 112 LSB.
    * - ``holdoff_6db``
      - ``hdr_fail`` on the even channels and a UW miss on the odd ones
      - all at 6 dB, 2N on channels 0 to 3 and 3N on 4 to 7, 20 dB pairs on channels 2, 3, 6 and 7
+   * - ``holdoff_spacing``
+     - ``hdr_fail`` on channels 0, 1, 4 and 5, a UW miss on the others. On the noise-free channels
+       the good burst comes 272 to 313 symbols after the failed one, evenly spread over the pairs,
+       and on the noisy channels every second pair has that spacing
+     - noise-free 0, noise-free 1, noise-free 0, noise-free 1, 10 dB 2N, 10 dB 3N, 6 dB 3N,
+       6 dB 2N. Eight pairs per channel, two in ``make test`` (``+pairs=2``)
 
-Every report must be as the reference model predicts, and every good burst must end ``ok`` with
-every byte right. ``CH_DETECT`` is read as the samples arrive. Each pair must show exactly one
-detection from the channel's search start to the end of the failed burst's preamble, none from
-there to the failed burst's last sample, and exactly one from then to the end of the good burst's
-preamble. With a threshold of 0 or 1 a detection can fall on the tail of the burst before, ahead
-of the next preamble, so the first and last windows begin there. At the end ``CH_OK`` and the
-failure's own counter must read 4 on every channel, and ``CH_PEAK_FAIL`` and ``CH_DROPPED`` 0.
-The log has one ``HOLDOFF`` line per pair with its stimulus, outcome and detection points.
+Every report must be as the reference model predicts, so every good burst must end ``ok`` with
+every byte right and its Es/N0 within the limit of the Interface page. ``CH_DETECT`` is read as
+the samples arrive, and each change is stamped with the count of samples accepted, so a stamp can
+trail the detection point by a few samples. After a truncation past the header each pair must show
+exactly one detection from the channel's search start to the end of the failed burst's preamble,
+none from there to the failed burst's last sample, and exactly one from then to the end of the
+good burst's preamble, with ``CH_PEAK_FAIL`` at 0. After ``hdr_fail`` and a UW miss the chain
+rule applies instead:
 
-The ``hdr_fail`` and UW-miss cases at 6 dB have a test of their own because the Interface page
-gives no guarantee for them there, so a failure at 6 dB does not hide the noise-free and 10 dB
-results of the other tests.
+- exactly one detection from the channel's search start to 16 samples past the failed burst's
+  preamble,
+- at least one from there to 119 symbols into the good burst's preamble (plus 32 samples for the
+  stamp), the last of which is the good burst's own,
+- none after a detection stamped 32 samples or more into the good preamble, because the first
+  link inside the preamble holds preamble alone and passes, and none later than 119 symbols into
+  it, up to the good burst's last sample.
 
-The four tests were run with ``make run-top-<name> BUILD=small SEED=11``, and ``per.py counts``
-on each folder. Only ``holdoff_truncated`` passes and is in ``top_tests.txt``. It and
-``holdoff_hdr_fail`` gave the same results again after the fix of the hold-off after dropped
-samples. The other three are
-known issues, and the floating-point receiver, which follows the same rule, loses nearly the same
-good bursts.
+With a threshold of 0 or 1 a detection can fall on the tail of the burst before, ahead of the next
+preamble, so the first window begins at the sample after the previous good burst. At the end
+``CH_OK`` and the failure's own counter must equal the pair count on every channel,
+``CH_DROPPED`` must be 0, and ``CH_DETECT`` less ``CH_PEAK_FAIL`` must be twice the pair count,
+because every link that does not start a burst fails its peak test. The log has one ``HOLDOFF``
+line per pair with its stimulus, outcome and detection points, and for the good burst the number
+of preamble symbols in the FFT window of its detection.
 
-.. list-table::
-   :header-rows: 1
+``holdoff_edge`` checks its pairs in the same way.
 
-   * - Test
-     - Good bursts without a report
-     - Floating-point receiver
-     - Simulation CPU time
-   * - ``holdoff_truncated``
-     - 0 of 32, every pair passes
-     - 0 of 32
-     - 135 s
-   * - ``holdoff_hdr_fail``
-     - 12 of 32, on the noise-free channels and at 10 dB with 2N + 1, none at 3N
-     - the same 12
-     - 127 s
-   * - ``holdoff_uw_miss``
-     - 13 of 32, as above plus one 20 dB pair at 3N at the edge of the range
-     - 12 of the block's 13, one noise-free burst at threshold 1 decoded
-     - 128 s
-   * - ``holdoff_6db``
-     - 4 of 32, with 18 detections inside failed bursts
-     - the same 4
-     - 131 s
+Chain sweep
+^^^^^^^^^^^
 
-After ``hdr_fail`` and a UW miss the hold-off ends only when S falls below half the threshold. On
-a noise-free channel that means S below 1, and the tail of the failed burst keeps it above that
-through the 8-symbol guard, so the next preamble holds it up and the good burst is lost. At 2N + 1
-half the threshold is N, which the noise alone straddles, so the end often comes too late as well.
-A lost good burst also shifts the strict scoreboard's matching for the rest of its channel, which
-is why the logs flag more pairs than there are lost bursts.
+``chain_sweep`` steps the chain of links across the next preamble. After ``hdr_fail`` the first
+link is detected where search resumes, after the last header symbol, and the links then repeat
+136 symbols apart. The test cuts the failed burst's payload to 264 - h symbols, so that with the
+8-symbol guard the second link's FFT window ends h symbols into the good burst's preamble. The
+header fails, so nothing after it is decoded and the cut changes no report. h takes every 8th
+value from 0 to 128 and every value from 12 to 24, 28 points in all. Each point runs with the
+failed burst 20 dB stronger than the good one, equal to it, and 10 dB weaker, noise-free and with
+the weaker burst of the pair at 10 and 6 dB, at zero offset and at either edge of the range, which
+makes 756 pairs. Channels 0, 3 and 6 are noise-free, 1, 4 and 7 at 10 dB, and 2 and 5 at 6 dB.
+The cases of each level are shuffled and dealt to its channels in turn.
+
+On each channel the weaker burst of every pair is at 100 to 110 LSB. The stronger failed burst
+has ten times that amplitude and the stronger good burst the square root of ten times, both at the
+same noise power. ``CH_THRESHOLD`` is 3N on the noisy channels and a quarter of the weaker
+preamble's power on the noise-free ones. The failed burst has random data bytes, a random header
+fault and k' from 32 to 48, and the good burst k' up to 8. The checks are those of the hold-off
+tests, and the log ends with the count of failed pairs per Es/N0 and power ratio (``CHAIN``
+lines).
+
+The Interface page does not say at which sample search resumes after ``hdr_fail``. We take the
+sample after the Q-rail instant of the last header symbol, so if the block resumes later, every h
+of the log is the true one less that delay. The ``HOLDOFF`` lines give the number of preamble
+symbols actually in the FFT window of each good burst's detection, from the stamp, so the run
+shows which points were reached.
+
+``make top-chain_sweep`` runs the full sweep outside CI. ``make test`` runs 18 fixed pairs
+(``+short``), six per level: the failed burst 10 dB weaker at h of 12, 16 and 24, equal at 40,
+and 20 dB stronger at 104 and 112, with the offset rotating from case to case.
 
 Three tests are too long for CI and run by name (``make top-<name>``).
 

@@ -4,6 +4,7 @@
 `include "tb_tests_late.svh"
 `include "tb_tests_review.svh"
 `include "tb_tests_holdoff_sweep.svh"
+`include "tb_tests_chain_sweep.svh"
 
 class tb_tests;
 
@@ -63,7 +64,10 @@ class tb_tests;
       "late_4db": tb_late_low::start(env);
       "holdoff_edge": tb_review_tests::start(env, name);
       "late_esn0": tb_review_tests::start(env, name);
-      "holdoff_hdr_fail", "holdoff_uw_miss", "holdoff_truncated", "holdoff_6db": tb_holdoff_sweep::start(env, name);
+      "holdoff_hdr_fail", "holdoff_uw_miss", "holdoff_truncated", "holdoff_6db", "holdoff_spacing": begin
+        tb_holdoff_sweep::start(env, name);
+      end
+      "chain_sweep": tb_chain_sweep::start(env, name);
       "per", "per_short", "sweep": begin
         tb_per_tests extra = new(env);
         extra.run(name);

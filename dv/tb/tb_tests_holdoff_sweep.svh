@@ -11,26 +11,17 @@ typedef enum int {
   ThresholdZero,
   ThresholdOne,
   ThresholdTwoN,
-  ThresholdThreeN
+  ThresholdThreeN,
+  ThresholdQuarterPreamble
 } threshold_e;
 
-// Holds every report to the reference model, and keeps the outcome of the dumped bursts for the
-// floating-point receiver
-class tb_holdoff_scoreboard extends tb_scoreboard;
-
-  tb_outcome_scoreboard outcomes;
-
-  function new();
-    super.new();
-    outcomes = new();
-  endfunction
-
-  virtual function void check(tb_report r);
-    super.check(r);
-    outcomes.check(r);
-  endfunction
-
-endclass
+// Guard after the failed burst: the minimum on every pair, 272 to 313 symbols on every pair, or
+// on the odd pairs only
+typedef enum int {
+  GuardMinimum,
+  GuardSilence,
+  GuardAlternate
+} spacing_e;
 
 class tb_holdoff_sweep extends tb_review_holdoff;
 
@@ -39,6 +30,9 @@ class tb_holdoff_sweep extends tb_review_holdoff;
   localparam int StrongGain = 10;
   localparam int StrongQdb = 80;
   localparam int StrongAmplitude = 100;
+  localparam int SpacingPairs = 8;
+  localparam int SpacingFirst = 272;
+  localparam int SpacingLast = 313;
 
   // Per channel: the failure, Es/N0 in 0.25 dB (-1 noise-free), the threshold rule, and whether
   // the odd pairs carry a failed burst 20 dB above the good one
@@ -46,29 +40,22 @@ class tb_holdoff_sweep extends tb_review_holdoff;
   int level_of[8];
   threshold_e rule_of[8];
   bit strong_of[8];
+  spacing_e spacing_of[8];
 
   string name;
-  tb_holdoff_scoreboard board;
-  int dump_file;
-  int unsigned thresholds[8];
+  int pairs = PairsPerChannel;
   tb_burst failed[8][$];
   tb_burst good[8][$];
   tb_expect failed_expect[8][$];
   tb_expect good_expect[8][$];
   bit alternating_of[int];
   bit strong_pair[int];
-  longint search_start[int];
-  bit [31:0] stream[8][$];
-  longint stream_base[8];
+  string verdict_of[int];
   int failed_pairs;
 
   function new(tb_env env, string name);
     super.new(env);
     this.name = name;
-    board = new();
-    env.scoreboard = board;
-    env.monitor.scoreboard = board;
-    dump_file = $fopen("per_bursts.txt", "w");
     choose();
   endfunction
 
@@ -77,9 +64,9 @@ class tb_holdoff_sweep extends tb_review_holdoff;
     test.run();
   endtask
 
-  // hdr_fail and UW miss at 6 dB have a test of their own, because the specification leaves
-  // their hold-off without a guarantee there
-  function void choose();
+  // hdr_fail and UW miss at 6 dB have a test of their own, so that a loss there does not hide the
+  // results at 10 dB and noise-free
+  virtual function void choose();
     case (name)
       "holdoff_truncated": begin
         level_of = '{-1, -1, 40, 40, 24, 24, 40, 24};
@@ -87,6 +74,16 @@ class tb_holdoff_sweep extends tb_review_holdoff;
                     ThresholdTwoN, ThresholdTwoN};
         strong_of = '{0, 1, 0, 1, 0, 1, 1, 1};
         foreach (failure_of[s]) failure_of[s] = FailCarrierDrop;
+      end
+      "holdoff_spacing": begin
+        level_of = '{-1, -1, -1, -1, 40, 40, 24, 24};
+        rule_of = '{ThresholdZero, ThresholdOne, ThresholdZero, ThresholdOne, ThresholdTwoN, ThresholdThreeN,
+                    ThresholdThreeN, ThresholdTwoN};
+        spacing_of = '{GuardSilence, GuardSilence, GuardSilence, GuardSilence, GuardAlternate, GuardAlternate,
+                       GuardAlternate, GuardAlternate};
+        foreach (failure_of[s]) failure_of[s] = s % 4 < 2 ? FailHeader : FailUwMiss;
+        pairs = SpacingPairs;
+        void'($value$plusargs("pairs=%d", pairs));
       end
       "holdoff_6db": begin
         level_of = '{24, 24, 24, 24, 24, 24, 24, 24};
@@ -170,7 +167,7 @@ class tb_holdoff_sweep extends tb_review_holdoff;
 
   // Pair k of a channel takes combination k + 4 g, with g counting the earlier channels at the
   // same Es/N0, so that every level meets every offset with both payloads
-  function void plan();
+  virtual function void plan();
     int rates[4] = '{64000, 512000, 128000, 256000};
     int signs[3] = '{0, 1, -1};
     int amplitude;
@@ -179,16 +176,19 @@ class tb_holdoff_sweep extends tb_review_holdoff;
     for (int s = 0; s < active; s++) begin
       env.set_channel(s, rates[s%4], $urandom_range(3, 0), EdgeBins);
       amplitude = strong_of[s] ? StrongAmplitude : $urandom_range(850, 160);
-      for (int k = 0; k < PairsPerChannel; k++) begin
-        combination = (k + PairsPerChannel * group_of(s)) % Combinations;
+      for (int k = 0; k < pairs; k++) begin
+        combination = (k + pairs * group_of(s)) % Combinations;
         stronger = strong_of[s] && k % 2 == 1;
         failed[s].push_back(make_failed(s, amplitude, signs[combination%3], combination >= 3, stronger));
         good[s].push_back(make_good(s, amplitude, signs[combination%3]));
+        if (spacing_of[s] == GuardSilence || (spacing_of[s] == GuardAlternate && k % 2 == 1)) begin
+          failed[s][k].guard_symbols = SpacingFirst + (SpacingLast - SpacingFirst) * k / (pairs > 1 ? pairs - 1 : 1);
+        end
       end
     end
   endfunction
 
-  function int unsigned threshold_of(int s);
+  virtual function int unsigned threshold_of(int s);
     real noise = 2.0 * load.sigma_of(good[s][0]) ** 2;
     case (rule_of[s])
       ThresholdZero: return 0;
@@ -196,34 +196,6 @@ class tb_holdoff_sweep extends tb_review_holdoff;
       ThresholdTwoN: return int'($floor(2.0 * noise)) + 1;
       default: return int'($floor(3.0 * noise));
     endcase
-  endfunction
-
-  // The good burst goes out with every sample from the point where its channel's search began,
-  // so the floating-point receiver meets the failed burst first
-  function void dump(int s, tb_burst b);
-    string line;
-    longint first = search_start[b.id];
-    $fdisplay(dump_file, "burst %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0.4f %0d %0d %0d %0d",
-              b.id, b.channel, b.rate, b.rs_code, b.kprime, b.depth, b.noise_free, b.esn0_qdb, b.amplitude,
-              thresholds[s], env.acq_bins[s], b.uw_select, b.freq_micro, b.timing_step, b.lead_symbols, first,
-              b.toa_true, first, -1, first, env.max_depth);
-    line = "";
-    foreach (b.data[c]) foreach (b.data[c][j]) line = {line, $sformatf("%02h", b.data[c][j])};
-    $fdisplay(dump_file, "%s", line);
-    line = "";
-    for (longint n = first; n < b.first_index + b.segment_samples; n++) begin
-      line = {line, $sformatf("%08h", stream[s][n-stream_base[s]])};
-    end
-    $fdisplay(dump_file, "%s", line);
-  endfunction
-
-  function void render(int s, tb_burst b);
-    bit [31:0] segment[$];
-    b.transmit();
-    env.dump_codewords(b);
-    tb_channel::render(b, stream_base[s] + stream[s].size(), segment);
-    foreach (segment[n]) stream[s].push_back(segment[n]);
-    env.driver.watch[s].push_back(b);
   endfunction
 
   function void send_all();
@@ -280,25 +252,23 @@ class tb_holdoff_sweep extends tb_review_holdoff;
     return 1;
   endfunction
 
-  // One detection from the search start to the failed burst's preamble end, none inside the
-  // failed burst, and one from its last sample to the good burst's preamble end. With the lowest
-  // thresholds a detection can fall on the tail of the burst before, ahead of the preamble.
-  function void check_pair(int s, int k);
-    tb_burst f = failed[s][k];
-    tb_burst g = good[s][k];
+  // After a truncation past the header detection is held off to the failed burst's last sample,
+  // so there is one detection from the search start to the failed burst's preamble end, none
+  // inside the failed burst, and one from its last sample to the good burst's preamble end. With
+  // the lowest thresholds a detection can fall on the tail of the burst before, ahead of the
+  // preamble.
+  function string check_held(int s, tb_burst f, tb_burst g, output longint good_point);
     longint failed_end = f.preamble_start() + 4 * PreambleSymbols + 16;
     longint good_end = g.preamble_start() + 4 * PreambleSymbols + 16;
     longint point;
-    longint good_point = -1;
     int early = 0;
     int during = 0;
     int late = 0;
-    string points = "";
     string verdict = "";
+    good_point = -1;
     foreach (detections[s][n]) begin
       point = detections[s][n];
       if (point < search_start[g.id] || point > good_end) continue;
-      points = {points, $sformatf(" %0d", point)};
       if (point <= failed_end) early++;
       else if (point <= f.last_sample_index) during++;
       else begin
@@ -309,42 +279,79 @@ class tb_holdoff_sweep extends tb_review_holdoff;
     if (early != 1) verdict = {verdict, $sformatf(", %0d detections up to the failed preamble's end", early)};
     if (during != 0) verdict = {verdict, $sformatf(", %0d detections inside the failed burst", during)};
     if (late != 1) verdict = {verdict, $sformatf(", %0d detections from the failed burst's end to the good preamble's end", late)};
+    return verdict;
+  endfunction
+
+  virtual function string pair_note(int s, int k);
+    return "";
+  endfunction
+
+  function void check_pair(int s, int k);
+    tb_burst f = failed[s][k];
+    tb_burst g = good[s][k];
+    longint point;
+    longint good_point;
+    int links = 0;
+    string points = "";
+    string verdict;
+    foreach (detections[s][n]) begin
+      point = detections[s][n];
+      if (point >= search_start[g.id] && point <= g.last_sample_index) points = {points, $sformatf(" %0d", point)};
+    end
+    if (failure_of[s] == FailCarrierDrop) verdict = check_held(s, f, g, good_point);
+    else verdict = check_chain(s, search_start[g.id], f, g, good_point, links);
     if (!good_right(good_expect[s][k])) verdict = {verdict, ", good burst not ok with every byte right"};
     if (failure_of[s] != FailUwMiss && failed_expect[s][k].received == null) begin
       verdict = {verdict, ", no report for the failed burst"};
     end
 
-    $display("HOLDOFF %s ch %0d pair %0d: failed %0d (%s, f %0d ppm, %s, amp %0d, samples %0d to %0d%s), good %0d (amp %0d, preamble from %0d, last %0d), threshold %0d (%s): failed %s, good %s, detections after%s (good burst %0d samples into its preamble)%s",
+    $display("HOLDOFF %s ch %0d pair %0d: failed %0d (%s, f %0d ppm, %s, amp %0d, samples %0d to %0d%s), good %0d (amp %0d, %s, preamble from %0d, last %0d), threshold %0d (%s): failed %s, good %s, detections after%s (good burst %0d samples from its preamble, %0d preamble symbols in its FFT window, %0d failed links%s)%s",
              failure_of[s].name(), s, k, f.id, alternating_of[f.id] ? "alternating" : "random", f.freq_micro,
              f.noise_free ? "noise-free" : $sformatf("%0.2f dB", f.esn0_db()), f.amplitude, f.first_index,
              f.last_sample_index, f.carrier_drop_symbol >= 0 ? $sformatf(", carrier drop at symbol %0d", f.carrier_drop_symbol) : "",
-             g.id, g.amplitude, g.preamble_start(), g.last_sample_index, thresholds[s], rule_of[s].name(),
+             g.id, g.amplitude, g.noise_free ? "noise-free" : $sformatf("%0.2f dB", g.esn0_db()), g.preamble_start(),
+             g.last_sample_index, thresholds[s], rule_of[s].name(),
              failure_of[s] == FailUwMiss ? "no report expected" : outcome_of(failed_expect[s][k]), outcome_of(good_expect[s][k]),
-             points, good_point < 0 ? 0 : good_point - g.preamble_start(), verdict == "" ? "" : {" FAILED", verdict});
+             points, good_point < 0 ? 0 : good_point - g.preamble_start(), good_point < 0 ? 0 : preamble_held(good_point, g),
+             links, pair_note(s, k), verdict == "" ? "" : {" FAILED", verdict});
+    verdict_of[f.id] = verdict;
     if (verdict != "") begin
       failed_pairs++;
       tb_log::error($sformatf("ch %0d pair %0d%s", s, k, verdict));
     end
   endfunction
 
+  // Every detection that does not start a burst is a failed peak test, and there are none while
+  // a truncated burst is held off
   task check_channel(int s);
     bit [31:0] value;
-    int uw_misses = failure_of[s] == FailUwMiss ? PairsPerChannel : 0;
-    int hdr_fails = failure_of[s] == FailHeader ? PairsPerChannel : 0;
-    int truncations = failure_of[s] == FailCarrierDrop ? PairsPerChannel : 0;
+    bit [31:0] detects;
+    int count = failed[s].size();
+    int uw_misses = failure_of[s] == FailUwMiss ? count : 0;
+    int hdr_fails = failure_of[s] == FailHeader ? count : 0;
+    int truncations = failure_of[s] == FailCarrierDrop ? count : 0;
     env.regs.read_channel(s, tb_register_bfm::ChOk, value);
-    if (value != PairsPerChannel) tb_log::error($sformatf("ch %0d: CH_OK %0d, expected %0d", s, value, PairsPerChannel));
+    if (value != count) tb_log::error($sformatf("ch %0d: CH_OK %0d, expected %0d", s, value, count));
     env.regs.read_channel(s, tb_register_bfm::ChHdrFail, value);
     if (value != hdr_fails) tb_log::error($sformatf("ch %0d: CH_HDR_FAIL %0d, expected %0d", s, value, hdr_fails));
     env.regs.read_channel(s, tb_register_bfm::ChTruncated, value);
     if (value != truncations) tb_log::error($sformatf("ch %0d: CH_TRUNCATED %0d, expected %0d", s, value, truncations));
     env.regs.read_channel(s, tb_register_bfm::ChUwMiss, value);
     if (value != uw_misses) tb_log::error($sformatf("ch %0d: CH_UW_MISS %0d, expected %0d", s, value, uw_misses));
+    env.regs.read_channel(s, tb_register_bfm::ChDetect, detects);
     env.regs.read_channel(s, tb_register_bfm::ChPeakFail, value);
-    if (value != 0) tb_log::error($sformatf("ch %0d: CH_PEAK_FAIL %0d", s, value));
+    if (failure_of[s] == FailCarrierDrop && value != 0) tb_log::error($sformatf("ch %0d: CH_PEAK_FAIL %0d", s, value));
+    if (detects - value != 2 * count) begin
+      tb_log::error($sformatf("ch %0d: CH_DETECT %0d less CH_PEAK_FAIL %0d, expected %0d", s, detects, value, 2 * count));
+    end
     env.regs.read_channel(s, tb_register_bfm::ChDropped, value);
     if (value != 0) tb_log::error($sformatf("ch %0d: CH_DROPPED %0d", s, value));
   endtask
+
+  function int pair_total();
+    pair_total = 0;
+    for (int s = 0; s < active; s++) pair_total += failed[s].size();
+  endfunction
 
   task run();
     active = env.channels < 8 ? env.channels : 8;
@@ -365,7 +372,7 @@ class tb_holdoff_sweep extends tb_review_holdoff;
       foreach (failed[s][k]) check_pair(s, k);
       check_channel(s);
     end
-    $display("HOLDOFF %s: %0d of %0d pairs failed", name, failed_pairs, active * PairsPerChannel);
+    $display("HOLDOFF %s: %0d of %0d pairs failed", name, failed_pairs, pair_total());
   endtask
 
 endclass

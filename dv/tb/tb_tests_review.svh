@@ -1,4 +1,22 @@
-// Hold-off and Es/N0 at the edge of the acquisition range
+// Detection after hdr_fail and Es/N0 at the edge of the acquisition range
+
+// Holds every report to the reference model, and keeps the outcome of the dumped bursts for the
+// floating-point receiver
+class tb_holdoff_scoreboard extends tb_scoreboard;
+
+  tb_outcome_scoreboard outcomes;
+
+  function new();
+    super.new();
+    outcomes = new();
+  endfunction
+
+  virtual function void check(tb_report r);
+    super.check(r);
+    outcomes.check(r);
+  endfunction
+
+endclass
 
 class tb_review_holdoff;
 
@@ -13,10 +31,58 @@ class tb_review_holdoff;
   bit watching;
   bit stopped;
 
+  // Samples as sent, and the good bursts dumped for the floating-point receiver
+  tb_holdoff_scoreboard board;
+  int dump_file;
+  int unsigned thresholds[8];
+  int kept_symbols[int];
+  longint search_start[int];
+  bit [31:0] stream[8][$];
+  longint stream_base[8];
+
   function new(tb_env env);
     this.env = env;
     load = new(env);
+    board = new();
+    env.scoreboard = board;
+    env.monitor.scoreboard = board;
+    dump_file = $fopen("per_bursts.txt", "w");
   endfunction
+
+  // The good burst goes out with every sample from the point where its channel's search began,
+  // so the floating-point receiver meets the failed burst first
+  function void dump(int s, tb_burst b);
+    string line;
+    longint first = search_start[b.id];
+    $fdisplay(dump_file, "burst %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0.4f %0d %0d %0d %0d",
+              b.id, b.channel, b.rate, b.rs_code, b.kprime, b.depth, b.noise_free, b.esn0_qdb, b.amplitude,
+              thresholds[s], env.acq_bins[s], b.uw_select, b.freq_micro, b.timing_step, b.lead_symbols, first,
+              b.toa_true, first, -1, first, env.max_depth);
+    line = "";
+    foreach (b.data[c]) foreach (b.data[c][j]) line = {line, $sformatf("%02h", b.data[c][j])};
+    $fdisplay(dump_file, "%s", line);
+    for (longint n = first; n < b.first_index + b.segment_samples; n++) begin
+      $fwrite(dump_file, "%08h", stream[s][n-stream_base[s]]);
+    end
+    $fwrite(dump_file, "\n");
+  endfunction
+
+  // Nothing after a failed header is decoded, so a failed burst may be cut short there
+  function void render(int s, tb_burst b);
+    bit [31:0] segment[$];
+    b.transmit();
+    if (kept_symbols.exists(b.id)) begin
+      while (b.sym_i.size() > kept_symbols[b.id]) begin
+        void'(b.sym_i.pop_back());
+        void'(b.sym_q.pop_back());
+      end
+    end
+    env.dump_codewords(b);
+    tb_channel::render(b, stream_base[s] + stream[s].size(), segment);
+    foreach (segment[n]) stream[s].push_back(segment[n]);
+    env.driver.watch[s].push_back(b);
+  endfunction
+
 
   function tb_burst failed_burst(int channel, int level, bit quiet, int sign);
     tb_burst b = env.new_burst(channel);
@@ -68,55 +134,95 @@ class tb_review_holdoff;
     join_none
   endtask
 
-  function bit in_preamble(longint point, tb_burst b);
-    return point >= b.preamble_start() && point <= b.preamble_start() + 4 * PreambleSymbols + 16;
+  // Detections of one pair after a failure of unknown length. The failed burst is detected once in
+  // its preamble. Its links then fail their peak tests until one finds the good burst, at the
+  // latest LateLimit symbols into its preamble. The first link inside the preamble passes because
+  // its FFT window holds preamble alone, so nothing else is detected from there to the good
+  // burst's end. A detection is stamped with the accepted count when CH_DETECT was seen to move,
+  // so the bounds allow ReadSlack samples.
+  localparam int LateLimit = 119;
+  localparam int ReadSlack = 32;
+
+  function string check_chain(int channel, longint start, tb_burst failed, tb_burst good, output longint good_point,
+                              output int links);
+    longint failed_end = failed.preamble_start() + 4 * PreambleSymbols + 16;
+    longint good_late = good.preamble_start() + 4 * LateLimit + ReadSlack;
+    longint point;
+    int early = 0;
+    int extra = 0;
+    bit in_preamble = 0;
+    string verdict = "";
+    good_point = -1;
+    links = 0;
+    foreach (detections[channel][n]) begin
+      point = detections[channel][n];
+      if (point < start || point > good.last_sample_index) continue;
+      if (point <= failed_end) begin
+        early++;
+      end else if (point > good_late || in_preamble) begin
+        extra++;
+      end else begin
+        if (good_point >= 0) links++;
+        good_point = point;
+        in_preamble = point >= good.preamble_start() + ReadSlack;
+      end
+    end
+    if (early != 1) verdict = {verdict, $sformatf(", %0d detections up to the failed preamble's end", early)};
+    if (good_point < 0) begin
+      verdict = {verdict, $sformatf(", no detection from the failed preamble's end to %0d symbols into the good preamble",
+                                    LateLimit)};
+    end
+    if (extra != 0) verdict = {verdict, $sformatf(", %0d detections after the good burst's own", extra)};
+    return verdict;
   endfunction
 
-  // Exactly one detection in each burst's preamble and none anywhere else
+  // Preamble symbols in the FFT window of a detection, 0 to 128
+  function int preamble_held(longint point, tb_burst good);
+    longint held = (point + 544 - good.preamble_start()) / 4;
+    if (held < 0) return 0;
+    return held > 128 ? 128 : int'(held);
+  endfunction
+
+  // Each hdr_fail burst is detected once in its preamble and each good burst once by the chain
   function void check_detections(int channel);
     string line = "";
-    int found;
-    int owner;
+    string verdict;
+    longint start = 0;
+    longint good_point;
+    int links;
     foreach (detections[channel][k]) line = {line, $sformatf(" %0d", detections[channel][k])};
     tb_log::note($sformatf("ch %0d: detections after samples%s", channel, line));
-    foreach (sent[channel][j]) begin
-      found = 0;
-      foreach (detections[channel][k]) if (in_preamble(detections[channel][k], sent[channel][j])) found++;
-      if (found != 1) begin
-        tb_log::error($sformatf("ch %0d: %0d detections in the preamble of burst %0d (%0d to %0d)", channel, found,
-                                sent[channel][j].id, sent[channel][j].preamble_start(),
-                                sent[channel][j].preamble_start() + 4 * PreambleSymbols));
-      end
-    end
-    foreach (detections[channel][k]) begin
-      found = 0;
-      owner = -1;
-      foreach (sent[channel][j]) begin
-        if (in_preamble(detections[channel][k], sent[channel][j])) found = 1;
-        if (detections[channel][k] >= sent[channel][j].first_index && detections[channel][k] <= sent[channel][j].last_sample_index) begin
-          owner = sent[channel][j].id;
-        end
-      end
-      if (!found) tb_log::error($sformatf("ch %0d: detection after sample %0d lies in no preamble (burst %0d)", channel,
-                                          detections[channel][k], owner));
+    for (int j = 0; j + 1 < sent[channel].size(); j += 2) begin
+      verdict = check_chain(channel, start, sent[channel][j], sent[channel][j+1], good_point, links);
+      tb_log::note($sformatf("ch %0d pair %0d: %0d failed links, good burst detected %0d samples from its preamble",
+                             channel, j / 2, links, good_point - sent[channel][j+1].preamble_start()));
+      if (verdict != "") tb_log::error($sformatf("ch %0d pair %0d%s", channel, j / 2, verdict));
+      start = sent[channel][j+1].last_sample_index + 1;
     end
   endfunction
 
+  // Every detection that does not start a burst is a failed peak test
   task check_counters(int channel);
     bit [31:0] value;
+    bit [31:0] detects;
     env.regs.read_channel(channel, tb_register_bfm::ChOk, value);
     if (value != Pairs) tb_log::error($sformatf("ch %0d: CH_OK %0d, expected %0d", channel, value, Pairs));
     env.regs.read_channel(channel, tb_register_bfm::ChHdrFail, value);
     if (value != Pairs) tb_log::error($sformatf("ch %0d: CH_HDR_FAIL %0d, expected %0d", channel, value, Pairs));
-    env.regs.read_channel(channel, tb_register_bfm::ChPeakFail, value);
-    if (value != 0) tb_log::error($sformatf("ch %0d: CH_PEAK_FAIL %0d", channel, value));
     env.regs.read_channel(channel, tb_register_bfm::ChUwMiss, value);
     if (value != 0) tb_log::error($sformatf("ch %0d: CH_UW_MISS %0d", channel, value));
+    env.regs.read_channel(channel, tb_register_bfm::ChDetect, detects);
+    env.regs.read_channel(channel, tb_register_bfm::ChPeakFail, value);
+    if (detects - value != 2 * Pairs) begin
+      tb_log::error($sformatf("ch %0d: CH_DETECT %0d less CH_PEAK_FAIL %0d, expected %0d", channel, detects, value,
+                              2 * Pairs));
+    end
   endtask
 
   // A hdr_fail burst with an alternating payload, then a good burst after 8 guard symbols, both
   // at +0.125 or -0.125 of the symbol rate. Even channels start noise-free, odd ones at 10 dB,
-  // and the noise alternates pair by pair.
+  // and the noise alternates pair by pair. The alternating rails put the payload's power far
+  // outside the acquisition range, so every link on it fails.
   task holdoff_edge();
     int rates[4] = '{64000, 512000, 128000, 256000};
     int level;
@@ -151,19 +257,33 @@ class tb_review_holdoff;
       threshold = int'(noise + preamble / 2.0);
       if (threshold <= 2.0 * noise) tb_log::error($sformatf("ch %0d: threshold %0d not above 2N", s, threshold));
       tb_log::note($sformatf("ch %0d: amplitude %0d, noise power %0.0f, threshold %0d", s, level, noise, threshold));
+      thresholds[s] = threshold;
       load.setup(s, threshold);
     end
 
     env.driver.min_gap = 9 * active;
     env.driver.max_gap = 12 * active;
     for (int s = 0; s < active; s++) begin
-      foreach (sent[s][k]) void'(load.post(sent[s][k]));
+      stream_base[s] = env.driver.queued[s];
+      foreach (sent[s][k]) begin
+        b = sent[s][k];
+        if (k % 2 == 1) search_start[b.id] = k == 1 ? stream_base[s] : sent[s][k-2].last_sample_index + 1;
+        render(s, b);
+        env.scoreboard.expect_report(tb_model::predict(b));
+        if (k % 2 == 1) begin
+          board.outcomes.expect_burst(b);
+          dump(s, b);
+        end
+      end
+      env.driver.push(s, stream[s]);
       load.post_noise(s, 192, load.sigma_of(sent[s][$]), $urandom);
     end
     watch();
     env.wait_done();
     watching = 0;
     wait (stopped);
+    board.outcomes.close();
+    $fclose(dump_file);
 
     for (int s = 0; s < active; s++) begin
       check_detections(s);
