@@ -451,9 +451,9 @@ rule applies instead:
 
 - exactly one detection from the channel's search start to 16 samples past the failed burst's
   preamble,
-- at least one from there to 119 symbols into the good burst's preamble (plus 32 samples for the
+- at least one from there to 119 symbols into the good burst's preamble (plus 64 samples for the
   stamp), the last of which is the good burst's own,
-- none after a detection stamped 32 samples or more into the good preamble, because the first
+- none after a detection stamped 64 samples or more into the good preamble, because the first
   link inside the preamble holds preamble alone and passes, and none later than 119 symbols into
   it, up to the good burst's last sample.
 

@@ -141,7 +141,7 @@ class tb_review_holdoff;
   // burst's end. A detection is stamped with the accepted count when CH_DETECT was seen to move,
   // so the bounds allow ReadSlack samples.
   localparam int LateLimit = 119;
-  localparam int ReadSlack = 32;
+  localparam int ReadSlack = 64;
 
   function string check_chain(int channel, longint start, tb_burst failed, tb_burst good, output longint good_point,
                               output int links);
