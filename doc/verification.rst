@@ -461,7 +461,9 @@ With a threshold of 0 or 1 a detection can fall on the tail of the burst before,
 preamble, so the first window begins at the sample after the previous good burst. At the end
 ``CH_OK`` and the failure's own counter must equal the pair count on every channel,
 ``CH_DROPPED`` must be 0, and ``CH_DETECT`` less ``CH_PEAK_FAIL`` must be twice the pair count,
-because every link that does not start a burst fails its peak test. The log has one ``HOLDOFF``
+because every link that does not start a burst fails its peak test. A detection after the last
+burst is added to that count, because the 48 symbols that end the stream never fill its FFT
+window. With a threshold of 0 or 1 the tail of the last burst gives one. The log has one ``HOLDOFF``
 line per pair with its stimulus, outcome and detection points, and for the good burst the number
 of preamble symbols in the FFT window of its detection.
 
@@ -495,7 +497,9 @@ of the log is the true one less that delay. The ``HOLDOFF`` lines give the numbe
 symbols actually in the FFT window of each good burst's detection, from the stamp, so the run
 shows which points were reached.
 
-``make top-chain_sweep`` runs the full sweep outside CI. ``make test`` runs 18 fixed pairs
+``make top-chain_sweep`` runs the full sweep outside CI. It simulates about 100 pairs per
+channel, so it can be shared between P runs of the binary on one seed, each in its own folder with
+``+test=chain_sweep +parts=P +part=i`` for i from 0 to P - 1. ``make test`` runs 18 fixed pairs
 (``+short``), six per level: the failed burst 10 dB weaker at h of 12, 16 and 24, equal at 40,
 and 20 dB stronger at 104 and 112, with the offset rotating from case to case.
 

@@ -114,14 +114,21 @@ class tb_chain_sweep extends tb_holdoff_sweep;
   endfunction
 
   // Channels 0, 3 and 6 are noise-free, 1, 4 and 7 at 10 dB, 2 and 5 at 6 dB. A case is
-  // held + 256 ratio + 65536 offset, so that the full list shuffles as integers.
+  // held + 256 ratio + 65536 offset, so that the full list shuffles as integers. With +parts=P
+  // and +part=i a run takes every P-th case of the shuffled lists from case i, so P runs on the
+  // same seed share the sweep between them.
   virtual function void plan();
     int rates[4] = '{64000, 512000, 128000, 256000};
     int signs[3] = '{0, 1, -1};
     int points[$];
     int cases[$];
     int channels[$];
+    int dealt;
+    int parts = 1;
+    int part = 0;
     bit full = !$test$plusargs("short");
+    void'($value$plusargs("parts=%d", parts));
+    void'($value$plusargs("part=%d", part));
 
     for (int held = 0; held < LinkSymbols; held += 8) points.push_back(held);
     for (int held = FineFirst; held <= FineLast; held++) if (held % 8 != 0) points.push_back(held);
@@ -144,9 +151,12 @@ class tb_chain_sweep extends tb_holdoff_sweep;
       end else begin
         foreach (ShortHeld[j]) cases.push_back(ShortHeld[j] + 256 * int'(ShortRatios[j]) + 65536 * ((j + l) % 3));
       end
+      dealt = 0;
       foreach (cases[c]) begin
-        add_pair(channels[c%channels.size()], l, power_ratio_e'((cases[c] / 256) % 256), cases[c] % 256,
+        if (c % parts != part) continue;
+        add_pair(channels[dealt%channels.size()], l, power_ratio_e'((cases[c] / 256) % 256), cases[c] % 256,
                  signs[cases[c]/65536]);
+        dealt++;
       end
     end
   endfunction

@@ -327,6 +327,7 @@ class tb_holdoff_sweep extends tb_review_holdoff;
     bit [31:0] value;
     bit [31:0] detects;
     int count = failed[s].size();
+    int passes;
     int uw_misses = failure_of[s] == FailUwMiss ? count : 0;
     int hdr_fails = failure_of[s] == FailHeader ? count : 0;
     int truncations = failure_of[s] == FailCarrierDrop ? count : 0;
@@ -341,8 +342,9 @@ class tb_holdoff_sweep extends tb_review_holdoff;
     env.regs.read_channel(s, tb_register_bfm::ChDetect, detects);
     env.regs.read_channel(s, tb_register_bfm::ChPeakFail, value);
     if (failure_of[s] == FailCarrierDrop && value != 0) tb_log::error($sformatf("ch %0d: CH_PEAK_FAIL %0d", s, value));
-    if (detects - value != 2 * count) begin
-      tb_log::error($sformatf("ch %0d: CH_DETECT %0d less CH_PEAK_FAIL %0d, expected %0d", s, detects, value, 2 * count));
+    passes = 2 * count + trailing(s, good[s][$].last_sample_index);
+    if (detects - value != passes) begin
+      tb_log::error($sformatf("ch %0d: CH_DETECT %0d less CH_PEAK_FAIL %0d, expected %0d", s, detects, value, passes));
     end
     env.regs.read_channel(s, tb_register_bfm::ChDropped, value);
     if (value != 0) tb_log::error($sformatf("ch %0d: CH_DROPPED %0d", s, value));

@@ -201,6 +201,13 @@ class tb_review_holdoff;
     end
   endfunction
 
+  // Detections after the channel's last burst, whose FFT window the last samples never fill, so
+  // they count in CH_DETECT and never reach the peak test
+  function int trailing(int channel, longint last);
+    trailing = 0;
+    foreach (detections[channel][n]) if (detections[channel][n] > last) trailing++;
+  endfunction
+
   // Every detection that does not start a burst is a failed peak test
   task check_counters(int channel);
     bit [31:0] value;
@@ -213,9 +220,9 @@ class tb_review_holdoff;
     if (value != 0) tb_log::error($sformatf("ch %0d: CH_UW_MISS %0d", channel, value));
     env.regs.read_channel(channel, tb_register_bfm::ChDetect, detects);
     env.regs.read_channel(channel, tb_register_bfm::ChPeakFail, value);
-    if (detects - value != 2 * Pairs) begin
+    if (detects - value != 2 * Pairs + trailing(channel, sent[channel][$].last_sample_index)) begin
       tb_log::error($sformatf("ch %0d: CH_DETECT %0d less CH_PEAK_FAIL %0d, expected %0d", channel, detects, value,
-                              2 * Pairs));
+                              2 * Pairs + trailing(channel, sent[channel][$].last_sample_index)));
     end
   endtask
 
