@@ -365,15 +365,8 @@ Two tests cover the edge of the acquisition range (``ACQ_RANGE`` at 12.5 %, carr
      - every check of the common table, the Es/N0 limit of the Interface page included, and every
        burst ``ok``. The mean reported Es/N0 per level is printed
 
-``make top-holdoff_edge BUILD=small SEED=11`` fails. The noise-free pairs behave as specified, but
-at 10 dB the hold-off ends inside 4 of the 16 ``hdr_fail`` bursts (channels 3 to 6). Each of them
-is then detected again 3 to 6 times, 544 samples apart, with a failed peak test every time
-(``CH_PEAK_FAIL`` 3 to 5). The last of these detections on channels 3, 4 and 6 falls up to 251
-samples before the good burst's preamble, whose acquisition still covers the preamble, so all
-32 good bursts decode with every byte right and every burst gets its one report. No burst is lost
-at this seed. The simulation takes 188 s. The same run on the revision with the known-length
-hold-off, which keeps the energy rule after ``hdr_fail``, gives the same picture on the same
-channels.
+The results of ``holdoff_edge`` on the chain rule are given with the other tests of detection
+after a failed burst.
 
 ``make top-late_esn0 BUILD=small SEED=11`` fails. At 10 and 14 dB every burst reads within the limit
 (means 9.80 and 13.81 dB), but at 20 dB one of the 16 bursts (burst 21, channel 5) reads 17.75 dB,
@@ -468,6 +461,46 @@ line per pair with its stimulus, outcome and detection points, and for the good 
 of preamble symbols in the FFT window of its detection.
 
 ``holdoff_edge`` checks its pairs in the same way.
+
+The tests were run with ``make run-top-<name> BUILD=small SEED=11 SHORT=1`` on RTL with the chain
+rule, the UW limit of 448 symbols and the early UW miss, and ``per.py counts`` on each folder.
+Every good burst of every test ends ``ok`` with every byte right, and the floating-point receiver
+decodes every one of them too. Over all of them the good burst is detected from 456 samples before
+its preamble to 457 samples (114 symbols) into it, the latest after a failed burst 20 dB stronger.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Simulation CPU time
+   * - ``holdoff_hdr_fail``
+     - every pair passes. The ``hdr_fail`` report of burst 18 (channel 2, 10 dB, +0.125 of the
+       symbol rate, rate field 6) reads 12.00 dB, above the 11.5 dB the Es/N0 limit allows. The
+       revision with the energy hold-off reads the same burst as 12.00 dB
+     - 140 s
+   * - ``holdoff_uw_miss``
+     - every pair passes, 4 to 6 failed links per pair
+     - 146 s
+   * - ``holdoff_6db``
+     - every pair passes. The ``hdr_fail`` report of burst 4 (channel 0, 6 dB, -0.125 of the
+       symbol rate, k' field 0) reads 8.00 dB, above the 7.5 dB the limit allows
+     - 151 s
+   * - ``holdoff_edge``
+     - passes, 3 to 6 failed links per pair
+     - 176 s
+   * - ``holdoff_spacing`` (2 pairs per channel)
+     - every pair passes. On the noise-free channels 2 to 3 links land in the silence after the
+       failed burst and fail, and the good burst is found by a link 430 samples before its
+       preamble or detected within 5 samples of its start
+     - 79 s
+   * - ``chain_sweep`` (18 pairs)
+     - passes. The good burst's detection holds 26 to 128 preamble symbols in its FFT window
+     - 85 s
+
+The run of ``holdoff_uw_miss`` and of the noise-free channels of ``holdoff_hdr_fail`` and
+``holdoff_spacing`` counted the detection that the tail of the last burst gives with a threshold
+of 0 or 1 as a pass, which the checks now leave out. The full ``chain_sweep`` has not been run.
 
 Chain sweep
 ^^^^^^^^^^^
