@@ -36,9 +36,9 @@ class tb_chain_sweep extends tb_holdoff_sweep;
     test.run();
   endtask
 
-  // Search resumes after the last header symbol, and the links that follow are detected at once
-  // and then every 136 symbols. The failed payload is cut so that the second link's FFT window
-  // ends the given number of symbols into the next preamble.
+  // We take search to resume just after the last header symbol, with a link there and then every
+  // 136 symbols. The failed payload is cut so that the second link's FFT window ends the given
+  // number of symbols into the next preamble. A later resume shifts every point by the delay.
   function tb_burst make_cut(int s, int amplitude, int above_qdb, int held, int sign);
     tb_burst b = env.new_burst(s);
     if (!b.randomize() with {

@@ -66,7 +66,7 @@ class tb_holdoff_sweep extends tb_review_holdoff;
 
   // hdr_fail and UW miss at 6 dB have a test of their own, so that a loss there does not hide the
   // results at 10 dB and noise-free
-  virtual function void choose();
+  function void choose();
     case (name)
       "holdoff_truncated": begin
         level_of = '{-1, -1, 40, 40, 24, 24, 40, 24};
