@@ -480,8 +480,8 @@ its preamble to 457 samples (114 symbols) into it, the latest after a failed bur
        revision with the energy hold-off reads the same burst as 12.00 dB
      - 140 s
    * - ``holdoff_uw_miss``
-     - every pair passes, 4 to 6 failed links per pair
-     - 146 s
+     - passes
+     - 158 s
    * - ``holdoff_6db``
      - every pair passes. The ``hdr_fail`` report of burst 4 (channel 0, 6 dB, -0.125 of the
        symbol rate, k' field 0) reads 8.00 dB, above the 7.5 dB the limit allows
@@ -493,14 +493,16 @@ its preamble to 457 samples (114 symbols) into it, the latest after a failed bur
      - every pair passes. On the noise-free channels 2 to 3 links land in the silence after the
        failed burst and fail, and the good burst is found by a link 430 samples before its
        preamble or detected within 5 samples of its start
-     - 79 s
+     - 96 s
    * - ``chain_sweep`` (18 pairs)
      - passes. The good burst's detection holds 26 to 128 preamble symbols in its FFT window
      - 85 s
 
-The run of ``holdoff_uw_miss`` and of the noise-free channels of ``holdoff_hdr_fail`` and
-``holdoff_spacing`` counted the detection that the tail of the last burst gives with a threshold
-of 0 or 1 as a pass, which the checks now leave out. The full ``chain_sweep`` has not been run.
+A first run counted the detection that the tail of the last burst gives with a threshold of 0 or 1
+as a pass. With that detection left out, ``holdoff_uw_miss``, ``holdoff_spacing`` and
+``holdoff_truncated`` were run again and pass, ``holdoff_truncated`` in 180 s. ``holdoff_hdr_fail``
+was not run again, and its figures above are from the first run. The full ``chain_sweep`` has not
+been run.
 
 Chain sweep
 ^^^^^^^^^^^
