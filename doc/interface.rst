@@ -236,8 +236,10 @@ window.
 Tracking
 ~~~~~~~~
 
-The carrier loop runs from the start of tracking and stops updating at sample D + 928, so the UW
-search cannot pull it towards a false phase. One symbol later the frequency and phase are
+Tracked symbols are numbered from 0 at the start of tracking. Until the UW is found the timing
+steps exactly four samples per symbol, so symbol k is fetched from sample D + 544 + 4k and has its
+I-rail instant at D + 546 + 4k. The carrier loop runs from the start of tracking and stops
+updating at sample D + 928, so the UW search cannot pull it towards a false phase. One symbol later the frequency and phase are
 replaced by an estimate from two 32-symbol blocks of the preamble, the second of which ends at
 D + 928. The estimate is loaded only when the second block is clean preamble (detection up to
 24 symbols into the preamble) and the UW has not been found yet.
@@ -245,7 +247,7 @@ D + 928. The estimate is loaded only when the second block is clean preamble (de
 A burst can be detected anywhere in its preamble, for example when a scheduled window opens in
 the middle of it, and it decodes for any D from the preamble start up to 119 symbols into the
 preamble. Later than that the UW begins before the second tracked symbol and is not found. When D
-is late the loop reaches the UW before D + 928. From the 16th tracked symbol on, a symbol whose
+is late the loop reaches the UW before D + 928. From tracked symbol 16 on, a symbol whose
 decisions leave the preamble point does not update the loop, and once the UW has been seen the
 loop holds for the rest of the UW at the frequency it had found on the preamble. With D from 105
 to 119 symbols into the preamble the first UW chips fall in tracked symbols 1 to 15, which still
@@ -265,20 +267,27 @@ symbol off after it. The reported ``dfreq`` includes the correction. The loop th
 first 192 symbols after the UW with a wider frequency gain. A burst with the preamble estimate
 gets the residual angle alone.
 
-The UW must end within 448 symbols of D. Otherwise the burst is counted in ``CH_UW_MISS``, gives
-no report, and the channel goes on searching (Detection after a failed burst).
+The UW must end within 448 symbols of D. The last candidate is taken at tracked symbol 311, and a
+search that has confirmed none by symbol 312 ends there. The burst is counted in ``CH_UW_MISS``,
+gives no report, and the channel goes on searching (Detection after a failed burst) from sample
+D + 1796, where symbol 313 would have been fetched.
 
 The search also ends early, as a UW miss, once modulated data has run clearly longer than the UW
-with no UW candidate confirmed. From the 16th tracked symbol until the UW is found, the carrier
-loop keeps a data score from 0 to 15. A symbol whose I or Q decision leaves the preamble point adds
-2 and any other symbol takes 1 off. A run counter counts the consecutive tracked symbols whose
-updated score is 8 or more and restarts from zero at any symbol whose updated score is below 8.
-When the run reaches 96 symbols and no candidate has been confirmed, the burst is a UW miss at that
-symbol, and search resumes at the cursor after it. A real UW is modulated data of 64 symbols, and
-it is confirmed one symbol after its last symbol, so the run of a real burst never reaches 96
-unless the score stays at 8 or more over more than 30 symbols of preamble. The early
-end matters after a link that passed on a stretch of constant symbols inside a failed payload
-(Detection after a failed burst).
+with no UW candidate confirmed. From tracked symbol 16 until the UW is found, the carrier loop
+keeps a data score from 0 to 15, which is 0 before symbol 16. A symbol whose I or Q decision
+leaves the preamble point adds 2 to the score, up to 15, and any other symbol takes 1 off, down
+to 0. A run counter counts the consecutive symbols whose updated score is 8 or more and restarts
+from zero at any symbol whose updated score is below 8. The search ends at the tracked symbol k
+whose update brings the run to 96. If a candidate is confirmed on that same symbol, the
+confirmation wins and the burst goes on to its header. Otherwise the burst is counted in
+``CH_UW_MISS`` and gives no report, and search resumes at sample D + 548 + 4k, where symbol k + 1
+would have been fetched, with the detector kept as after any other UW miss. The earliest symbol
+at which the search can end this way is 114, after symbols 16 to 19 all leave the preamble point.
+
+A real UW is modulated data of 64 symbols, and it is confirmed one symbol after its last symbol,
+so the run of a real burst never reaches 96 unless the score stays at 8 or more over more than 30
+symbols of preamble. The early end matters after a link that passed on a stretch of constant
+symbols inside a failed payload (Detection after a failed burst).
 
 The UW is found at any of the four carrier phase rotations. The header follows it. A header with a
 CRC error or an invalid field gives a ``hdr_fail`` report without bytes. Otherwise the payload is
