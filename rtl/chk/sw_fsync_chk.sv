@@ -2,6 +2,8 @@
 
 module sw_fsync_chk
   import sw_pkg::*;
+  import sw_demod_pkg::DataRunWidth, sw_demod_pkg::DataRunLimit;
+  import sw_fsync_pkg::LastCandidate;
 #(
     parameter int unsigned NumChannels = 32,
     localparam int unsigned ChannelIndexWidth = $clog2(NumChannels)
@@ -48,7 +50,14 @@ module sw_fsync_chk
 
     input logic                        uw_estimate_i,
     input logic signed [FreqWidth-1:0] record_freq_i,
-    input logic signed [FreqWidth-1:0] writeback_freq_i
+    input logic signed [FreqWidth-1:0] writeback_freq_i,
+
+    input logic                    search_visit_i,
+    input logic                    confirm_i,
+    input logic [DataRunWidth-1:0] data_run_i,
+    input logic [            15:0] search_count_i,
+    input logic                    writeback_found_i,
+    input logic                    event_valid_i
 );
 
   localparam int unsigned Latency = 24;
@@ -230,6 +239,34 @@ module sw_fsync_chk
   // The divider's fraction holds only for a numerator below the denominator
   assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start_i |-> divide_in_range_i);
 
+  // End of the UW search. The retiring visit is still in the late segment when its event and
+  // its write-back leave.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i && search_visit_i && confirm_i |->
+      writeback_mode_i == ModeTrack && writeback_found_i)
+  else $error("UW confirmation lost");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i && search_visit_i && !confirm_i &&
+      data_run_i >= DataRunWidth'(DataRunLimit) |->
+      writeback_mode_i == ModeSearch && $past(
+      event_valid_i
+  ))
+  else $error("data run at the limit without a UW miss");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i && search_visit_i && !confirm_i &&
+      data_run_i < DataRunWidth'(DataRunLimit) && search_count_i <= 16'(LastCandidate) |->
+      writeback_mode_i == ModeTrack && !$past(
+      event_valid_i
+  ))
+  else $error("UW search ended early");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_i |-> search_visit_i && !confirm_i &&
+      (data_run_i >= DataRunWidth'(DataRunLimit) || search_count_i > 16'(LastCandidate)))
+  else $error("UW miss without its cause");
+
   // Only the UW frequency step of a burst without the preamble estimate moves the loop frequency
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       writeback_valid_i && !uw_estimate_i |-> writeback_freq_i == record_freq_i);
@@ -274,5 +311,11 @@ bind sw_frame_sync sw_fsync_chk #(
     .divide_in_range_i  (u_peak.numerator < u_peak.denominator),
     .uw_estimate_i      (outcome.found && !late.ctx.carrier.loaded),
     .record_freq_i      (late.ctx.carrier.freq),
-    .writeback_freq_i   (writeback.ctx.carrier.freq)
+    .writeback_freq_i   (writeback.ctx.carrier.freq),
+    .search_visit_i     (late.ctx.fsync.state == FsPreamble && !late.flush),
+    .confirm_i          (late.confirm),
+    .data_run_i         (late.ctx.carrier.data_run),
+    .search_count_i     (late.ctx.fsync.symbol_count),
+    .writeback_found_i  (writeback.ctx.fsync.uw_found),
+    .event_valid_i      (events.valid)
 );

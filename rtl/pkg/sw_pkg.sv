@@ -55,7 +55,7 @@ package sw_pkg;
   localparam int unsigned FftPoints = 128;
   localparam int unsigned TrackStartSymbols = FftStartSymbols + FftPoints;
   localparam int unsigned CarrierFreezeSymbols = 232;
-  localparam int unsigned UwSearchSymbols = 432;
+  localparam int unsigned UwSearchSymbols = 448;
 
   // Pattern bit 127 is the I bit of UW symbol 0, bit 126 its Q bit, a set bit sends -1.
   // Table written by dv/model/gen_uw.py.
