@@ -234,7 +234,21 @@ class tb_per_tests;
     run_plan();
     $display("PER rate %0d Es/N0 %0.2f dB: %0d of %0d bursts failed, %0d reports matched no burst", inner,
              level_qdb / 4.0, outcomes.failures, outcomes.bursts, outcomes.spurious);
+    print_uw_misses();
     env.require(outcomes.bursts == count, "burst count");
+  endtask
+
+  // UW misses of every kind, for information only
+  task print_uw_misses();
+    bit [31:0] value;
+    int total = 0;
+    string line = "";
+    for (int c = 0; c < env.channels; c++) begin
+      env.regs.read_channel(c, tb_register_bfm::ChUwMiss, value);
+      total += int'(value);
+      line = {line, $sformatf(" %0d", value)};
+    end
+    $display("UW misses: %0d, by channel%s", total, line);
   endtask
 
   // Rate 1/2 at 3 dB and rate 7/8 at 7 dB, both near their 1 % PER point
