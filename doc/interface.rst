@@ -197,7 +197,7 @@ Unknown length
 ^^^^^^^^^^^^^^
 
 After ``hdr_fail``, a UW miss or a truncation before the header was checked, the channel returns
-to search at its cursor with the detector state that the failed burst's own FFT window left:
+to search at its cursor (the sample at which its next symbol would have been fetched) with the detector state that the failed burst's own FFT window left:
 E\ :sub:`L`, the position in the group of four and a pending detection from the group that ended
 at D + 543. The pending detection is taken at the first sample searched, so while the failed burst
 is still on air the next link follows at once, and the links then repeat 136 symbols apart. Each
@@ -255,16 +255,20 @@ tracks from before the UW, and the UW then ends 455 - x symbols after D, so the 
 448 symbols covers every link that passes with x of 7.5 or more. A pass below that is rare (3 of
 the 4,000 draws) and comes from the failed burst's own payload adding to the peak bin. Such a link
 ends in a UW miss. After a miss at the limit search resumes behind the UW, and the next burst is
-lost. The early end can resume it in time for a late detection, as in the draw at x = -8.1, where
-the search ended at tracked symbol 117, the next link followed 110 symbols into the preamble and
-the burst decoded.
+lost.
 
 A link can also pass on a stretch of a failed payload that is itself a carrier. Bytes 0x00 and
 0xFF code to constant symbols and the format has no scrambler, so a run of such bytes passes the
-peak test like a preamble. The early UW miss (Tracking) ends the search of such a link about 96
-symbols after the data resumes, and the chain goes on from there. A burst whose payload is a
-carrier to its end still looks like a preamble to the links that land on it, and the burst after
-it can be lost. This and the rare early pass above are the residual limits of the rule.
+peak test like a preamble. Such a link tracks and searches for a UW up to the limit of 448
+symbols, and the chain goes on only after that. When the run lies within about 450 symbols of the
+failed burst's end, the search then runs through the next burst's preamble and that burst can be
+lost. For example, a failed burst at rate 1/2 with RS(255,239), I = 1 and k' = 40 whose last 8
+data bytes are 0x00 gives about 58 constant symbols 139 symbols before its end, and a link that
+lands 200 to 286 symbols before the next preamble passes on them. A burst whose payload is a
+carrier to its end looks like a preamble to every link that lands on it, with the same effect.
+These payload runs and the rare early pass above are the residual limits of the rule. Firmware
+that can choose its data (a scrambler above the block, or no long runs of 0x00 and 0xFF) avoids
+the first.
 
 Each link is a detection and follows the window rule (Windows), with one exception. A link taken
 at the first sample searched after a failed link, whether that failed on its peak test or as a
@@ -311,23 +315,6 @@ The UW must end within 448 symbols of D. The last candidate is taken at tracked 
 search that has confirmed none by symbol 312 ends there. The burst is counted in ``CH_UW_MISS``,
 gives no report, and the channel goes on searching (Detection after a failed burst) from sample
 D + 1796, where symbol 313 would have been fetched.
-
-The search also ends early, as a UW miss, once modulated data has run clearly longer than the UW
-with no UW candidate confirmed. From tracked symbol 16 until the UW is found, the carrier loop
-keeps a data score from 0 to 15, which is 0 before symbol 16. A symbol whose I or Q decision
-leaves the preamble point adds 2 to the score, up to 15, and any other symbol takes 1 off, down
-to 0. A run counter counts the consecutive symbols whose updated score is 8 or more and restarts
-from zero at any symbol whose updated score is below 8. The search ends at the tracked symbol k
-whose update brings the run to 96. If a candidate is confirmed on that same symbol, the
-confirmation wins and the burst goes on to its header. Otherwise the burst is counted in
-``CH_UW_MISS`` and gives no report, and search resumes at sample D + 548 + 4k, where symbol k + 1
-would have been fetched, with the detector kept as after any other UW miss. The earliest symbol
-at which the search can end this way is 114, after symbols 16 to 19 all leave the preamble point.
-
-A real UW is modulated data of 64 symbols, and it is confirmed one symbol after its last symbol,
-so the run of a real burst never reaches 96 unless the score stays at 8 or more over more than 30
-symbols of preamble. The early end matters after a link that passed on a stretch of constant
-symbols inside a failed payload (Detection after a failed burst).
 
 The UW is found at any of the four carrier phase rotations. The header follows it. A header with a
 CRC error or an invalid field gives a ``hdr_fail`` report without bytes. Otherwise the payload is

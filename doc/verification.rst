@@ -464,7 +464,8 @@ of preamble symbols in the FFT window of its detection.
 ``holdoff_edge`` checks its pairs in the same way.
 
 The tests were run with ``make run-top-<name> BUILD=small SEED=11 SHORT=1`` on RTL with the chain
-rule, the UW limit of 448 symbols and the early UW miss, and ``per.py counts`` on each folder.
+rule, the UW limit of 448 symbols and an early UW miss that the design no longer has, and
+``per.py counts`` on each folder.
 Every good burst of every test ends ``ok`` with every byte right, and the floating-point receiver
 decodes every one of them too. Over all of them the good burst is detected from 456 samples before
 its preamble to 457 samples (114 symbols) into it, the latest after a failed burst 20 dB stronger.
@@ -1278,8 +1279,7 @@ It takes a stretch of 12-bit samples and goes through the same steps as the bloc
 - the UW search on four timing phases with the 6-bit window, the in-phase metrics for the
   candidate and its confirmation, the parabola through the complex metrics with its bias table,
   the rotation and the residual angle,
-- the UW search limit at tracked symbol 312 (448 symbols after D), and the early UW miss once the
-  data score's run reaches 96 symbols with no candidate confirmed,
+- the UW search limit at tracked symbol 312 (448 symbols after D),
 - the TOA, the timing preset and the phase turn, then the entry and recover gears on the
   transition detector (with the wider frequency gain and longer recover gear for a burst without
   the load), the track gear and the early-late timing loop,
@@ -1310,12 +1310,16 @@ quadrant turn of three quarters, because symbol 0 is measured before the turn.
 Early UW miss on real bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The early UW miss must never end the search of a real burst at the lowest Es/N0 of the PER runs,
-rate 1/2 at 2 dB (point ``0_8``). ``dv/model/early_end.py`` draws bursts as the ``per`` test
-does (k' = 64, RS(255,223), I = 1, random carrier offset within 0.125 of the symbol rate, phase,
-timing, UW select, lead of 16 to 64 and guard of 8 to 32 symbols, and one threshold for every 12
-bursts midway between their noise and preamble powers), runs the floating-point receiver on each
-and counts every UW miss and how it ended. ``--run-limit`` replaces the run of 96 for comparison::
+We considered ending a UW search early, as a UW miss, once the carrier loop's data score had stayed
+at 8 or more for 96 symbols in a row with no candidate confirmed, so that a link that passed on a
+run of 0x00 or 0xFF bytes inside a failed payload would give way before the next preamble. Such a
+rule must never end the search of a real burst at the lowest Es/N0 of the PER runs, rate 1/2 at
+2 dB (point ``0_8``). It fails that condition, so the design does not have it and the Interface
+page lists the payload runs as a residual limit. ``dv/model/early_end.py`` draws bursts as the
+``per`` test does (k' = 64, RS(255,223), I = 1, random carrier offset within 0.125 of the symbol
+rate, phase, timing, UW select, lead of 16 to 64 and guard of 8 to 32 symbols, and one threshold
+for every 12 bursts midway between their noise and preamble powers), runs the floating-point
+receiver on each with the rule switched on, and counts every UW miss and how it ended. ``--run-limit`` sets the run, 96 by default::
 
    cd dv/model
    python3 early_end.py --bursts 2000 --esn0 2 --seed 11
@@ -1356,7 +1360,7 @@ and counts every UW miss and how it ended. ``--run-limit`` replaces the run of 9
      - 10
 
 At 2 dB the early end ends 285 of the 2,000 searches, between tracked symbols 114 and 177, and
-226 of those bursts would have decoded without it, so the rule fails its own condition. At 4 dB,
+226 of those bursts would have decoded without it. At 4 dB,
 near the 1 % point of rate 1/2, it still triples the bursts lost (``--bursts 1000 --esn0 4
 --seed 11``). In the cases we
 traced, the carrier loop sits off the preamble point on the preamble itself. The quadrant gear

@@ -85,16 +85,12 @@ chips the known symbols are wrong, so the preamble detector gives an error of ra
 phase wanders and the pull-in gear winds its integrator up. From symbol 16 on we therefore keep a
 data score (``carrier.data_score``). A symbol with either decision away from the preamble point
 adds 2 and any other symbol takes 1 off, with the score held between 0 and 15. The score drives
-three rules until the UW is found:
+two rules until the UW is found:
 
 * From symbol 16 on, a symbol updates the loop only when both its own decisions sit on the
   preamble point and the score in its context is 0. Any other symbol is treated as a hold symbol.
 * A symbol whose context score is 8 or more sets ``carrier.data_seen``, and the loop holds from
   the next symbol until the UW is found.
-* A run counter (``carrier.data_run``, 7 bits) counts the symbols in a row whose updated score
-  is 8 or more and drops to zero at any symbol whose updated score is below 8. It stops at 96,
-  and frame sync ends the UW search as a miss on the symbol that takes it there (see the frame
-  sync page).
 
 The load on symbol 97 goes ahead under both rules when block B is clean. On the preamble only
 noise moves a decision (in about one symbol in nine at 4 dB), so the score stays near zero. From
@@ -105,16 +101,6 @@ the preamble point in three symbols out of four, so the loop stops at the first 
 holds for good within about 7 UW symbols. A false ``data_seen`` on the preamble only stops the
 loop early. The preamble estimate is still loaded, because it does not rely on the loop having
 settled.
-
-The run exists for a detection that passed its peak test on a stretch of constant symbols inside
-a failed burst's payload. Such a link tracks data with no UW in it, and without the run it would
-search for the full limit of 448 symbols and miss the next preamble. On random data the score
-climbs by about 1.25 a symbol, so it passes 8 within a few symbols of the data and the search ends
-about 100 symbols into it, at tracked symbol 114 at the earliest. A real UW keeps the score up for
-at most its 64 symbols before it is confirmed, and on the preamble at 2 dB a symbol leaves the
-preamble point about one time in five, which pulls the score down by about 0.4 a symbol. Both the
-score and the run are updated in the same cycle as before, from the registered decisions, so the
-back end keeps its latency.
 
 .. list-table::
    :header-rows: 1
@@ -564,8 +550,6 @@ Context
      - I(tau+2) and the decisions of the last symbol, for the transition detector
    * - ``carrier.data_score``, ``carrier.data_seen``
      - Evidence that the preamble has ended before the UW, and the hold it starts
-   * - ``carrier.data_run``
-     - Symbols in a row with the score at 8 or more, stopping at 96
    * - ``carrier.loaded``
      - The preamble estimate was loaded, which selects the gains after the UW
 
@@ -590,9 +574,7 @@ up to 0.3 bin, and random offsets up to the edge of the range and kicks up to 40
 other channels of the large build. The frame sync stand-in adds the kick to the NCO with the
 rotation. The bound checker ``sw_demod_chk`` asserts the issue rules, the fixed latency, the
 pass-through of the frame sync section and of flush records, the record FIFO, the block sum
-request FIFO, the slot of the block sum after the fifth interpolant, and the data run's rule
-against the record's score. The testbench also keeps its own score and run from the decisions
-each record carries, in records counted since the first, and checks both on every record.
+request FIFO and the slot of the block sum after the fifth interpolant.
 
 .. list-table::
    :header-rows: 1

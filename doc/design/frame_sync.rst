@@ -129,32 +129,12 @@ candidate choice and the confirmation on \|M\| alone. A residual angle of up to 
 lowers \|M\| by at most 3 dB, and the next rotation takes over beyond 45 degrees. Candidates are
 taken from visits 64 to 311 after the start of tracking, which puts the last possible UW end near
 D + 448 symbols. A visit 312 that confirms nothing ends the search with ``EventUwMiss``, mode
-search and ``rearm_wait``.
+search and ``rearm_wait``, and acquisition then goes on with the detector state of the link.
 
-The limit is set for a detection that comes before the preamble. After a failed burst of unknown
-length the channel runs a chain of failed peak tests 136 symbols apart, and a link passes once its
-FFT window holds enough of the next preamble. When that preamble is much stronger than the failed
-burst, 16 preamble symbols at the end of the window are enough. The link's D then lies 120 symbols
-before the preamble, and its UW ends at D + 440 symbols. Links further ahead fail the peak test, and
-the next one lands inside the preamble. With room up to D + 448 every link either fails or decodes
-the burst.
-
-Early end of the search
-~~~~~~~~~~~~~~~~~~~~~~~
-
-A link can also pass on a run of 0x00 or 0xFF bytes inside a failed payload, which code to a
-constant carrier. It then tracks data, and a search for the full limit would run well into the
-next burst's preamble. The demodulator therefore counts, in ``carrier.data_run``, the symbols in a
-row whose data score is 8 or more (see the demodulator page). A visit in ``FsPreamble`` whose
-record arrives with the run at 96 and that confirms nothing ends the search exactly like visit
-312, with ``EventUwMiss``, mode search, ``rearm_wait`` and the leave step. A confirmation on the
-same visit wins, because the outcome tests it first.
-
-The leave step moves the cursor by the record's advance plus the 5 samples held back, so the
-channel searches again from the first sample that visit k + 1 would have fetched, D + 544 +
-4(k + 1). For example, a link whose data starts at tracked symbol 40 and leaves the preamble point
-on symbols 40 to 43 has the score at 8 on symbol 43, and with the data staying busy the run
-reaches 96 on symbol 138. Search resumes at D + 1100.
+The limit is set for the earliest link of a chain that can pass. After a failed burst of unknown
+length the channel runs a chain of failed peak tests 136 symbols apart, and a link whose FFT
+window ends only 16 symbols into a preamble much stronger than what came before can pass. Its UW
+then ends up to about D + 439 symbols, so with room up to D + 448 such a link decodes the burst.
 
 The sign and alignment give the rotation. A burst whose residual angle is near 45 degrees can
 come out at either neighbouring rotation. Both are correct, because the residual angle then
@@ -383,7 +363,7 @@ Failures and flushes
      - none
      - none
      - search, ``flush``, ``rearm_wait``
-   * - UW miss, at visit 312 or on a data run of 96
+   * - UW miss
      - none
      - none
      - search, ``rearm_wait``, ``EventUwMiss``
@@ -467,9 +447,7 @@ UW miss cases, that two channels with the same samples give the same TOA, and th
 retirement, the record spacing, one symbol in flight per channel, one descriptor write per
 allocated slot, the order of posts and soft writes, that the parabola ratio handed to the
 divider is below one, and that a channel never posts a header while its last header job is out
-and never leaves a burst with one out. It also asserts how the search ends: a confirmation always
-gives ``FsHeader``, a data run of 96 without one always gives the miss, and a miss has one of its
-two causes. The held-header case flushes a burst in ``FsWaitHead``
+and never leaves a burst with one out. The held-header case flushes a burst in ``FsWaitHead``
 and returns its header result only after 4000 cycles per channel, well after the same channel's
 next burst would have posted its own header.
 
@@ -492,19 +470,6 @@ Three groups of bursts check the UW estimates directly.
   standard deviations of its noise at 10 and 6 dB. The header must decode, and the reported
   frequency must meet the same limit. The bench has no carrier loop, so only the header signs of
   these bursts are checked.
-
-Two further groups check the early end. The bench keeps the data score and run itself, from
-the decisions of its ideal demodulator against the preamble point turned by the burst's rotation,
-and hands them to the unit in the record. The residual-angle and drift bursts stand for a loop
-that has pulled in, so they keep both at zero.
-
-* Four links start on a constant carrier and turn to random data at tracked symbol 40, with no
-  UW. Their symbol instants fall on samples, so ``gen.py`` knows every decision and gives the
-  tracked symbol k at which the run reaches 96. The search must end at exactly that visit, with
-  ``EventUwMiss`` and no slot or report, and the cursor must stand at D + 548 + 4k. The UW miss
-  burst at the limit is checked the same way with k = 312.
-* Four good bursts carry noise at 2 dB on their preamble alone, the lowest Es/N0 of the PER runs,
-  and must decode like the noise-free ones. The bench prints the highest run they reached.
 
 All other bursts have ``carrier.loaded`` set, as from a demodulator that loaded the preamble
 estimate.

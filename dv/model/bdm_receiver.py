@@ -25,7 +25,8 @@ ENTRY_SYMBOLS = 32
 DATA_SCORE_FIRST = 16
 DATA_SCORE_LIMIT = 15
 DATA_SCORE_SWITCH = 8
-DATA_RUN_LIMIT = 96
+# The design has no early UW miss. early_end.py sets a run limit to measure what one would cost.
+DATA_RUN_LIMIT = None
 CLEAN_BLOCK_FRACTION = 0.75
 RECOVER_END = 96
 RECOVER_END_UNLOADED = 192
@@ -562,7 +563,7 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         search.add(values, tracker.tau(), tracker.count)
         tracker.update(values)
         states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded))
-        if early_end is None and tracker.data_run == DATA_RUN_LIMIT:
+        if early_end is None and DATA_RUN_LIMIT is not None and tracker.data_run == DATA_RUN_LIMIT:
             early_end = visit
     found = search.find()
     report = dict(detection=detection, coarse=coarse)

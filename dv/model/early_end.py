@@ -57,8 +57,8 @@ def main():
     parser.add_argument("--per-channel", type=int, default=12, help="bursts sharing one threshold")
     parser.add_argument("--seed", type=int, default=11)
     parser.add_argument("--processes", type=int, default=3)
-    parser.add_argument("--run-limit", type=int, default=bdm_receiver.DATA_RUN_LIMIT,
-                        help="data run that ends a UW search, to compare with the specification's")
+    parser.add_argument("--run-limit", type=int, default=96,
+                        help="data run that ends a UW search early")
     args = parser.parse_args()
     bdm_receiver.DATA_RUN_LIMIT = args.run_limit
 

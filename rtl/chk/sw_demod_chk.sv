@@ -2,9 +2,7 @@
 
 module sw_demod_chk
   import sw_pkg::*;
-  import sw_demod_pkg::SymbolCountWidth, sw_demod_pkg::LoadSymbol, sw_demod_pkg::PhaseGearSymbols;
-  import sw_demod_pkg::DataScoreWidth, sw_demod_pkg::DataScoreLimit;
-  import sw_demod_pkg::DataRunWidth, sw_demod_pkg::DataRunLimit;
+  import sw_demod_pkg::SymbolCountWidth, sw_demod_pkg::LoadSymbol;
   import sw_ctx_pkg::*;
 #(
     parameter int unsigned NumChannels = 32,
@@ -115,42 +113,6 @@ module sw_demod_chk
       issue_ctx_i.carrier.freq, Latency
   ))
   else $error("loop frequency moved after data_seen");
-
-  // Data run from symbol 16 until the UW, held at its limit
-  logic scored;
-  logic [DataRunWidth-1:0] run_after;
-  logic score_high;
-
-  assign scored = !issue_ctx_i.fsync.uw_found &&
-      issue_ctx_i.carrier.symbol_count >= SymbolCountWidth'(PhaseGearSymbols);
-  assign run_after = symbol_i.ctx.carrier.data_run;
-  assign score_high = symbol_i.ctx.carrier.data_score >= DataScoreWidth'(DataScoreLimit);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      symbol_valid_i && !symbol_i.flush |-> run_after <= DataRunWidth'(DataRunLimit))
-  else $error("data run past its limit");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      symbol_valid_i && symbol_i.first && !symbol_i.flush |-> run_after == '0)
-  else $error("data run on the first symbol");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      symbol_valid_i && !symbol_i.first && !symbol_i.flush && !$past(
-      scored, Latency
-  ) |-> run_after == $past(
-      issue_ctx_i.carrier.data_run, Latency
-  ))
-  else $error("data run moved outside the search");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      symbol_valid_i && !symbol_i.first && !symbol_i.flush && $past(
-      scored, Latency
-  ) |-> run_after == (!score_high ? '0 : ($past(
-      issue_ctx_i.carrier.data_run, Latency
-  ) >= DataRunWidth'(DataRunLimit)) ? DataRunWidth'(DataRunLimit) : $past(
-      issue_ctx_i.carrier.data_run, Latency
-  ) + 1'b1))
-  else $error("data run does not follow the score");
 
   // Record FIFO and interpolant sequence
   assert property (@(posedge clk_i) disable iff (!rst_ni) entry_push_i |-> entry_ready_i)

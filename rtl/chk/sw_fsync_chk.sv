@@ -2,7 +2,6 @@
 
 module sw_fsync_chk
   import sw_pkg::*;
-  import sw_demod_pkg::DataRunWidth, sw_demod_pkg::DataRunLimit;
   import sw_fsync_pkg::LastCandidate;
 #(
     parameter int unsigned NumChannels = 32,
@@ -54,7 +53,6 @@ module sw_fsync_chk
 
     input logic                    search_visit_i,
     input logic                    confirm_i,
-    input logic [DataRunWidth-1:0] data_run_i,
     input logic [            15:0] search_count_i,
     input logic                    writeback_found_i,
     input logic                    event_valid_i
@@ -248,15 +246,7 @@ module sw_fsync_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       writeback_valid_i && search_visit_i && !confirm_i &&
-      data_run_i >= DataRunWidth'(DataRunLimit) |->
-      writeback_mode_i == ModeSearch && $past(
-      event_valid_i
-  ))
-  else $error("data run at the limit without a UW miss");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      writeback_valid_i && search_visit_i && !confirm_i &&
-      data_run_i < DataRunWidth'(DataRunLimit) && search_count_i <= 16'(LastCandidate) |->
+      search_count_i <= 16'(LastCandidate) |->
       writeback_mode_i == ModeTrack && !$past(
       event_valid_i
   ))
@@ -264,7 +254,7 @@ module sw_fsync_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       event_valid_i |-> search_visit_i && !confirm_i &&
-      (data_run_i >= DataRunWidth'(DataRunLimit) || search_count_i > 16'(LastCandidate)))
+      search_count_i > 16'(LastCandidate))
   else $error("UW miss without its cause");
 
   // Only the UW frequency step of a burst without the preamble estimate moves the loop frequency
@@ -314,7 +304,6 @@ bind sw_frame_sync sw_fsync_chk #(
     .writeback_freq_i   (writeback.ctx.carrier.freq),
     .search_visit_i     (late.ctx.fsync.state == FsPreamble && !late.flush),
     .confirm_i          (late.confirm),
-    .data_run_i         (late.ctx.carrier.data_run),
     .search_count_i     (late.ctx.fsync.symbol_count),
     .writeback_found_i  (writeback.ctx.fsync.uw_found),
     .event_valid_i      (events.valid)

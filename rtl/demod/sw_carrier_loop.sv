@@ -23,10 +23,8 @@ module sw_carrier_loop
     input  logic                               uw_found_i,
     input  logic                               uw_seen_i,
     input  logic        [  DataScoreWidth-1:0] data_score_i,
-    input  logic        [    DataRunWidth-1:0] data_run_i,
     input  logic                               data_seen_i,
     output logic        [  DataScoreWidth-1:0] data_score_o,
-    output logic        [    DataRunWidth-1:0] data_run_o,
     output logic                               data_seen_o,
     input  logic                               loaded_i,
     output logic                               loaded_o,
@@ -95,8 +93,6 @@ module sw_carrier_loop
   logic [LevelWidth-1:0] clean_level;
   logic block_clean;
   logic off_preamble;
-  logic scoring;
-  logic [DataScoreWidth-1:0] score_next;
 
   assign off_preamble = measure.interp[1].i[InterpWidth-1] || measure.interp[3].q[InterpWidth-1];
 
@@ -249,31 +245,15 @@ module sw_carrier_loop
   // Data score. A late detection runs the loop into the UW before the hold at D + 928, where
   // the known preamble symbols are wrong. From symbol 16 a symbol off the preamble point, or
   // one after it while the score is up, holds the loop, and data_seen holds it until the UW.
-  assign scoring = !uw_found_i && symbol_count_i >= SymbolCountWidth'(PhaseGearSymbols);
-
-  always_comb begin
-    if (!scoring) begin
-      score_next = data_score_i;
-    end else if (off_preamble) begin
-      score_next = (data_score_i > DataScoreWidth'(2 ** DataScoreWidth - 1 - DataScoreUp)) ?
-          '1 : data_score_i + DataScoreWidth'(DataScoreUp);
-    end else begin
-      score_next = (data_score_i == '0) ? '0 : data_score_i - 1'b1;
-    end
-  end
-
-  // Run of high scores, which frame sync reads to end the UW search. It stops at the limit.
   always_ff @(posedge clk_i) begin
     if (measure.valid) begin
-      data_score_o <= score_next;
-      if (!scoring) begin
-        data_run_o <= data_run_i;
-      end else if (score_next < DataScoreWidth'(DataScoreLimit)) begin
-        data_run_o <= '0;
-      end else if (data_run_i < DataRunWidth'(DataRunLimit)) begin
-        data_run_o <= data_run_i + 1'b1;
+      if (uw_found_i || symbol_count_i < SymbolCountWidth'(PhaseGearSymbols)) begin
+        data_score_o <= data_score_i;
+      end else if (off_preamble) begin
+        data_score_o <= (data_score_i > DataScoreWidth'(2 ** DataScoreWidth - 1 - DataScoreUp)) ?
+            '1 : data_score_i + DataScoreWidth'(DataScoreUp);
       end else begin
-        data_run_o <= data_run_i;
+        data_score_o <= (data_score_i == '0) ? '0 : data_score_i - 1'b1;
       end
       data_seen_o <= data_seen_i || (!uw_found_i && data_score_i >= DataScoreWidth'(DataScoreLimit));
     end

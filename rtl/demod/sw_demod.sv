@@ -116,7 +116,6 @@ module sw_demod
   logic [MomentSquareWidth-1:0] isi_power;
   logic signed [MomentCrossWidth-1:0] moment_cross;
   logic [DataScoreWidth-1:0] data_score;
-  logic [DataRunWidth-1:0] data_run;
   logic data_seen;
   logic loaded;
 
@@ -343,10 +342,8 @@ module sw_demod
       .uw_found_i    (entry.uw_found),
       .uw_seen_i     (entry.ctx.carrier.uw_seen),
       .data_score_i  (entry.ctx.carrier.data_score),
-      .data_run_i    (entry.ctx.carrier.data_run),
       .data_seen_i   (entry.ctx.carrier.data_seen),
       .data_score_o  (data_score),
-      .data_run_o    (data_run),
       .data_seen_o   (data_seen),
       .loaded_i      (entry.ctx.carrier.loaded),
       .loaded_o      (loaded),
@@ -479,7 +476,6 @@ module sw_demod
         record.ctx.carrier.moment_cross = moment_cross;
         record.ctx.carrier.isi_power = isi_power;
         record.ctx.carrier.data_score = data_score;
-        record.ctx.carrier.data_run = data_run;
         record.ctx.carrier.data_seen = data_seen;
         record.ctx.carrier.loaded = loaded;
       end

@@ -10,8 +10,7 @@ module sw_frame_sync
   import sw_pkg::soft_t, sw_pkg::header_t, sw_pkg::mode_e, sw_pkg::status_e;
   import sw_pkg::ModeTrack, sw_pkg::ModeSearch, sw_pkg::EventUwMiss;
   import sw_pkg::StatusOk, sw_pkg::StatusHdrFail, sw_pkg::StatusTruncated;
-  import sw_demod_pkg::MuWidth, sw_demod_pkg::PhaseWidth, sw_demod_pkg::DataRunLimit;
-  import sw_demod_pkg::DataRunWidth;
+  import sw_demod_pkg::MuWidth, sw_demod_pkg::PhaseWidth;
   import sw_fsync_pkg::*;
   import sw_ctx_pkg::*;
 #(
@@ -397,15 +396,13 @@ module sw_frame_sync
           decision.mode = ModeSearch;
           step_select   = StepLeave;
         end else if (late.confirm) begin
-          // A confirmation wins over the limit and the data run on the same visit
           decision.found = 1'b1;
           step_select = StepPreset;
           fsync.state = FsHeader;
           fsync.uw_found = 1'b1;
           fsync.symbol_count = '0;
           fsync.fetch_offset = '0;
-        end else if (fsync.symbol_count > 16'(LastCandidate) ||
-                     late.ctx.carrier.data_run >= DataRunWidth'(DataRunLimit)) begin
+        end else if (fsync.symbol_count > 16'(LastCandidate)) begin
           decision.miss = 1'b1;
           decision.mode = ModeSearch;
           decision.rearm_wait = 1'b1;

@@ -47,12 +47,9 @@ package sw_demod_pkg;
 
   // Data evidence before the UW. A symbol whose decisions leave the preamble point adds
   // DataScoreUp, any other takes 1 off, and the loop holds from DataScoreLimit until the UW.
-  // A run of DataRunLimit symbols at or above DataScoreLimit ends the UW search.
   localparam int unsigned DataScoreWidth = 4;
   localparam int unsigned DataScoreUp = 2;
   localparam int unsigned DataScoreLimit = 8;
-  localparam int unsigned DataRunWidth = 7;
-  localparam int unsigned DataRunLimit = 96;
 
   // Preamble frequency estimate. Blocks A and B are summed, their angles are taken on the
   // symbol after each block, and the estimate is loaded on the symbol after block B. Symbol 0
@@ -134,7 +131,6 @@ package sw_demod_pkg;
     logic signed [MomentCrossWidth-1:0] moment_cross;
     logic [MomentSquareWidth-1:0] isi_power;
     logic [DataScoreWidth-1:0] data_score;
-    logic [DataRunWidth-1:0] data_run;
     logic data_seen;
     logic loaded;
   } carrier_ctx_t;

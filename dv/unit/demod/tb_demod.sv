@@ -25,11 +25,6 @@ module tb_demod #(
   localparam longint ReportFreqLimit = 64'd83886;  // 0.5 % of the symbol rate
   localparam real UwPhaseLimit = 45.0;  // degrees from the nearest rotation
   localparam int GearPoints[3] = '{1, 32, 96};
-  // Data score and run before the UW
-  localparam int ScoreFirstSymbol = 16;
-  localparam int ScoreMax = 15;
-  localparam int ScoreHigh = 8;
-  localparam int RunLimit = 96;
 
   typedef struct {
     longint samples;
@@ -122,10 +117,6 @@ module tb_demod #(
   bit late_set;
   bit esn0_checked = 1'b1;
   int trace_channel = -1;
-  int expected_score[NumChannels];
-  int expected_run[NumChannels];
-  int run_records;
-  int run_limit_records;
 
   sw_issue_if #(.NumChannels(NumChannels)) issue ();
   sw_symbol_if #(.NumChannels(NumChannels)) symbol ();
@@ -248,35 +239,6 @@ module tb_demod #(
     state[channel].cursor = cfg[channel].track_start - cfg[channel].base_offset;
     state[channel].step.need = StepWidth'(IssueSamples);
     result[channel] = '{default: 0};
-    expected_score[channel] = 0;
-    expected_run[channel] = 0;
-  endfunction
-
-  // Score and run from the decisions the record carries, counted in records of the burst
-  function automatic void check_data_run(int channel, symbol_t record);
-    bit off;
-    if (state[channel].records >= ScoreFirstSymbol && !state[channel].issued_ctx.fsync.uw_found) begin
-      off = record.interp[1].i[InterpWidth-1] || record.interp[3].q[InterpWidth-1];
-      if (off) begin
-        expected_score[channel] = (expected_score[channel] + 2 > ScoreMax) ? ScoreMax :
-            expected_score[channel] + 2;
-      end else if (expected_score[channel] > 0) begin
-        expected_score[channel]--;
-      end
-      if (expected_score[channel] < ScoreHigh) begin
-        expected_run[channel] = 0;
-      end else if (expected_run[channel] < RunLimit) begin
-        expected_run[channel]++;
-      end
-      run_records++;
-      if (expected_run[channel] == RunLimit) run_limit_records++;
-    end
-    if (int'(record.ctx.carrier.data_score) != expected_score[channel] ||
-        int'(record.ctx.carrier.data_run) != expected_run[channel]) begin
-      fail($sformatf("channel %0d record %0d: data score %0d run %0d, expected %0d and %0d",
-                     channel, state[channel].records, record.ctx.carrier.data_score,
-                     record.ctx.carrier.data_run, expected_score[channel], expected_run[channel]));
-    end
   endfunction
 
   // Frame sync stand-in: UW found once tau reaches the first symbol after the UW. The rotation
@@ -398,7 +360,6 @@ module tb_demod #(
       fail($sformatf("channel %0d tau sample", channel));
     end
 
-    check_data_run(channel, record);
     state[channel].first = 1'b0;
     state[channel].records++;
     state[channel].ctx  = record.ctx;
@@ -663,8 +624,6 @@ module tb_demod #(
     drive(20000000);
     $display("edge set");
     for (int channel = 0; channel < NumChannels; channel++) check_channel(channel);
-    $display("Data score and run checked on %0d records before the UW, %0d of them at the run limit",
-             run_records, run_limit_records);
     if (failures == 0) begin
       $display("PASS demod unit, %0d channels", NumChannels);
     end else begin

@@ -12,28 +12,12 @@ PREAMBLE = 256
 HEADER_SYMBOLS = 46
 TRACK_START = 544
 SPAN = 12
-# End of the UW search, in tracked symbols from the start of tracking at D + 136 symbols
-UW_LIMIT_SYMBOLS = 448
-LIMIT_VISIT = UW_LIMIT_SYMBOLS - TRACK_START // 4
-# Early UW miss: data score from tracked symbol 16, run of high scores
-SCORE_FIRST = 16
-SCORE_MAX = 15
-SCORE_HIGH = 8
-RUN_LIMIT = 96
-# A link that passed on a carrier inside a payload, with data from this tracked symbol on
-EARLY_DATA_VISIT = 40
-EARLY_DATA_SYMBOLS = 420
-EARLY_COUNT = 4
-# Real bursts with the preamble alone at the lowest Es/N0 of the PER runs
-NOISY_PREAMBLE_ESN0 = 2.0
-NOISY_PREAMBLE_COUNT = 4
 
 # Outcomes the testbench expects
 OK, HDR_FAIL, TRUNCATED, UW_MISS, QUIET = range(5)
 # Bursts with their own checks: a noise-free timing sweep, a residual carrier angle at the UW, a
-# carrier that drifts across the UW as after a late detection, a carrier that turns into data
-# without a UW, a UW after a noisy preamble
-PLAIN, SWEEP, ANGLE, DRIFT, EARLY, NOISY_PREAMBLE = range(6)
+# carrier that drifts across the UW as after a late detection
+PLAIN, SWEEP, ANGLE, DRIFT = range(4)
 SWEEP_STEPS = 64
 ANGLE_DEGREES = (30.0, -30.0, 40.0, -40.0)
 ANGLE_REPEATS = 4
@@ -119,35 +103,11 @@ class Scenario:
     pass
 
 
-def early_miss_visit(halves, first_symbol):
-    """Tracked symbol at which the UW search ends without a UW. Symbol k carries burst symbol
-    first_symbol + k, and its decisions are the signs sent on it."""
-    score = 0
-    run = 0
-    for visit in range(SCORE_FIRST, LIMIT_VISIT):
-        index = first_symbol + visit
-        if 2 * index + 1 >= len(halves):
-            break
-        off = halves[2 * index] < 0 or halves[2 * index + 1] < 0
-        score = min(SCORE_MAX, score + 2) if off else max(0, score - 1)
-        run = run + 1 if score >= SCORE_HIGH else 0
-        if run == RUN_LIMIT:
-            return visit
-    return LIMIT_VISIT
-
-
 def make_burst(rng, scenario, max_depth):
     s = scenario
     if s.outcome == UW_MISS:
+        halves = np.ones(2 * (PREAMBLE + 420))
         s.header40, s.symbols, s.header_signs, s.payload_signs = 0, 0, 0, 0
-        first_symbol = s.detect_offset + TRACK_START // 4
-        if s.kind == EARLY:
-            carrier = first_symbol + EARLY_DATA_VISIT
-            halves = np.concatenate([np.ones(2 * carrier),
-                                     rng.choice([-1.0, 1.0], 2 * EARLY_DATA_SYMBOLS)])
-        else:
-            halves = np.ones(2 * (PREAMBLE + 420))
-        s.miss_visit = early_miss_visit(halves, first_symbol)
         return halves
     rate = int(rng.integers(5))
     rs_code = int(rng.integers(2))
@@ -200,12 +160,6 @@ def synthesize(rng, scenario, halves, taps):
         sigma = s.amplitude / np.sqrt(10 ** (s.esn0 / 10))
         noise = rng.normal(0, sigma, length + len(taps)) + 1j * rng.normal(0, sigma, length + len(taps))
         z = z + np.convolve(noise, taps, mode='same')[:length]
-    elif s.kind == NOISY_PREAMBLE:
-        # Noise up to the first UW sample, so that the rest of the burst is checked as noise-free
-        sigma = s.amplitude / np.sqrt(10 ** (NOISY_PREAMBLE_ESN0 / 10))
-        noise = rng.normal(0, sigma, length + len(taps)) + 1j * rng.normal(0, sigma, length + len(taps))
-        preamble_end = int(4 * (lead + PREAMBLE + s.eps))
-        z[:preamble_end] += np.convolve(noise, taps, mode='same')[:preamble_end]
     theta = s.rotation / 4 + s.channel_phase
     z = z * np.exp(2j * np.pi * (s.freq * np.arange(length) / 4 + theta))
     samples_i = np.clip(np.round(z.real), -2047, 2047).astype(int)
@@ -220,7 +174,6 @@ def plan(rng, channels, max_depth):
             kind=PLAIN, eps=None, angle=None, freq=None, drift=0.0):
         s = Scenario()
         s.drift = drift
-        s.miss_visit = -1
         s.channel, s.outcome, s.esn0, s.event, s.where, s.bad_field, s.twin = (
             channel, outcome, esn0, event, where, bad_field, twin)
         s.kind, s.sweep_eps, s.angle, s.fixed_freq = kind, eps, angle, freq
@@ -261,10 +214,6 @@ def plan(rng, channels, max_depth):
         add(index % channels, OK, freq=sign * 32.4 / 128)
     for index, (esn0, drift) in enumerate(DRIFT_CASES):
         add(index % channels, OK, esn0=esn0, kind=DRIFT, drift=drift)
-    for index in range(EARLY_COUNT):
-        add(index % channels, UW_MISS, kind=EARLY)
-    for index in range(NOISY_PREAMBLE_COUNT):
-        add((index + EARLY_COUNT) % channels, OK, kind=NOISY_PREAMBLE)
     return scenarios
 
 
@@ -306,9 +255,6 @@ def main():
                 s.rotation = int(round(s.eps * SWEEP_STEPS)) // 4 % 4
             elif s.kind == ANGLE:
                 s.residual = s.angle / 360.0
-            elif s.kind == EARLY:
-                # Decisions on the symbol instants, so that the expected signs are the sent ones
-                s.eps, s.rotation, s.residual = 0.5, 0, 0.0
             if s.fixed_freq is not None:
                 s.freq = s.fixed_freq
         if s.twin in twin_cache:
@@ -348,7 +294,7 @@ def main():
             int(s.esn0 is not None), int(esn0), int(round(s.amplitude)), base + end_cursor, end_exact,
             freq_hz, int(round(mcrb * 1000)), s.twin, s.kind, int(round(s.residual * 1e6)),
             '%024x' % s.header_signs, '%x' % s.payload_signs, drift24,
-            int(round(drift_offset * 1e6)), s.miss_visit]))
+            int(round(drift_offset * 1e6))]))
         channel_count[s.channel] += len(samples_i)
         sample_offset += len(samples_i)
         all_i.append(samples_i)

@@ -31,13 +31,6 @@ module tb_fsync
   localparam int KindSweep = 1;
   localparam int KindAngle = 2;
   localparam int KindDrift = 3;
-  localparam int KindEarly = 4;
-  localparam int KindNoisyPreamble = 5;
-  // Data score and run of the demodulator before the UW
-  localparam int ScoreFirstVisit = 16;
-  localparam int ScoreMax = 15;
-  localparam int ScoreHigh = 8;
-  localparam int RunLimit = 96;
   // Worst TOA error of the noise-free sweep in 1/64 symbol, both for the reported TOA and for
   // the timing preset of the first header symbol, which is not rounded to the TOA step
   localparam real SweepLimit = 1.0;
@@ -86,7 +79,6 @@ module tb_fsync
     logic [SignBits-1:0] payload_signs;
     int drift24;
     int drift_offset_micro;
-    int miss_visit;
   } scenario_t;
 
   // What the monitors saw during the current burst of a channel
@@ -178,12 +170,6 @@ module tb_fsync
   int header_soft[NumChannels][2*HeaderSymbols];
   longint twin_toa[int];
   int twin_rotation[int];
-  int data_score[NumChannels];
-  int data_run[NumChannels];
-  int run_peak[NumChannels];
-  int noisy_preamble_count;
-  int noisy_preamble_run;
-  int early_count;
 
   task automatic fail(input string message);
     errors++;
@@ -206,7 +192,7 @@ module tb_fsync
       scenario_t s;
       status = $fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d",
           s.channel,
           s.outcome,
           s.event_kind,
@@ -237,10 +223,9 @@ module tb_fsync
           s.header_signs,
           s.payload_signs,
           s.drift24,
-          s.drift_offset_micro,
-          s.miss_visit
+          s.drift_offset_micro
       );
-      if (status != 32) begin
+      if (status != 31) begin
         $fatal(1, "scenario %0d: read %0d fields", index, status);
       end
       scenario.push_back(s);
@@ -307,41 +292,6 @@ module tb_fsync
     return SoftWidth'(level);
   endfunction
 
-  // Data score and run as the demodulator keeps them, for the bursts whose preamble point this
-  // bench knows. It lies at 45 degrees turned by the burst's rotation. Angle and drift bursts
-  // stand for a carrier loop that has pulled in, so they keep both at zero.
-  function automatic void update_score(input int channel, input bit flush, input symbol_t record);
-    scenario_t s;
-    bit negative_i;
-    bit negative_q;
-    bit off;
-    s = scenario[current[channel]];
-    if (first_pending[channel]) begin
-      data_score[channel] = 0;
-      data_run[channel] = 0;
-      run_peak[channel] = 0;
-    end
-    if (flush || first_pending[channel] || stored_ctx[channel].fsync.uw_found ||
-        seen[channel].visits < ScoreFirstVisit || s.kind == KindAngle || s.kind == KindDrift) begin
-      return;
-    end
-    negative_i = (s.rotation == 1 || s.rotation == 2);
-    negative_q = (s.rotation == 2 || s.rotation == 3);
-    off = (record.interp[1].i[InterpWidth-1] != negative_i) ||
-        (record.interp[3].q[InterpWidth-1] != negative_q);
-    if (off) begin
-      data_score[channel] = (data_score[channel] + 2 > ScoreMax) ? ScoreMax : data_score[channel] + 2;
-    end else begin
-      data_score[channel] = (data_score[channel] == 0) ? 0 : data_score[channel] - 1;
-    end
-    if (data_score[channel] < ScoreHigh) begin
-      data_run[channel] = 0;
-    end else if (data_run[channel] < RunLimit) begin
-      data_run[channel]++;
-    end
-    if (data_run[channel] > run_peak[channel]) run_peak[channel] = data_run[channel];
-  endfunction
-
   function automatic symbol_t visit(input int channel, input bit flush, input bit locked);
     scenario_t s;
     symbol_t record;
@@ -365,7 +315,6 @@ module tb_fsync
       record.interp[point] =
           interpolate(s, tau + point - 1, real'(phase) / 65536.0 + (point - 1) * frequency / 4.0);
     end
-    update_score(channel, flush, record);
     record.decision.i = quantize_soft(real'(record.interp[1].i), s.amplitude);
     record.decision.q = quantize_soft(real'(record.interp[3].q), s.amplitude);
     record.first = first_pending[channel];
@@ -382,8 +331,6 @@ module tb_fsync
     record.init.uw_select = 2'(s.uw);
     record.init.sym_rate = SymRateWidth'(s.sym_rate);
     record.ctx = stored_ctx[channel];
-    record.ctx.carrier.data_score = DataScoreWidth'(data_score[channel]);
-    record.ctx.carrier.data_run = DataRunWidth'(data_run[channel]);
     record.ctx.timing.mu = mu;
     record.ctx.carrier.freq = first_pending[channel] ? '0 : stored_ctx[channel].carrier.freq;
     record.ctx.carrier.phase = phase + PhaseWidth'(nco_freq >>> 8);
@@ -839,10 +786,6 @@ module tb_fsync
             fail($sformatf("%s: end cursor off by %0d", name, distance));
           end
         end
-        if (s.kind == KindNoisyPreamble) begin
-          noisy_preamble_count++;
-          if (run_peak[channel] > noisy_preamble_run) noisy_preamble_run = run_peak[channel];
-        end
         if (s.twin >= 0) begin
           if (twin_toa.exists(s.twin)) begin
             if (twin_toa[s.twin] != longint'(report.toa) || twin_rotation[s.twin] != int'(report.rotation)) begin
@@ -887,17 +830,11 @@ module tb_fsync
         end
       end
       UwMiss: begin
-        longint resume;
         if (!v.missed || v.allocated || v.described || !rearm || rearm_known[channel]) begin
           fail({name, ": UW miss handling"});
         end
-        // The search ends on tracked symbol k and resumes where symbol k + 1 would be fetched
-        if (v.visits != s.miss_visit + 1)
-          fail($sformatf("%s: miss after %0d visits, expected %0d", name, v.visits, s.miss_visit + 1));
-        resume = s.detect + 548 + 4 * longint'(s.miss_visit);
-        if (cursor[channel] != resume)
-          fail($sformatf("%s: search resumes at %0d, expected %0d", name, cursor[channel], resume));
-        if (s.kind == KindEarly) early_count++;
+        if (v.visits != LastCandidate + 2)
+          fail($sformatf("%s: miss after %0d visits", name, v.visits));
       end
       default: begin
         if (v.missed || v.allocated || v.described || !rearm || !flushed || rearm_known[channel]) begin
@@ -968,10 +905,6 @@ module tb_fsync
                "carrier drifting across the UW", phase_count[group],
                $sqrt(phase_square_sum[group] / phase_count[group]), phase_worst[group]);
     end
-    $display("Early UW miss on data after a carrier: %0d bursts", early_count);
-    $display("UW after a noisy preamble: %0d bursts, highest data run %0d of %0d", noisy_preamble_count,
-             noisy_preamble_run, RunLimit);
-    if (early_count == 0 || noisy_preamble_count == 0) fail("no early UW miss cases");
     $display("%0d bursts in %0d cycles", finished, cycles);
     if (errors == 0) begin
       $display("PASS fsync");
