@@ -7,7 +7,8 @@ show. A second reading later added the cases from 10 on, and a review of the cha
 carrier recovery, frame sync and memories added those from 16 on. A review of the hold-off rule,
 the window hand-over and the late-detection hold added those from 21 on, and a review of the
 hold-off to a known last sample, of a rule that follows failed bursts and of the UW frequency
-estimate added those from 29 on. Each row gives the failing case, its
+estimate added those from 29 on. A review of the detection rule after a failed burst, the chain of
+peak tests, added those from 34 on, and the work on that rule added 39 and 40. Each row gives the failing case, its
 severity, the fix that the specification and RTL now carry, and the test or run that covers it.
 Where that test is not yet in the suite, the row says so.
 
@@ -62,13 +63,14 @@ Where that test is not yet in the suite, the row says so.
      - After a failure in mid-burst the channel detects inside the failed burst and loses the
        next burst's preamble.
      - Medium
-     - After ``hdr_fail``, truncation or a UW miss, detection is held off. A burst truncated in its
-       payload is held off to its projected last sample, every other failure until the short
-       energy average falls below half the threshold.
+     - A burst truncated in its payload is held off to its projected last sample. After
+       ``hdr_fail``, a UW miss or a truncation before the header the chain of failed peak tests
+       finds the next burst (rows 34 to 40). The energy hold-off of the first fix was withdrawn.
      - ``hdr_fail`` and ``truncated`` (carrier dropped in the payload), each followed at minimum
        guard by a good burst. Both pass. ``recover_alone`` also holds each good burst's report to
        its report after silence. It fails as a listed known issue: the decoded fields agree, but
-       the detection point moves by up to 2 samples and the TOA by 1/64 symbol.
+       the burst after ``hdr_fail`` is detected by a link of the chain, so its TOA moves by 1/64
+       symbol and its frequency by 13 Hz at seed 11.
    * - 6
      - Disabling a channel races with its in-flight write-back, which stores track mode again.
      - Medium-high
@@ -118,15 +120,14 @@ Where that test is not yet in the suite, the row says so.
        burst's TOA equals its TOA after silence. Passes in both builds. ``counters`` overflows a
        ring at one sample per cycle past the header, which gives one ``truncated`` report, and
        then decodes a good burst with its TOA in bounds. ``drop_holdoff`` requires that nothing is
-       detected in the rest of the overflowing burst. It failed while the hold-off ended at the
-       threshold, because the payload's short energy sum dips to half the preamble power, and
-       passes since the hold-off ends at half the threshold.
+       detected in the rest of a burst that overflows in its payload, which is held off to its
+       known last sample, and passes.
    * - 11
      - A false detection just before a good preamble fails the peak test, and the hold-off rule
        then waits for the energy to fall, which the good burst prevents, so it is lost.
      - Medium
-     - A failed peak test keeps the energy averages and re-detects at once. Only ``hdr_fail``,
-       truncation and a UW miss hold detection off.
+     - A failed peak test keeps the energy averages and re-detects at once. Only a truncation in
+       the payload, whose length is known, holds detection off.
      - The acquisition unit test repeats detections on a noise burst that fails the peak test.
        ``false_detect`` sends noise that fails the peak test 8 symbols before a good preamble, and
        the burst decodes as it does after silence. Passes in both builds.
@@ -150,8 +151,7 @@ Where that test is not yet in the suite, the row says so.
        soft-ring room. Its write-back applies the disable.
      - ``disable_points`` stops the samples before the UW and in the payload, then disables,
        and the channel reaches idle with one ``truncated`` report or none. Passes in both
-       builds.
-     - ``disable_regs`` stops the samples past the header, then disables, and the channel
+       builds. ``disable_regs`` stops the samples past the header, then disables, and the channel
        reaches idle with one ``truncated`` report.
    * - 14
      - A later burst's header overwrites the only header register while an earlier burst still
@@ -229,30 +229,30 @@ Where that test is not yet in the suite, the row says so.
        then fails peak tests inside the burst, and a burst at minimum guard can be lost as a UW
        miss (14 of 120 at 10 dB in the review's model). At 4 dB noise dips do the same.
      - High
-     - Partly. A burst truncated in its payload, by carrier loss or dropped samples, is held off to
-       its projected last sample. After ``hdr_fail`` and a UW miss the length is unknown, the
-       energy rule stays, and the Interface page states its limit (rows 29 and 30 give why a
-       rule that follows the burst is not built).
+     - A burst truncated in its payload, by carrier loss or dropped samples, is held off to its
+       projected last sample. After ``hdr_fail`` and a UW miss the energy hold-off is gone and the
+       chain of peak tests finds the next burst (rows 34 to 40).
      - ``holdoff_payload`` passes with the hold-off to the known last sample, and
        ``holdoff_truncated`` puts a good burst at minimum guard behind carrier drops at both edges
-       of the range and passes. ``holdoff_edge`` stays a listed known issue: the hold-off still
-       ends inside 4 of 16 ``hdr_fail`` bursts at the edge, with failed peak tests inside them,
-       and no following burst is lost at seed 11. ``holdoff_hdr_fail``, ``holdoff_uw_miss`` and
-       ``holdoff_6db`` are listed known issues that lose good bursts to the energy rule.
+       of the range and passes. ``holdoff_edge`` checks the chain through 16 ``hdr_fail`` bursts
+       at the edge and passes, as does ``holdoff_uw_miss``. ``holdoff_hdr_fail`` and
+       ``holdoff_6db`` decode every good burst and stay listed known issues on the Es/N0 of one
+       ``hdr_fail`` report each.
    * - 22
      - After a burst much stronger than the next one, its tail keeps S above half the threshold
        for about 6.5 symbols, so with the threshold near 2N the hold-off can outlast the minimum
        guard and the next burst is lost.
      - Medium
-     - The Interface page gives the threshold guidance (near 3N where this can happen) and its
-       cost at 4 dB. It concerns the energy rule only, so a truncation in the payload is exempt.
-     - The review's model only. No test.
+     - The energy hold-off is withdrawn, so no threshold setting holds detection off.
+     - ``holdoff_hdr_fail``, ``holdoff_uw_miss`` and ``holdoff_spacing`` put thresholds at 2N + 1
+       and 3N, and ``chain_sweep`` failed bursts 20 dB stronger. Every good burst decodes.
    * - 23
      - With ``CH_THRESHOLD`` of 0 or 1, half of it is 0 and the hold-off never ends.
      - Low
      - The register block gives the datapath a threshold of at least 2. A written 0 or 1 acts as 2
-       and reads back as written.
-     - No test.
+       and reads back as written. With the hold-off gone this keeps a noise-free channel from
+       detecting on exact silence.
+     - ``holdoff_spacing`` runs noise-free channels at thresholds 0 and 1 and passes.
    * - 24
      - The acquisition page cleared the seen flag only when the active set empties or a command
        puts a window in, so a next window promoted by a pop seemed to inherit the flag.
@@ -305,8 +305,8 @@ Where that test is not yet in the suite, the row says so.
        lost (17 % at 6 dB and 50 % at 4 dB in the review's model, where the energy rule lost
        none).
      - High
-     - Not built. ``hdr_fail`` and a UW miss keep the energy rule. A detector of the next
-       preamble's unmodulated carrier on the followed symbols would be needed.
+     - Not built. The chain of peak tests replaces both that rule and the energy hold-off
+       (rows 34 to 40).
      - The review's model only.
    * - 30
      - At 0.125 of the symbol rate the decision-rail level of that rule depends on the data. Both
@@ -321,10 +321,9 @@ Where that test is not yet in the suite, the row says so.
        the second part of its FFT window, and the next burst's UW then ends 401 to 412 symbols
        after the detection, beyond the limit of 400, so the good burst is a UW miss.
      - Medium
-     - The UW limit is 432 symbols of the detection point. A link further ahead fails the peak
-       test and the next one lands inside the preamble, so every link fails or decodes the burst.
-     - ``make unit-fsync`` checks the miss at the new limit. No top-level test places a link
-       there yet.
+     - The UW limit became 432 symbols of the detection point, and 448 since (row 34).
+     - ``chain_sweep`` steps the links across the next preamble and passes. ``make unit-fsync``
+       checks the miss at the limit.
    * - 32
      - With detection 105 to 119 symbols into the preamble the phase turned on the first UW chips
        enters the UW frequency estimate, by 1e-3 to 2e-3 cycle per symbol for a 48 degree turn,
@@ -344,3 +343,67 @@ Where that test is not yet in the suite, the row says so.
        Interpolating the estimate to the parabola's fine offset would remove it and is not done.
      - The drift bursts of ``unit-fsync`` (limits 12 degrees and 8e-4 cycle per symbol plus four
        standard deviations) and ``late_4db``.
+   * - 34
+     - A ``hdr_fail`` burst at 14 dB followed at minimum guard by a 24 dB burst, threshold 3N. A link
+       114 to 122 symbols before the preamble holds 14 to 22 preamble symbols and passes, and the
+       UW then ends up to 442 symbols after detection, past the limit of 432. 3.5 % of good
+       bursts lost at the centre, 5.1 % noise-free, every one behind a slot window opening 117
+       symbols before the preamble.
+     - High
+     - UW search limit 448 symbols after detection (visit 312).
+     - ``chain_sweep`` (failed burst 10 dB weaker, 18 pairs in ``make test``, 756 in full) and
+       ``chain_windows`` (window opening 117 symbols before the preamble). The sweep passes.
+       ``chain_windows`` decodes every good burst and is a listed known issue on one ``hdr_fail``
+       report's Es/N0.
+   * - 35
+     - A run of 0x00 or 0xFF bytes inside a failed payload codes to a constant carrier and passes
+       the peak test. Rate 1/2, RS(255,239), I = 1, k' = 40 with the last 8 data bytes 0x00:
+       links 200 to 286 symbols before the next preamble pass and search for a UW past the next
+       preamble, about 64 % of good bursts lost.
+     - High
+     - Not fixed. An early end of the UW search on a run of data symbols, read from the carrier
+       loop's data score, was built and withdrawn, because it ended the search of real bursts
+       (row 39). The Interface page states the payload runs as a residual limit of the rule.
+     - ``chain_runs`` and ``chain_runs_end`` (runs of 8 and 16 bytes at the start, middle and end
+       of the payload) and ``chain_carrier``, all listed known issues.
+   * - 36
+     - A slot window from p - 64 to p + 64 around a preamble at p, the previous slot's burst 20 dB
+       stronger, failed and on air until p - 8. The link at p - 64 fails, and the next link at
+       p + 72 is after the close.
+     - Medium
+     - A link taken at the first sample searched after a failed link belongs to that link's window,
+       even if the window has closed. ``CANCEL`` ends this.
+     - ``chain_windows`` (windows opening 64 and 117 symbols before the preamble over a failed
+       burst 10 and 20 dB stronger) decodes every good burst; a listed known issue on one
+       ``hdr_fail`` report's Es/N0. The acquisition unit test checks the exception and ``CANCEL``.
+   * - 37
+     - An FFT frame with no power passes the peak test (8 x 0 >= 0). Noise-free, threshold 0 or 1,
+       a good burst 272 to 313 symbols after a failed one: a link in the silence passes, tracks
+       to the UW limit and the good burst is lost.
+     - Medium
+     - A frame whose summed power is zero fails the peak test.
+     - ``holdoff_spacing`` (noise-free, thresholds 0 and 1, gaps of 272 to 313 symbols) passes, and
+       the acquisition unit test has a zero frame.
+   * - 38
+     - With the failed burst 20 dB stronger, 49 to 57 % of good bursts are detected 25 to 102
+       symbols into the preamble, without the preamble frequency estimate.
+     - Low
+     - None to the rule. The late path decodes them, and the Es/N0 of a burst without the preamble
+       estimate now restarts its moments 48 symbols after the UW.
+     - ``chain_sweep`` checks the good bursts' Es/N0 and passes. ``late_esn0`` passes at seed 11
+       with no margin.
+   * - 39
+     - An early end of the UW search once the carrier loop's data score has stayed at 8 or more
+       for 96 symbols. At 2 dB the quadrant gear often locks a preamble a quadrant off, the data
+       score then reads the preamble as data, and the search ends before the UW: 285 of 2,000
+       real bursts at 2 dB and 21 of 1,000 at 4 dB in the floating-point receiver.
+     - High
+     - The early end was withdrawn before it landed (row 35).
+     - ``dv/model/early_end.py`` (Verification, Early UW miss on real bursts).
+   * - 40
+     - A link whose FFT window ends fewer than 7.5 symbols into the next preamble can still pass on
+       the failed burst's own payload adding to the peak bin (3 of 4,000 draws). Its UW then ends
+       past D + 448, and the next burst is lost.
+     - Low
+     - None. The Interface page states it as a residual limit with the chain's peak-test table.
+     - ``dv/model/chain_sweep.py``. No top-level test lands a link there.
