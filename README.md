@@ -36,13 +36,15 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
 - One sample stream for all channels, one sample per cycle in any channel order.
 - Per-channel 48-bit sample counters, 256-sample rings and a loop context store, so acquisition,
   the demodulator and both decoders are built once and shared by every channel.
-- Energy detection, held off after a failed burst, to the burst's own last sample where its
-  header gave the length, a 128-point FFT over the preamble with parabolic interpolation for the coarse
-  frequency, cubic Farrow timing recovery with an early-late gate on staggered rails, a CORDIC
-  derotator with an OQPSK Costas loop, a data-aided frequency estimate over two blocks of the
-  preamble loaded before the UW, lock detector and Es/N0 estimator. A burst whose window opens
-  late in its preamble (up to 119 symbols in) is demodulated with the loop held over the UW, and
-  frame sync measures its frequency from the two halves of the UW.
+- Energy detection that, after a failed burst of unknown length, goes on as a chain of peak
+  tests and finds the next preamble without waiting for the energy to fall, and holds off to the
+  burst's own last sample where its header gave the length. A 128-point FFT over the preamble
+  with parabolic interpolation for the coarse frequency, cubic Farrow timing recovery with an
+  early-late gate on staggered rails, a CORDIC derotator with an OQPSK Costas loop, a data-aided
+  frequency estimate over two blocks of the preamble loaded before the UW, lock detector and
+  Es/N0 estimator. A burst whose window opens late in its preamble (up to 119 symbols in) is
+  demodulated with the loop held over the UW, and frame sync measures its frequency from the two
+  halves of the UW.
 - Unique-word correlation at four timing phases and all four carrier rotations, the residual
   carrier angle of the correlation applied with the rotation, time of arrival to 1/64 symbol,
   header with CRC-8.
@@ -132,32 +134,31 @@ and check, as the rows above show (Synthesis and timing, Layout).
 
 ## Known issues
 
-- After `hdr_fail` or a UW miss the burst's length is unknown, and the detection hold-off ends on an
-  energy level (half of `CH_THRESHOLD`). A payload stretch in which both rails alternate is a single
-  tone whose power the channelizer's matched filter partly removes, more so towards the edge of the
-  acquisition range, so the hold-off can end inside the abandoned payload and the channel fails
-  peak tests there. `holdoff_edge` fails on it at 0.125 of the symbol rate. A burst truncated in
-  its payload is held off to its projected last sample instead, which passes `holdoff_payload`,
-  and the UW limit of 432 symbols keeps a chain of failed peak tests from turning the next burst
-  into a UW miss. Following a failed burst in track mode until its own symbol level falls does not
-  work below about 8 dB, where the noise holds that level up until the next preamble arrives
-  (design review, rows 29 and 30). A detector of the next preamble's unmodulated carrier on the
-  followed symbols would be needed.
-- After `hdr_fail` or a UW miss the energy hold-off often does not end within the minimum guard of
-  8 symbols when `CH_THRESHOLD` is near twice the noise power, or on a noise-free channel with a
-  threshold of 0 or 1 (which acts as 2, so S has to reach 0), and after a burst much stronger than
-  the next one. The next burst's preamble then keeps S up and that burst gets no report.
-  `holdoff_hdr_fail` and `holdoff_uw_miss` lose 12 and 13 of 32 good bursts on it, and
-  `holdoff_6db` 4 of 32 at 6 dB, as the floating-point receiver with the same rule does (Interface,
-  Hold-off after a failed burst, which states the limits). In one pair the two differ: after a UW
-  miss on a noise-free channel with a threshold of 1, the block loses the good burst and the
-  receiver decodes it (`holdoff_uw_miss`, seed 11). That difference has not been traced.
+- After `hdr_fail` or a UW miss the chain of peak tests finds the next burst, with two residual
+  limits that the Interface page states (Detection after a failed burst). A run of 0x00 or 0xFF
+  bytes in a failed payload codes to a constant carrier, so a link can pass its peak test on it and
+  search for a UW through the next burst's preamble, and a burst whose payload is a carrier to its
+  end does the same. `chain_runs` loses 1 of 32 good bursts in full (the review's case of k' = 40
+  with its last 8 data bytes 0x00), `chain_runs_end` 2 of 8 in `make test` and 14 of 32 in full,
+  and `chain_carrier` 1 of 4 behind a carrier payload, as the floating-point receiver does. An
+  early end of the UW search on a run of data symbols was built for this and withdrawn, because at
+  2 dB it ended 285 of 2,000 real bursts' searches in the floating-point receiver (Verification,
+  Early UW miss on real bursts). Rarely (3 of 4,000 draws of `dv/model/chain_sweep.py`) a link whose
+  FFT window ends fewer than 7.5 symbols into the next preamble passes, and that burst is lost too.
+- A `hdr_fail` report's Es/N0 comes from the UW and header alone and can miss the 1.5 dB tolerance:
+  12.00 dB for 10 dB at 0.125 of the symbol rate in `holdoff_hdr_fail`, 8.00 dB for 6 dB in
+  `holdoff_6db`, 11.75 dB for 10 dB in `chain_runs` and 18.25 dB for 20 dB in `chain_windows`
+  (seed 11). These four tests fail on it alone, with every good burst decoded.
+- `chain_carrier`: a good burst at 10 dB whose every data byte is 0x00 ends `truncated` instead of
+  `ok` on two channels (rate 2/3 with k' = 79, rate 1/2 with k' = 87, seed 11). The floating-point
+  receiver decodes the first and truncates the second. The lock detector drops on the constant
+  carrier, which has not been traced further.
 - `recover_alone` fails. A good burst after a `hdr_fail` burst at minimum guard decodes exactly,
-  but it can be detected a few samples away from its detection after silence, so its frequency
-  differs by 3 Hz at seed 11 (its TOA can differ by 1/64 symbol). The specification allows this.
-  The burst after a carrier drop, held off to the dropped burst's last sample, matches its report
-  after silence.
-  The identity target concerns other channels' load and backpressure, which `identity` checks.
+  but a link of the chain detects it at another point than after silence, so its TOA differs by
+  1/64 symbol and its frequency by 13 Hz at seed 11. The specification allows this. The burst
+  after a carrier drop, held off to the dropped burst's last sample, matches its report after
+  silence. The identity target concerns other channels' load and backpressure, which `identity`
+  checks.
 - A burst detected late enough to miss the preamble frequency estimate (more than 24 symbols into
   the preamble) gets its frequency from the two halves of the UW instead, applied with the residual
   angle, so its header no longer starts with the walk across the UW (up to about 30 degrees). The
