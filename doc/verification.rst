@@ -1360,7 +1360,10 @@ receiver on each with the rule switched on, and counts every UW miss and how it 
      - 10
 
 At 2 dB the early end ends 285 of the 2,000 searches, between tracked symbols 114 and 177, and
-226 of those bursts would have decoded without it. At 4 dB,
+226 of those bursts would have decoded without it. On the block, with the rule in the RTL, ``make run-per-0_8
+PER_BURSTS=200 BUILD=small SEED=11`` gave 23 bursts without a report, all counted in
+``CH_UW_MISS``, where the receiver without the rule reported every one of the 200 and decoded 19 of
+those 23. At 4 dB,
 near the 1 % point of rate 1/2, it still triples the bursts lost (``--bursts 1000 --esn0 4
 --seed 11``). In the cases we
 traced, the carrier loop sits off the preamble point on the preamble itself. The quadrant gear
