@@ -170,41 +170,11 @@
     end
   endfunction
 
-  // The detector's short sum recomputed from the burst's own samples, at every sample from start to
-  // the burst's last sample, so all four group alignments are covered. After hdr_fail a dip below
-  // half the threshold lets the hold-off end inside the burst, while an overflow past the header
-  // holds it to the burst's last sample whatever S does.
-  function void scan_short_sum(tb_burst b, longint start, int unsigned threshold, string what);
-    bit [31:0] words[$];
-    longint power[$];
-    longint sum = 0;
-    longint lowest = -1;
-    longint first_dip = -1;
-    int dips = 0;
-    int ends = 0;
-    longint index;
-    tb_channel::render(b, b.first_index, words);
-    foreach (words[n]) begin
-      power.push_back(longint'($signed(words[n][11:0])) ** 2 + longint'($signed(words[n][27:16])) ** 2);
-      sum += power[n];
-      if (n >= 16) sum -= power[n-16];
-      index = b.first_index + n;
-      if (n < 15 || index < start + 15 || index > b.last_sample_index) continue;
-      ends++;
-      if (lowest < 0 || sum < lowest) lowest = sum;
-      if (sum < 16 * longint'(threshold / 2)) begin
-        dips++;
-        if (first_dip < 0) first_dip = index;
-      end
-    end
-    tb_log::note($sformatf("%s: S of the sent samples from %0d to %0d is at least %0d, half the threshold %0d, below it at %0d sample ends (first at %0d)",
-                           what, start, b.last_sample_index, lowest / 16, threshold / 2, dips, first_dip));
-  endfunction
-
-  task check_outcomes(int channel, int unsigned hdr_fails, int unsigned truncations, string what);
+  task check_outcomes(int channel, int unsigned hdr_fails, int unsigned truncations, int unsigned peak_fails,
+                      string what);
     bit [31:0] value;
     env.regs.read_channel(channel, tb_register_bfm::ChPeakFail, value);
-    if (value != 0) tb_log::error($sformatf("%s: CH_PEAK_FAIL %0d", what, value));
+    if (value != peak_fails) tb_log::error($sformatf("%s: CH_PEAK_FAIL %0d, expected %0d", what, value, peak_fails));
     env.regs.read_channel(channel, tb_register_bfm::ChUwMiss, value);
     if (value != 0) tb_log::error($sformatf("%s: CH_UW_MISS %0d", what, value));
     env.regs.read_channel(channel, tb_register_bfm::ChHdrFail, value);
@@ -213,8 +183,9 @@
     if (value != truncations) tb_log::error($sformatf("%s: CH_TRUNCATED %0d, expected %0d", what, value, truncations));
   endtask
 
-  // A long burst with a bad header CRC, then a good burst after guard symbols. With low set, the
-  // threshold is 1.75 times the noise power, below the 2N that firmware must stay above.
+  // A long burst with a bad header CRC, then a good burst after guard symbols. Its length is
+  // unknown, so the links after it fail on the payload until one finds the good burst. With low
+  // set, the threshold is 1.75 times the noise power.
   task holdoff_header(bit quiet, bit low, int guard, int level, string what);
     int channel = pick_channel();
     tb_burst failed;
@@ -222,6 +193,10 @@
     tb_burst list[$];
     int unsigned threshold;
     real noise;
+    string verdict;
+    longint good_point;
+    int links;
+    bit [31:0] detects;
     env.random_channel(channel);
     failed = long_burst(channel, level, quiet);
     failed.header_fault = HeaderBadCrc;
@@ -242,9 +217,17 @@
     load.post_noise(channel, 192, load.sigma_of(good), $urandom);
     env.wait_done();
     load.stop_watching(what);
-    scan_short_sum(failed, failed.preamble_start() + 4 * tb_tests_load::HeaderEndSymbols, threshold, what);
-    check_detections(list, what);
-    check_outcomes(channel, 1, 0, what);
+
+    // Chain from the failed preamble to the good one
+    verdict = tb_review_holdoff::chain_verdict(load.detections, 0, failed, good, good_point, links);
+    tb_log::note($sformatf("%s: %0d failed links, good burst detected %0d samples from its preamble", what, links,
+                           good_point - good.preamble_start()));
+    if (verdict != "") tb_log::error({what, verdict});
+
+    // Every detection but the two bursts' own fails its peak test
+    env.regs.read_channel(channel, tb_register_bfm::ChDetect, detects);
+    if (detects != links + 2) tb_log::error($sformatf("%s: CH_DETECT %0d, expected %0d", what, detects, links + 2));
+    check_outcomes(channel, 1, 0, links, what);
   endtask
 
   // A short burst whose report is held, so that the long burst behind it overflows the ring in
@@ -289,12 +272,11 @@
     env.monitor.ready_percent = 100;
     env.wait_done();
     load.stop_watching(what);
-    scan_short_sum(victim, load.first_drop, threshold, what);
     check_detections(list, what);
-    check_outcomes(channel, 0, 1, what);
+    check_outcomes(channel, 0, 1, 0, what);
   endtask
 
-  // S of the payload scales with the amplitude, so the header cases take both ends of its range
+  // The header cases take both ends of the amplitude range
   task holdoff_payload();
     holdoff_header(1, 0, 8, 300, "hdr_fail, noise-free, low amplitude");
     load.restart();

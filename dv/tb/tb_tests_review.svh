@@ -145,6 +145,12 @@ class tb_review_holdoff;
 
   function string check_chain(int channel, longint start, tb_burst failed, tb_burst good, output longint good_point,
                               output int links);
+    return chain_verdict(detections[channel], start, failed, good, good_point, links);
+  endfunction
+
+  // Static, so that tests outside this class can hold their own detections to the same rule
+  static function string chain_verdict(longint points[$], longint start, tb_burst failed, tb_burst good,
+                                       output longint good_point, output int links);
     longint failed_end = failed.preamble_start() + 4 * PreambleSymbols + 16;
     longint good_late = good.preamble_start() + 4 * LateLimit + ReadSlack;
     longint point;
@@ -154,8 +160,8 @@ class tb_review_holdoff;
     string verdict = "";
     good_point = -1;
     links = 0;
-    foreach (detections[channel][n]) begin
-      point = detections[channel][n];
+    foreach (points[n]) begin
+      point = points[n];
       if (point < start || point > good.last_sample_index) continue;
       if (point <= failed_end) begin
         early++;
