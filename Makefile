@@ -362,30 +362,38 @@ $(addprefix gls-unit-,$(GLS_UNITS)): gls-unit-%: $(GLS_NETLIST)
 	  +vectors=. > sim.log 2>&1; tail -3 sim.log
 	grep -q "^PASS" $(OUT)/gls_unit/$*/sim.log
 
-# The reset test runs three times: from X with the platform's flop models, and from all zeros and
-# all ones with a plain flop model. A flop that leaves reset with the same value from both known
-# states is set by reset and must leave it known from X too.
-GLS_RESET_SOURCES = syn/models/sw_fake_macros.v $(GLS_NETLIST) dv/gls/tb_gls_reset.sv
-GLS_RESET_RUNS := unknown zeros ones
-GLS_RESET_MODELS_unknown = $(wildcard $(CELL_MODELS)/*RVT*.v) $(CELL_MODELS)/empty.v
-GLS_RESET_MODELS_zeros = $(GLS_CELLS) -DSW_FLOP_INIT=1\'b0
-GLS_RESET_MODELS_ones = $(GLS_CELLS) -DSW_FLOP_INIT=1\'b1
+# The reset test runs the netlist from X in Icarus with the platform's cell models, with every
+# valid low and every ready high, and checks every output at the end of reset and while idle after
+# it. A data output given in GLS_RESET_QUALIFY is checked only while its valid is high. Yosys
+# simulates the RTL through one reset cycle from x, and the register bits that this leaves known
+# are the ones the RTL's reset sets. Each of them must leave reset in the netlist with that value.
+GLS_RESET_QUALIFY_sw_bdm_top := m_axis_tdata_o=m_axis_tvalid_o
+GLS_RESET_QUALIFY_sw_ingest := $(addsuffix =acq.sample_valid,acq.sample acq.sample_channel acq.sample_count) \
+  $(addsuffix =issue.valid,$(addprefix issue.,channel first flush base_count samples init ctx)) \
+  events.channel=events.valid acq.rearm_at=acq.rearm_known
+GLS_RESET_QUALIFY ?= $(GLS_RESET_QUALIFY_$(SYN_TOP))
+GLS_RESET_DIR := $(OUT)/gls_reset/$(SYN_TOP)
+GLS_RESET_MODELS := $(wildcard $(CELL_MODELS)/*RVT*.v) $(CELL_MODELS)/empty.v syn/models/sw_fake_macros.v
 
-$(OUT)/gls_reset/gls_flops.vh: $(GLS_NETLIST) dv/gls/netlist_flops.py
-	mkdir -p $(OUT)/gls_reset
-	$(PYTHON) dv/gls/netlist_flops.py list $(GLS_NETLIST) --top sw_bdm_top --out $@
+$(GLS_RESET_DIR)/gls_flops.vh: $(GLS_NETLIST) dv/gls/netlist_flops.py
+	mkdir -p $(GLS_RESET_DIR)
+	$(PYTHON) dv/gls/netlist_flops.py list $(GLS_NETLIST) --top $(SYN_TOP) --out $@ \
+	  --harness $(GLS_RESET_DIR)/gls_dut.vh --qualify $(GLS_RESET_QUALIFY)
 
-gls-reset: $(addprefix gls-reset-,$(GLS_RESET_RUNS))
-	$(PYTHON) dv/gls/netlist_flops.py compare $(addsuffix /flops.txt,$(addprefix $(OUT)/gls_reset/,$(GLS_RESET_RUNS))) \
-	  --unreset $(OUT)/gls_reset/unreset.txt | tee $(OUT)/gls_reset/flops.log
-	grep -q "^PASS" $(OUT)/gls_reset/unknown/sim.log
-	grep -q "^PASS" $(OUT)/gls_reset/flops.log
-
-gls-reset-%: $(OUT)/gls_reset/gls_flops.vh
-	mkdir -p $(OUT)/gls_reset/$*
-	iverilog -g2012 -o $(OUT)/gls_reset/$*/sim -s tb_gls_reset -DSW_RESET_CYCLES=$(GLS_RESET_CYCLES) \
-	  -I$(OUT)/gls_reset $(GLS_RESET_MODELS_$*) $(GLS_RESET_SOURCES) 2> $(OUT)/gls_reset/$*/build.log
-	cd $(OUT)/gls_reset/$* && vvp -n sim > sim.log; tail -2 sim.log
+gls-reset: $(GLS_RESET_DIR)/gls_flops.vh
+	yosys -q -l $(GLS_RESET_DIR)/rtl.log -p "read_slang -D SW_MACROS -D SW_NUM_CHANNELS=$(CHANNELS) \
+	  -f rtl/sw_bdm.f rtl/common/sw_macro_sp.sv rtl/common/sw_macro_1r1w.sv syn/models/sw_fake_macros.v \
+	  --top $(SYN_TOP) --allow-toplevel-iface-ports -G NumChannels=$(CHANNELS) -G MaxDepth=$(DEPTH); \
+	  hierarchy -top $(SYN_TOP); proc; flatten; \
+	  sim -clock clk_i -resetn rst_ni -rstlen 2 -n 1 -vcd $(GLS_RESET_DIR)/reset.vcd"
+	$(PYTHON) dv/gls/netlist_flops.py reference $(GLS_RESET_DIR)/reset.vcd --out $(GLS_RESET_DIR)/reset.txt
+	iverilog -g2012 -o $(GLS_RESET_DIR)/sim -s tb_gls_reset -DSW_RESET_CYCLES=$(GLS_RESET_CYCLES) \
+	  -I$(GLS_RESET_DIR) $(GLS_RESET_MODELS) $(GLS_NETLIST) dv/gls/tb_gls_reset.sv 2> $(GLS_RESET_DIR)/build.log
+	cd $(GLS_RESET_DIR) && vvp -n sim > sim.log; tail -2 sim.log
+	$(PYTHON) dv/gls/netlist_flops.py compare $(GLS_RESET_DIR)/flops.txt $(GLS_RESET_DIR)/reset.txt \
+	  --unreset $(GLS_RESET_DIR)/unreset.txt | tee $(GLS_RESET_DIR)/flops.log
+	grep -q "^PASS" $(GLS_RESET_DIR)/sim.log
+	grep -q "^PASS" $(GLS_RESET_DIR)/flops.log
 
 # Deliberate one-line faults of dv/mutants/mutants.tsv, each run on its own copy of the tree
 MUTANT_UNITS ?= ingest acq demod fsync vit rs ctrl
