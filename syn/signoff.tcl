@@ -32,6 +32,12 @@ foreach corner {WC BC} {
           [sta::worst_slack -corner $corner -min] [sta::total_negative_slack -corner $corner -min]]
 }
 
+# Insertion delay of the clock tree, which the port clock's latency stands for
+foreach corner {WC BC} {
+  puts "Clock tree insertion delay at $corner"
+  report_clock_latency -clock core_clock -scene $corner -digits 0
+}
+
 set cells 0
 set macros 0
 foreach inst [[ord::get_db_block] getInsts] {
