@@ -307,8 +307,9 @@ internals and are left out, so the benches' own checks and scoreboards decide.
      - Verilator
      - One unit's modules, cut from the whole block's netlist, under the unit's own bench
    * - ``make gls-reset BUILD=small``
-     - Icarus Verilog
-     - The whole block's netlist leaving reset from unknown state
+     - Icarus Verilog and Yosys
+     - The netlist of ``SYN_TOP`` (the whole block by default) leaving reset from unknown state,
+       against the RTL's reset values
 
 Verilator does not read sequential UDPs, so for it the flops come from ``dv/gls/sw_gls_dff.v``
 (synthesis uses only ``DFFHQx4``) and the UDP definitions in the combinational cell files are
@@ -327,29 +328,48 @@ Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tb_gls_reset`` holds ``rst_ni`` low for 8 cycles (``GLS_RESET_CYCLES``), as the top-level
-testbench does, with every input at an idle value and ``m_axis_tready_i`` high. Every flop and
-macro output starts at X. Two things must hold:
+testbench does, and then runs 64 idle cycles. Every flop and macro output starts at X. Every input
+is held low except the ready inputs, which are held high, so the test works on the netlist of any
+top. ``netlist_flops.py`` writes the instance and the port checks from the netlist's own port list.
+Two things must hold.
 
-* Every output port is known at the end of reset and through 64 idle cycles after it. The one
-  exception is ``m_axis_tdata_o``, which is only checked while ``m_axis_tvalid_o`` is high,
-  because the payload registers are not reset and AXI4-Stream gives the data no meaning without
-  the valid.
-* Every control register is known at the end of reset.
+* Every output is known at the end of reset and through the idle cycles. A data output named in
+  ``GLS_RESET_QUALIFY`` is only checked while its valid is nonzero, because its register is not
+  reset and the handshake gives it no meaning without the valid. For the whole block this is
+  ``m_axis_tdata_o`` under ``m_axis_tvalid_o``. For ``sw_ingest`` alone it is the payload of the
+  sample, issue and event outputs under their valids, and ``acq.rearm_at`` under
+  ``acq.rearm_known``.
+* Every flop that the RTL's reset sets leaves reset in the netlist with the value that the RTL
+  gives it.
 
-We take a control register to be a flop that reset sets, which is what the house rule requires of
-control state. Reset sets a flop when the flop leaves reset with the same known value from any
-state before it. The test finds these flops by running the same netlist twice more with a plain
-flop model, once from all zeros and once from all ones, and keeps the flops that end reset with the
-same value in both runs. Each of them must also be known, with that value, in the run from X.
-Flops that stay unknown are pipeline and datapath registers that the RTL does not reset, and their
-register names go to ``unreset.txt`` for review. Checking every flop would fail on these by design,
-and a name pattern (``valid``, ``state``, ``count``) would miss control state with other names.
+The RTL decides which flops the reset sets. Yosys reads the same sources and defines as synthesis,
+flattens them and simulates one clock cycle with ``rst_ni`` low from an all-X state, with every
+other input at X (``sim -resetn``), and writes every named net to a VCD. A register bit that this
+leaves known is set by a reset block of the RTL, because nothing else could make it known. The
+netlist names each flop after the net it drives (``issue.valid$_SDFF_PN0_``). When that net is an
+output of a module that synthesis kept, the script follows the instance's connection up to the
+parent, because the flattened RTL names the net only there (an interface signal such as
+``issue.valid`` inside ``u_issue``). A flop that the RTL leaves at X is a datapath or pipeline
+register without reset, and the test lists its register in ``unreset.txt``.
+
+Synthesis renames a few flops, for example when it merges the words of a small array, and those
+cannot be found by name. Such a flop passes only if the RTL has a register of the same name and
+no bit of it is set by reset. Any other flop without an RTL name fails the test, so a flop that
+the check cannot judge never passes unseen.
+
+The method replaces an earlier one that took a flop to be set by reset when it left reset with the
+same value from all zeros and from all ones. Datapath flops such as multiplier products give the
+same value from both uniform states, so 8,800 flops of the small build were wrongly counted as
+reset flops and the test failed on its own method.
 
 Results
 ~~~~~~~
 
-All runs used the small build's netlist from ``make synth BUILD=small`` of this revision and
-seed 11.
+The unit runs used the small build's netlist from ``make synth BUILD=small`` on the revision of
+the synthesis results above, with seed 11. The reset test in its present form ran on the netlist
+of ``sw_ingest`` synthesized alone (``SYN_TOP=sw_ingest``, the synthesis step of its layout below),
+because no netlist of the whole block was at hand and ``make synth BUILD=small`` takes an hour and
+much of the machine's memory.
 
 .. list-table::
    :header-rows: 1
@@ -370,21 +390,20 @@ seed 11.
    * - ``make gls-unit-fsync BUILD=small``
      - Pass. 264 bursts over 1,298,973 cycles, every TOA, phase and header check within its limit
      - 24 min to build, 4 min to run
+   * - ``make gls-reset BUILD=small SYN_TOP=sw_ingest``
+     - Pass. Every output known at the end of reset and for 64 idle cycles. Of 4,196 flops, 1,075
+       are set by the RTL reset and leave reset with the RTL's value, 3,010 are unknown from X,
+       and 3 were renamed by synthesis (the merged words of ``index_tag_q``, which has no reset)
+     - under a minute
    * - ``make gls-reset BUILD=small``
-     - Fail. Every output is known at the end of reset and for 64 idle cycles, but the flop check
-       fails on 8,800 flops (below)
-     - 12 to 50 min per run on a loaded machine, most of it in compiling
+     - Not run on the present method (no netlist of the whole block)
+     -
 
-In the reset test 17,624 of the 57,771 flops left reset with the same value from all zeros and
-from all ones, and 8,800 of those were unknown from X. The ones we looked at are datapath
-registers that the RTL does not reset, such as multiplier products, FFT delay lines, the
-Berlekamp-Massey cells and flop-based RAMs. The first in the list is ``buffer_wdata``, the write
-data register of the acquisition FFT buffer. Their logic happens to give the same value from both
-uniform states, so two uniform starting states do not tell reset flops from others, and the check
-fails on its method. None of the registers inspected is reset in the RTL. Runs from random
-starting states would narrow the set, and each costs about 25 minutes here, so they have not been
-made. The run from X leaves 48,947 flops unknown, and the 294 registers among them with no flop
-set by reset are listed in ``unreset.txt``.
+The 33 registers without reset in the ingest netlist are the sample, issue and event payloads, the
+input and write-back pipeline registers, the acquisition results and the issue unit's collect
+registers. To see that the test can fail, we tied the data input of one reset flop
+(``acq.fresh[1]``) to its own output in a copy of the netlist. The port check then failed on
+``acq.fresh`` and the flop check on that flop, unknown where the RTL gives 0.
 
 The whole block did not run under ``clean``. Verilator worked on the 427,421-cell netlist for
 39 minutes and had reached 4 GB when the shared machine ran out of memory and ended it, before any
