@@ -34,6 +34,14 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Clock tree. By default a leaf buffer serves up to four macros within 333 um, and in the ingest
+# unit such a leaf reached its macros 150 ps after the registers at BC, which every register and
+# port feeding a macro then had to make up in hold buffers. Clusters of at most two within 60 um
+# moved the worst port-to-macro hold slack at BC before repair from -137 to -89 ps. A cluster size
+# of one crashes clock_tree_synthesis.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
+  -macro_clustering_max_diameter 60
+
 # Hold is repaired on estimated parasitics, and the extraction after routing moved some short
 # register-to-register paths by a few picoseconds (sw_esn0 missed hold at BC by 2 ps), so we
 # repair to a 20 ps margin
