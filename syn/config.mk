@@ -52,3 +52,10 @@ export HOLD_SLACK_MARGIN = 20
 ifeq ($(SW_TOP),sw_ingest)
   export CORE_ASPECT_RATIO = 2
 endif
+
+# After clock tree synthesis the ingest unit has about 2,500 hold endpoints with 0 to 5 ps of
+# slack. Repairing them to any margin runs into the resizer's buffer limit before the paths into
+# the macros are fixed, so this layout repairs hold to zero and relies on the routed check.
+ifeq ($(SW_TOP),sw_ingest)
+  export HOLD_SLACK_MARGIN = 0
+endif
