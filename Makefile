@@ -371,6 +371,8 @@ GLS_RESET_QUALIFY_sw_bdm_top := m_axis_tdata_o=m_axis_tvalid_o
 GLS_RESET_QUALIFY_sw_ingest := $(addsuffix =acq.sample_valid,acq.sample acq.sample_channel acq.sample_count) \
   $(addsuffix =issue.valid,$(addprefix issue.,channel first flush base_count samples init ctx)) \
   events.channel=events.valid acq.rearm_at=acq.rearm_known
+GLS_RESET_QUALIFY_sw_viterbi := $(addsuffix =decoded.valid,$(addprefix decoded.,channel slot marker status first data header)) \
+  header.bits=header.ready
 GLS_RESET_QUALIFY ?= $(GLS_RESET_QUALIFY_$(SYN_TOP))
 GLS_RESET_DIR := $(OUT)/gls_reset/$(SYN_TOP)
 GLS_RESET_MODELS := $(wildcard $(CELL_MODELS)/*RVT*.v) $(CELL_MODELS)/empty.v syn/models/sw_fake_macros.v
@@ -384,7 +386,7 @@ gls-reset: $(GLS_RESET_DIR)/gls_flops.vh
 	yosys -q -l $(GLS_RESET_DIR)/rtl.log -p "read_slang -D SW_MACROS -D SW_NUM_CHANNELS=$(CHANNELS) \
 	  -f rtl/sw_bdm.f rtl/common/sw_macro_sp.sv rtl/common/sw_macro_1r1w.sv syn/models/sw_fake_macros.v \
 	  --top $(SYN_TOP) --allow-toplevel-iface-ports -G NumChannels=$(CHANNELS) -G MaxDepth=$(DEPTH); \
-	  hierarchy -top $(SYN_TOP); proc; flatten; \
+	  hierarchy -top $(SYN_TOP); proc; flatten; memory_map; \
 	  sim -clock clk_i -resetn rst_ni -rstlen 2 -n 1 -vcd $(GLS_RESET_DIR)/reset.vcd"
 	$(PYTHON) dv/gls/netlist_flops.py reference $(GLS_RESET_DIR)/reset.vcd --out $(GLS_RESET_DIR)/reset.txt
 	iverilog -g2012 -o $(GLS_RESET_DIR)/sim -s tb_gls_reset -DSW_RESET_CYCLES=$(GLS_RESET_CYCLES) \

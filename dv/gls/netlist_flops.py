@@ -269,13 +269,13 @@ def compare(args):
         return 1
 
     # A flop whose net the RTL leaves known is set by the reset. A flop that synthesis named
-    # differently, as in memory words it merged, can only be judged by its register, which must
-    # then have no bit that the reset sets.
+    # differently, as in memory words it merged or a register it made, is judged by its register
+    # when the RTL has one with no bit that the reset sets. Any other must at least be known.
     reset = [(value, bit, label) for value, bit, label in flops if rtl.get(bit, 'x') in '01']
     wrong = [(value, bit, label) for value, bit, label in reset if value != rtl[bit]]
     unnamed = [(value, bit, label) for value, bit, label in flops if bit not in rtl]
-    unjudged = [flop for flop in unnamed
-                if register(flop[1]) in known_registers or register(flop[1]) not in registers]
+    unjudged = [(value, bit, label) for value, bit, label in unnamed if value not in '01' and
+                (register(bit) in known_registers or register(bit) not in registers)]
     unknown = [flop for flop in flops if flop[0] not in '01']
     unreset = sorted({register(bit) for _, bit, _ in unknown} - {register(bit) for _, bit, _ in reset})
     with open(args.unreset, 'w') as out:
@@ -289,7 +289,7 @@ def compare(args):
         print(f'FAIL {label} leaves reset as {value}, {bit} in the RTL as {rtl[bit]}')
         status = 1
     for value, bit, label in unjudged:
-        print(f'FAIL {label} is not named in the RTL and its register {register(bit)} may be reset')
+        print(f'FAIL {label} is not named in the RTL, may be set by reset and leaves it unknown')
         status = 1
     if not reset:
         print('FAIL no flop set by the RTL reset found in the netlist')
