@@ -118,7 +118,7 @@ the row says so.
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
 | Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, netlist of the earlier revision above |
 | Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11`, netlist of the earlier revision above |
-| Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | pass on `sw_ingest` synthesized alone: every output known after reset and for 64 idle cycles, all 1,075 flops that the RTL reset sets leave reset with the RTL's value; the whole block has not been run on this method | `make gls-reset BUILD=small SYN_TOP=sw_ingest` |
+| Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | pass on `sw_ingest` and `sw_viterbi` synthesized alone: every output known after reset and for 64 idle cycles, and all 1,075 and 1,482 flops that the RTL reset sets leave reset with the RTL's value; the whole block has not been run on this method | `make gls-reset BUILD=small SYN_TOP=sw_ingest` and `SYN_TOP=sw_viterbi` |
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
 | Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC, -56 ps (TNS -1,752 ps) after global routing, all in the partial sums; 34,761 cells, 8,630 um2, 43 % utilization; fixed in the RTL since, and the rerun met setup after global routing by 1 ps but has not finished routing. Neither run has the first-half sums that the UW frequency estimate added to the correlator since | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4` |
 | Layout of `sw_esn0` alone (the demodulator's worst path, `flush` into the Es/N0 square) | passes: routed, 0 DRC violations, setup +20 ps at WC, hold +16 ps at BC; 6,011 cells, 723 um2, 47 % utilization, 2.51 GB, 42 min from clock tree synthesis (without the 20 ps hold margin it failed hold by 2 ps) | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
@@ -189,4 +189,5 @@ and check, as the rows above show (Synthesis and timing, Layout).
   macros, or port delays against a virtual clock with the tree's latency, would remove it.
 - `make gls-reset BUILD=small` has not been run on the whole block since its flop check was
   replaced. The check now takes the flops that the RTL's reset sets from a Yosys simulation of the
-  RTL and has passed on `sw_ingest` synthesized alone. The earlier check failed on its method.
+  RTL and has passed on `sw_ingest` and `sw_viterbi` synthesized alone. The earlier check failed on
+  its method.
