@@ -474,7 +474,7 @@ block's constraints, port delays, corners and check:
        102,713 cells.
    * - ``sw_ingest``, small build
      - It is the smallest unit of the small build with RAM macros (18,159 cells, one
-       ``fakeram7_2048x39`` for the sample rings and 20 ``fakeregfile_32x46`` for the loop
+       ``fakeram7_2048x39`` for the sample rings and 21 ``fakeregfile_32x46`` for the loop
        context, ``make synth BUILD=small SYN_TOP=sw_ingest``), so it exercises macro placement,
        halos and the macro power grid.
 
@@ -495,9 +495,12 @@ Each block was run with the command in the table on a copy of the repository. Sl
 picoseconds with propagated clocks, setup at WC and hold at BC, as ``signoff.tcl`` prints it.
 Cells exclude fill and tap cells and include the macros, and area is the placed cell and macro
 area. Peak memory and run time were taken with ``/usr/bin/time -v`` around the command, except for
-the first UW correlator run, whose figures come from the flow's own step logs. The machine was
-shared with other jobs at a load of 30 to 45 on 8 cores, so the run times are several times what an
-idle machine needs. ``sw_esn0`` passes the check, and the other two blocks do not yet.
+the first UW correlator run and the second ingest run, whose figures come from the flow's own
+step logs. The machine was shared with other jobs at a load of 30 to 45 on 8 cores, so the run
+times are several times what an idle machine needs. ``sw_esn0`` passes the check, and the other
+two blocks have not yet passed it. Only the second ingest run has the port delays against a flop's
+clock and the macro clock clusters of two. The ``sw_esn0`` and UW correlator runs were made before
+and have not been repeated with them.
 
 .. list-table::
    :header-rows: 1
@@ -544,7 +547,8 @@ idle machine needs. ``sw_esn0`` passes the check, and the other two blocks do no
      - 0
      - 1.93 GB
      - 2 h 7 min
-   * - ``sw_ingest``, ``make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=2``
+   * - ``sw_ingest``, port delays against the ideal edge, ``make pnr BUILD=small
+       SYN_TOP=sw_ingest NUM_CORES=2``
      - Clock tree synthesis, hold repair stops
      - 17,969 (21 macros)
      - 8,409
@@ -554,6 +558,17 @@ idle machine needs. ``sw_esn0`` passes the check, and the other two blocks do no
      - not routed
      - 0.80 GB
      - 1 h 16 min
+   * - ``sw_ingest``, port delays against a flop's clock, ``make pnr BUILD=small SYN_TOP=sw_ingest
+       NUM_CORES=2 JOBS=2``
+     - Global routing done, detailed routing not finished when these figures were taken
+     - 26,625 (22 macros)
+     - 9,220
+     - 43%
+     - 90 / 0 after global routing
+     - 0 / 0 after global routing, all corners
+     - not routed
+     - 1.16 GB to that point
+     - 1 h 8 min to detailed routing
 
 UW correlator
 ~~~~~~~~~~~~~
@@ -601,14 +616,26 @@ macro. The data arrives at 120 ps, 87 ps of it the minimum input delay, while th
 arrives at 315 ps, the last 119 ps on a leaf wire that serves a cluster of four macros. Most other
 failing endpoints are registers fed from ports.
 
-The port delays are measured from the ideal clock edge, but after clock tree synthesis the clock
-reaches our registers 150 to 300 ps later, so every path from a port needs that much extra delay
-to meet hold. The UW correlator and ``sw_esn0`` needed 5,185 and 275 hold buffers for the same
-reason. In the whole block the far side sits on the same tree and most of this cancels. Two fixes
-would work, and neither is done yet. A register between the write-back port and the context
-macros moves the context write one cycle later, so the read-after-write forwarding of the context
-store has to follow. Alternatively, the ports of a unit laid out alone can be constrained against
-a virtual clock whose latency is the tree's insertion delay.
+The port delays were then measured from the ideal clock edge, while after clock tree synthesis
+the clock reaches our registers 150 to 300 ps later, so every path from a port needed that much
+extra delay to meet hold. The UW correlator and ``sw_esn0`` needed 5,185 and 275 hold buffers for
+the same reason. In the whole block the far side sits on the same tree and this cancels, so the
+port delays now follow a flop's clock arrival (Constraints). We did not put a register between
+the write-back port and the context macros. The same layout has register-to-macro paths with the
+same hold problem, from the ring write data register into the sample ring macro, so a register
+there would move the violation rather than remove it.
+
+Once the port delays followed the tree, most of what remained was skew between the macro clock
+and the register clock. With four macros to a leaf within 333 um, the macro clock arrived at the
+context macros about 150 ps after the registers at BC (405 ps against 255 ps), and each macro
+input also needs 50 ps of macro hold time beside the 50 ps of uncertainty. Clusters of at most two
+macros within 60 um (``CTS_ARGS`` in ``config.mk``) moved the worst port-to-macro hold slack at
+BC before repair from -137 to -89 ps. Hold repair to the block's 20 ps margin still stopped at the
+resizer's buffer limit (5,307 buffers), because about 2,500 endpoints sit between 0 and 5 ps of
+hold slack and each takes a buffer before the macro inputs are reached. The ingest layout
+therefore repairs hold to zero margin. Its clock tree synthesis then fixed all 1,165 hold
+endpoints with 3,453 buffers, with 122 ps of setup slack left at WC, and global routing left no
+overflow and needed 3 more hold buffers.
 
 Not run
 ~~~~~~~

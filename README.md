@@ -122,7 +122,7 @@ the row says so.
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
 | Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC, -56 ps (TNS -1,752 ps) after global routing, all in the partial sums; 34,761 cells, 8,630 um2, 43 % utilization; fixed in the RTL since, and the rerun met setup after global routing by 1 ps but has not finished routing. Neither run has the first-half sums that the UW frequency estimate added to the correlator since | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4` |
 | Layout of `sw_esn0` alone (the demodulator's worst path, `flush` into the Es/N0 square) | passes: routed, 0 DRC violations, setup +20 ps at WC, hold +16 ps at BC; 6,011 cells, 723 um2, 47 % utilization, 2.51 GB, 42 min from clock tree synthesis (without the 20 ps hold margin it failed hold by 2 ps) | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
-| Layout of `sw_ingest` alone, small build, with 21 RAM macros | placed with setup +80 ps (17,969 cells, 8,409 um2, 41 % utilization), then stops in clock tree synthesis: 3,323 hold endpoints at BC, worst -410 ps, on paths from ports; 0.80 GB, 1 h 16 min | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=2` |
+| Layout of `sw_ingest` alone, small build, with 22 RAM macros | with the port delays against a flop's clock arrival, macro clock clusters of two and hold repaired to zero margin: hold met after clock tree synthesis (1,165 endpoints, 3,453 buffers) and after global routing (no overflow, setup +90 ps and hold +0.2 ps on estimated parasitics); 26,625 cells, 9,220 um2, 43 % utilization; detailed routing and the routed check had not finished when this was written. The first run, against the ideal edge, stopped in clock tree synthesis at -410 ps of hold | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=2 JOBS=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
 24 GB and has not been run. Three blocks were laid out alone instead, with the block's constraints
@@ -180,13 +180,11 @@ and check, as the rows above show (Synthesis and timing, Layout).
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
-- Of the three blocks laid out alone only `sw_esn0` passes its check, and the whole small build has
-  not been laid out. A unit laid out
-  alone fails hold on its ports after clock tree synthesis, because the port delays are taken from
-  the ideal clock while our registers see the clock 150 to 300 ps later. `sw_ingest` fails on it
-  (worst -410 ps into the loop context macros, whose write-back data comes straight from a port),
-  and the other blocks need thousands of hold buffers for it. A register in front of the context
-  macros, or port delays against a virtual clock with the tree's latency, would remove it.
+- Of the three blocks laid out alone only `sw_esn0` has passed its check, and the whole small
+  build has not been laid out. The `sw_ingest` layout with port delays against a flop's clock
+  arrival has met hold after global routing, but its routed check had not finished when this was
+  written. It repairs hold to zero margin instead of 20 ps, because its macro inputs need more hold
+  buffers than the resizer allows otherwise (Synthesis and timing, Layout).
 - `make gls-reset BUILD=small` has not been run on the whole block since its flop check was
   replaced. The check now takes the flops that the RTL's reset sets from a Yosys simulation of the
   RTL and has passed on `sw_ingest` and `sw_viterbi` synthesized alone. The earlier check failed on
