@@ -32,7 +32,7 @@ foreach corner {WC BC} {
           [sta::worst_slack -corner $corner -min] [sta::total_negative_slack -corner $corner -min]]
 }
 
-# Insertion delay of the clock tree, which the port clock's latency stands for
+# Insertion delay of the clock tree, which the port delays follow through the reference flop
 foreach corner {WC BC} {
   puts "Clock tree insertion delay at $corner"
   report_clock_latency -clock core_clock -scene $corner -digits 0
