@@ -49,6 +49,26 @@ input and output port has a maximum delay of 30% and a minimum delay of 5% of th
 the far side is assumed to be registered on the same clock. ``pps_i`` is the one exception. It is
 asynchronous and passes the two-flop synchronizer, so paths from it are false.
 
+The port delays are measured from the clock's arrival at one of our own flops, the first that
+the netlist lists (``-reference_pin``). In the chip the register on the far side of a port hangs on
+the same clock tree as ours, so its clock arrives with the tree's insertion delay. After clock tree
+synthesis our registers see the propagated clock, but a port delay against the bare clock stays on
+the ideal edge, and a unit laid out alone then needs hold buffers for the whole insertion delay on
+every input path. That is what stopped the first layout of ``sw_ingest`` (Layout). The reference
+flop's arrival follows the tree at each corner, and before clock tree synthesis it is the ideal
+edge, so synthesis and placement time the ports as they did before. The same constraints apply to
+every layout and to ``make synth``.
+
+A virtual clock with a source latency equal to the insertion delay does not work here, because one
+SDC latency serves both corners and the tree is slower at WC than at BC. In the ingest layout the
+register clock arrived between 388 and 495 ps at WC (median 435 ps) and between 247 and 333 ps at
+BC (median 281 ps). With a latency of 250 ps, hold repair after clock tree synthesis started from
+4,510 endpoints under the hold margin (worst -227 ps) and still stopped at the resizer's buffer
+limit.
+Which flop serves as reference matters little, because clock tree synthesis keeps the register
+sinks within about 100 ps of each other. ``signoff.tcl`` prints the insertion delay at both
+corners.
+
 Two steps in ``timing.tcl`` stand in for what placement does later. Paths from ``rst_ni`` are not
 timed, because the reset net has no buffer tree yet. Nets that break the slew or load limits are
 buffered and resized by ``repair_design`` before the report. Without that, a RAM address bit that
@@ -307,8 +327,9 @@ internals and are left out, so the benches' own checks and scoreboards decide.
      - Verilator
      - One unit's modules, cut from the whole block's netlist, under the unit's own bench
    * - ``make gls-reset BUILD=small``
-     - Icarus Verilog
-     - The whole block's netlist leaving reset from unknown state
+     - Icarus Verilog and Yosys
+     - The netlist of ``SYN_TOP`` (the whole block by default) leaving reset from unknown state,
+       against the RTL's reset values
 
 Verilator does not read sequential UDPs, so for it the flops come from ``dv/gls/sw_gls_dff.v``
 (synthesis uses only ``DFFHQx4``) and the UDP definitions in the combinational cell files are
@@ -327,29 +348,51 @@ Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tb_gls_reset`` holds ``rst_ni`` low for 8 cycles (``GLS_RESET_CYCLES``), as the top-level
-testbench does, with every input at an idle value and ``m_axis_tready_i`` high. Every flop and
-macro output starts at X. Two things must hold:
+testbench does, and then runs 64 idle cycles. Every flop and macro output starts at X. Every input
+is held low except the ready inputs, which are held high, so the test works on the netlist of any
+top. ``netlist_flops.py`` writes the instance and the port checks from the netlist's own port list.
+Two things must hold.
 
-* Every output port is known at the end of reset and through 64 idle cycles after it. The one
-  exception is ``m_axis_tdata_o``, which is only checked while ``m_axis_tvalid_o`` is high,
-  because the payload registers are not reset and AXI4-Stream gives the data no meaning without
-  the valid.
-* Every control register is known at the end of reset.
+* Every output is known at the end of reset and through the idle cycles. A data output named in
+  ``GLS_RESET_QUALIFY`` is only checked while its valid is nonzero, because its register is not
+  reset and the handshake gives it no meaning without the valid. For the whole block this is
+  ``m_axis_tdata_o`` under ``m_axis_tvalid_o``. For ``sw_ingest`` alone it is the payload of the
+  sample, issue and event outputs under their valids, and ``acq.rearm_at`` under
+  ``acq.rearm_known``.
+* Every flop that the RTL's reset sets leaves reset in the netlist with the value that the RTL
+  gives it.
 
-We take a control register to be a flop that reset sets, which is what the house rule requires of
-control state. Reset sets a flop when the flop leaves reset with the same known value from any
-state before it. The test finds these flops by running the same netlist twice more with a plain
-flop model, once from all zeros and once from all ones, and keeps the flops that end reset with the
-same value in both runs. Each of them must also be known, with that value, in the run from X.
-Flops that stay unknown are pipeline and datapath registers that the RTL does not reset, and their
-register names go to ``unreset.txt`` for review. Checking every flop would fail on these by design,
-and a name pattern (``valid``, ``state``, ``count``) would miss control state with other names.
+The RTL decides which flops the reset sets. Yosys reads the same sources and defines as synthesis,
+flattens them, maps memories to flops so that their words carry names as in the netlist, and
+simulates one clock cycle with ``rst_ni`` low from an all-X state, with every other input at X
+(``sim -resetn``). It writes every named net to a VCD. A register bit that this
+leaves known is set by a reset block of the RTL, because nothing else could make it known. The
+netlist names each flop after the net it drives (``issue.valid$_SDFF_PN0_``). When that net is an
+output of a module that synthesis kept, the script follows the instance's connection up to the
+parent, because the flattened RTL names the net only there (an interface signal such as
+``issue.valid`` inside ``u_issue``). A flop that the RTL leaves at X is a datapath or pipeline
+register without reset, and the test lists its register in ``unreset.txt``.
+
+Synthesis renames a few flops, for example when it merges the words of a small array or makes a
+register of its own, and those cannot be found by name. Such a flop passes if the RTL has a
+register of the same name with no bit set by reset, or if the flop leaves reset known, although
+its value then cannot be compared. Any other flop without an RTL name fails the test, so a flop
+that may be set by reset never stays unknown unseen.
+
+The method replaces an earlier one that took a flop to be set by reset when it left reset with the
+same value from all zeros and from all ones. Datapath flops such as multiplier products give the
+same value from both uniform states, so 8,800 flops of the small build were wrongly counted as
+reset flops and the test failed on its own method.
 
 Results
 ~~~~~~~
 
-All runs used the small build's netlist from ``make synth BUILD=small`` of this revision and
-seed 11.
+The unit runs used the small build's netlist from ``make synth BUILD=small`` on the revision of
+the synthesis results above, with seed 11. The reset test in its present form ran on the netlists
+of ``sw_ingest`` and ``sw_viterbi`` synthesized alone, because no netlist of the whole block was
+at hand and ``make synth BUILD=small`` takes an hour and much of the machine's memory. The ingest
+netlist is the synthesis step of its layout below, and ``make synth BUILD=small
+SYN_TOP=sw_viterbi NUM_CORES=1`` took 12 minutes and 0.53 GB.
 
 .. list-table::
    :header-rows: 1
@@ -370,21 +413,25 @@ seed 11.
    * - ``make gls-unit-fsync BUILD=small``
      - Pass. 264 bursts over 1,298,973 cycles, every TOA, phase and header check within its limit
      - 24 min to build, 4 min to run
+   * - ``make gls-reset BUILD=small SYN_TOP=sw_ingest``
+     - Pass. Every output known at the end of reset and for 64 idle cycles. Of 4,196 flops, 1,075
+       are set by the RTL reset and leave reset with the RTL's value, 3,010 are unknown from X,
+       and 3 were renamed by synthesis (the merged words of ``index_tag_q``, which has no reset)
+     - under a minute
+   * - ``make gls-reset BUILD=small SYN_TOP=sw_viterbi``
+     - Pass. Every output known at the end of reset and for 64 idle cycles. Of 4,582 flops, 1,482
+       are set by the RTL reset and leave reset with the RTL's value, 3,099 are unknown from X,
+       and 1 was made by synthesis in the ACS unit and leaves reset known
+     - under a minute
    * - ``make gls-reset BUILD=small``
-     - Fail. Every output is known at the end of reset and for 64 idle cycles, but the flop check
-       fails on 8,800 flops (below)
-     - 12 to 50 min per run on a loaded machine, most of it in compiling
+     - Not run on the present method (no netlist of the whole block)
+     -
 
-In the reset test 17,624 of the 57,771 flops left reset with the same value from all zeros and
-from all ones, and 8,800 of those were unknown from X. The ones we looked at are datapath
-registers that the RTL does not reset, such as multiplier products, FFT delay lines, the
-Berlekamp-Massey cells and flop-based RAMs. The first in the list is ``buffer_wdata``, the write
-data register of the acquisition FFT buffer. Their logic happens to give the same value from both
-uniform states, so two uniform starting states do not tell reset flops from others, and the check
-fails on its method. None of the registers inspected is reset in the RTL. Runs from random
-starting states would narrow the set, and each costs about 25 minutes here, so they have not been
-made. The run from X leaves 48,947 flops unknown, and the 294 registers among them with no flop
-set by reset are listed in ``unreset.txt``.
+The 33 registers without reset in the ingest netlist are the sample, issue and event payloads, the
+input and write-back pipeline registers, the acquisition results and the issue unit's collect
+registers. To see that the test can fail, we tied the data input of one reset flop
+(``acq.fresh[1]``) to its own output in a copy of the netlist. The port check then failed on
+``acq.fresh`` and the flop check on that flop, unknown where the RTL gives 0.
 
 The whole block did not run under ``clean``. Verilator worked on the 427,421-cell netlist for
 39 minutes and had reached 4 GB when the shared machine ran out of memory and ended it, before any
@@ -427,7 +474,7 @@ block's constraints, port delays, corners and check:
        102,713 cells.
    * - ``sw_ingest``, small build
      - It is the smallest unit of the small build with RAM macros (18,159 cells, one
-       ``fakeram7_2048x39`` for the sample rings and 20 ``fakeregfile_32x46`` for the loop
+       ``fakeram7_2048x39`` for the sample rings and 21 ``fakeregfile_32x46`` for the loop
        context, ``make synth BUILD=small SYN_TOP=sw_ingest``), so it exercises macro placement,
        halos and the macro power grid.
 
@@ -448,9 +495,12 @@ Each block was run with the command in the table on a copy of the repository. Sl
 picoseconds with propagated clocks, setup at WC and hold at BC, as ``signoff.tcl`` prints it.
 Cells exclude fill and tap cells and include the macros, and area is the placed cell and macro
 area. Peak memory and run time were taken with ``/usr/bin/time -v`` around the command, except for
-the first UW correlator run, whose figures come from the flow's own step logs. The machine was
-shared with other jobs at a load of 30 to 45 on 8 cores, so the run times are several times what an
-idle machine needs. ``sw_esn0`` passes the check, and the other two blocks do not yet.
+the first UW correlator run and the second ingest run, whose figures come from the flow's own
+step logs. The machine was shared with other jobs at a load of 30 to 45 on 8 cores, so the run
+times are several times what an idle machine needs. ``sw_esn0`` passes the check, and the other
+two blocks have not yet passed it. Only the second ingest run has the port delays against a flop's
+clock and the macro clock clusters of two. The ``sw_esn0`` and UW correlator runs were made before
+and have not been repeated with them.
 
 .. list-table::
    :header-rows: 1
@@ -497,7 +547,8 @@ idle machine needs. ``sw_esn0`` passes the check, and the other two blocks do no
      - 0
      - 1.93 GB
      - 2 h 7 min
-   * - ``sw_ingest``, ``make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=2``
+   * - ``sw_ingest``, port delays against the ideal edge, ``make pnr BUILD=small
+       SYN_TOP=sw_ingest NUM_CORES=2``
      - Clock tree synthesis, hold repair stops
      - 17,969 (21 macros)
      - 8,409
@@ -507,6 +558,17 @@ idle machine needs. ``sw_esn0`` passes the check, and the other two blocks do no
      - not routed
      - 0.80 GB
      - 1 h 16 min
+   * - ``sw_ingest``, port delays against a flop's clock, ``make pnr BUILD=small SYN_TOP=sw_ingest
+       NUM_CORES=2 JOBS=2``
+     - Global routing done, detailed routing not finished when these figures were taken
+     - 26,625 (22 macros)
+     - 9,220
+     - 43%
+     - 90 / 0 after global routing
+     - 0 / 0 after global routing, all corners
+     - not routed
+     - 1.16 GB to that point
+     - 1 h 8 min to detailed routing
 
 UW correlator
 ~~~~~~~~~~~~~
@@ -554,14 +616,26 @@ macro. The data arrives at 120 ps, 87 ps of it the minimum input delay, while th
 arrives at 315 ps, the last 119 ps on a leaf wire that serves a cluster of four macros. Most other
 failing endpoints are registers fed from ports.
 
-The port delays are measured from the ideal clock edge, but after clock tree synthesis the clock
-reaches our registers 150 to 300 ps later, so every path from a port needs that much extra delay
-to meet hold. The UW correlator and ``sw_esn0`` needed 5,185 and 275 hold buffers for the same
-reason. In the whole block the far side sits on the same tree and most of this cancels. Two fixes
-would work, and neither is done yet. A register between the write-back port and the context
-macros moves the context write one cycle later, so the read-after-write forwarding of the context
-store has to follow. Alternatively, the ports of a unit laid out alone can be constrained against
-a virtual clock whose latency is the tree's insertion delay.
+The port delays were then measured from the ideal clock edge, while after clock tree synthesis
+the clock reaches our registers 150 to 300 ps later, so every path from a port needed that much
+extra delay to meet hold. The UW correlator and ``sw_esn0`` needed 5,185 and 275 hold buffers for
+the same reason. In the whole block the far side sits on the same tree and this cancels, so the
+port delays now follow a flop's clock arrival (Constraints). We did not put a register between
+the write-back port and the context macros. The same layout has register-to-macro paths with the
+same hold problem, from the ring write data register into the sample ring macro, so a register
+there would move the violation rather than remove it.
+
+Once the port delays followed the tree, most of what remained was skew between the macro clock
+and the register clock. With four macros to a leaf within 333 um, the macro clock arrived at the
+context macros about 150 ps after the registers at BC (405 ps against 255 ps), and each macro
+input also needs 50 ps of macro hold time beside the 50 ps of uncertainty. Clusters of at most two
+macros within 60 um (``CTS_ARGS`` in ``config.mk``) moved the worst port-to-macro hold slack at
+BC before repair from -137 to -89 ps. Hold repair to the block's 20 ps margin still stopped at the
+resizer's buffer limit (5,307 buffers), because about 2,500 endpoints sit between 0 and 5 ps of
+hold slack and each takes a buffer before the macro inputs are reached. The ingest layout
+therefore repairs hold to zero margin. Its clock tree synthesis then fixed all 1,165 hold
+endpoints with 3,453 buffers, with 122 ps of setup slack left at WC, and global routing left no
+overflow and needed 3 more hold buffers.
 
 Not run
 ~~~~~~~
