@@ -313,29 +313,23 @@ the burst is truncated with its header and detection is held off to its projecte
 
 ``holdoff_payload`` follows a failed burst through to its end. The burst is at rate 1/2 with about
 2,200 payload symbols, and its data bytes are 0xAA in runs of 48 positions per codeword. At rate
-1/2 that makes both rails alternate, so S sits near half the preamble power plus the noise. The
-burst ends in ``hdr_fail`` (bad CRC) or in a ring overflow under held output, and a good burst
-follows at minimum guard, with the threshold midway between noise and preamble power. The header
-runs are noise-free and at 10 dB, each at an amplitude from 300 LSB and one from 700 or 850 LSB,
-and the overflow runs are noise-free and at 10 dB. A last run sets ``CH_THRESHOLD`` to 1.75 times
-the noise power, below the 2N the Interface page asks of firmware, and puts 96 symbols of noise
-after the ``hdr_fail`` burst to show that the hold-off still ends. Every run requires one detection
-in each burst's preamble and none elsewhere, ``CH_PEAK_FAIL`` and ``CH_UW_MISS`` at 0, the failure
-counted once and a correct report for the good burst. The test also recomputes S from the failed
-burst's own samples, at every sample so that all four group alignments are covered, and logs its
-lowest value and how often it falls below half the threshold.
+1/2 that makes both rails alternate. The burst ends in ``hdr_fail`` (bad CRC) or in a ring overflow
+under held output, and a good burst follows at minimum guard, with the threshold midway between
+noise and preamble power. The header runs are noise-free and at 10 dB, each at an amplitude from
+300 LSB and one from 700 or 850 LSB, and the overflow runs are noise-free and at 10 dB. A last run
+sets ``CH_THRESHOLD`` to 1.75 times the noise power and puts 96 symbols of noise after the
+``hdr_fail`` burst. An overflow run requires one detection in each burst's preamble and none
+elsewhere, with ``CH_PEAK_FAIL`` and ``CH_UW_MISS`` at 0, because the burst is held off to its known
+last sample. A header run checks the chain with the same verdict as ``holdoff_hdr_fail``: one
+detection up to the end of the failed preamble, a link that finds the good burst no later than
+119 symbols into its preamble and nothing after it, with ``CH_DETECT`` equal to the links plus 2
+and ``CH_PEAK_FAIL`` equal to the links. Every run requires a correct report for the good burst.
 
-``holdoff_payload`` passes and is in ``top_tests.txt``. Before the known-length hold-off, the
-overflow run at 10 dB (channel 5, amplitude 245, threshold 60,215) re-detected inside the abandoned
-burst from sample 5,734 on, with 13 failed peak tests, because S of the samples sent falls to
-19,616 LSB\ :sup:`2`, below half the threshold (30,107), at 16 sample ends from sample 5,561 on.
-On an alternating stretch the signal is one tone at half the symbol rate, and the noise on that
-tone is hardly averaged over the four groups of S. An overflow past the header now holds detection
-off to the burst's known last sample. ``make run-top-holdoff_payload BUILD=small SEED=11`` on this
-revision detects once in each preamble in every run, for example after samples 265, 2,641 and
-12,740 in the noise-free overflow run, where the abandoned burst ends at 12,670. In the 10 dB
-header run at 303 LSB the lowest S (58,234) came within 5 % of half the threshold (55,425). The
-simulation takes 266 s.
+``make run-top-holdoff_payload BUILD=small SEED=11`` on the chain rule: the five ``hdr_fail`` runs
+had 15 to 18 failed links, and their good bursts were found from 254 samples before to 118
+samples after their preamble start, every chain verdict clean. Both overflow runs detected once
+in each preamble. The test fails on one report, the ``hdr_fail`` burst of the last run, whose
+Es/N0 reads 12.00 dB for 10 dB (Known issues).
 
 Two tests cover the edge of the acquisition range (``ACQ_RANGE`` at 12.5 %, carrier offset at
 +0.125 or -0.125 of the symbol rate on every burst). Both are in the known-issues list.
