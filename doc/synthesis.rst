@@ -526,6 +526,17 @@ and have not been repeated with them.
      - not routed
      - 0.95 GB
      - 2 h 35 min to that point
+   * - ``sw_uw_correlator``, RTL with the UW frequency estimate's first-half sums, ``make pnr
+       BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4``
+     - Global routing, setup fails. Detailed routing was stopped at 20 % by memory
+     - 43,994 (12 macros)
+     - 9,408
+     - 40%
+     - -10.6 / -17.6 after global routing, +2.6 after clock tree synthesis
+     - not reported
+     - not routed
+     - 12.6 GB in detailed routing
+     - 2 h 6 min to that point
    * - ``sw_esn0``, ``make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2``
      - Routed, passes
      - 6,011
@@ -589,6 +600,15 @@ The second layout, with the change, had a worst setup slack at WC of +41 ps afte
 against -43 ps before. Clock tree synthesis left no setup violation, and after the repair that
 follows global routing the worst setup slack was +1 ps with hold met. The margin is thin, and the
 layout had not finished detailed routing when these figures were taken, so it has no row.
+
+The third layout runs on the RTL that carries the UW frequency estimate, whose first-half sums
+add four adder trees per phase. Clock tree synthesis left +2.6 ps of setup slack, and after global
+routing the worst setup slack at WC was -10.6 ps (TNS -17.6 ps) on a path from the registered
+slot mask (``slot_keep``) through a first-half adder tree into ``first_hi``. Detailed routing
+reached 12.6 GB while synthesis of the large build ran beside it, and we stopped it at 20 % to
+keep the machine alive. This is the third attempt at this block, so the miss is listed among the
+known issues with its best figure (+1 ps after global routing, second attempt, without the
+first-half sums). Splitting the first-half adder trees over two stages would remove the path.
 
 Es/N0 path
 ~~~~~~~~~~
