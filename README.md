@@ -186,7 +186,10 @@ and check, as the rows above show (Synthesis and timing, Layout).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
 - Of the three blocks laid out alone only `sw_esn0` has passed its check, and the whole small
-  build has not been laid out. The `sw_ingest` layout with port delays against a flop's clock
+  build has not been laid out. `sw_uw_correlator` misses setup at WC after three attempts: its
+  best, before the UW estimate's first-half sums, met setup after global routing by 1 ps, and the
+  third, with them, is -10.6 ps after global routing on a first-half adder tree (Synthesis and
+  timing, Layout). Splitting those adder trees over two stages would remove the path. The `sw_ingest` layout with port delays against a flop's clock
   arrival has met hold after global routing, but its routed check had not finished when this was
   written. It repairs hold to zero margin instead of 20 ps, because its macro inputs need more hold
   buffers than the resizer allows otherwise (Synthesis and timing, Layout).
