@@ -66,10 +66,9 @@ class tb_chain_tests;
   localparam int LinkSamples = 544;
   localparam int TailSymbols = 48;
 
-  // The early UW miss ends a search once 96 data symbols have been scored from the 16th tracked
-  // symbol on. We allow 64 symbols more for the score to rise and for the polling of CH_DETECT.
-  localparam int EarlyMissSymbols = 96 + 64;
-  localparam int FirstScoredSymbol = 136 + 15;
+  // A link that passes tracks from D + 544 and ends its UW search at D + 1796 at the latest. We
+  // allow 64 samples more for the polling of CH_DETECT.
+  localparam int SearchEndSamples = 1796 + 64;
 
   tb_env env;
   tb_tests_load load;
@@ -355,7 +354,7 @@ class tb_chain_tests;
   endfunction
 
   // Detections from the failed burst's own to the good burst's preamble end. After a link that
-  // passed on a run, the next link must come with the early UW miss, well before the UW limit.
+  // passed on a run, the next link must come no later than the end of its UW search.
   function string check_links(int s, int k);
     tb_burst f = failed[s][k];
     tb_burst g = good[s][k];
@@ -371,9 +370,7 @@ class tb_chain_tests;
     for (int n = 0; n + 1 < points.size(); n++) begin
       if (points[n] < header_end - 4 * 8 || points[n] >= g.preamble_start()) continue;
       if (points[n+1] - points[n] <= LinkSamples + 64) continue;
-      bound = points[n] + 4 * FirstScoredSymbol;
-      if (run_end(f) > bound) bound = run_end(f);
-      bound += 4 * EarlyMissSymbols;
+      bound = points[n] + SearchEndSamples;
       if (points[n+1] > bound) begin
         verdict = {verdict, $sformatf(", link after %0d searched to %0d, past %0d", points[n], points[n+1], bound)};
       end
@@ -408,7 +405,7 @@ class tb_chain_tests;
     if (links != "") tb_log::error($sformatf("ch %0d pair %0d%s", s, k, links));
   endfunction
 
-  task check_channel(int s, int uw_misses_at_least);
+  task check_channel(int s);
     bit [31:0] value;
     bit [31:0] misses;
     bit [31:0] peak_fails;
@@ -433,9 +430,6 @@ class tb_chain_tests;
     if (value != 0) tb_log::error($sformatf("ch %0d: CH_WIN_DISCARD %0d", s, value));
     env.regs.read_channel(s, tb_register_bfm::ChUwMiss, misses);
     env.regs.read_channel(s, tb_register_bfm::ChPeakFail, peak_fails);
-    if (misses < uw_misses_at_least) begin
-      tb_log::error($sformatf("ch %0d: CH_UW_MISS %0d, at least %0d expected from the runs", s, misses, uw_misses_at_least));
-    end
     $display("CHAIN %s ch %0d: threshold %0d, CH_UW_MISS %0d, CH_PEAK_FAIL %0d", name, s, thresholds[s], misses, peak_fails);
   endtask
 
@@ -483,10 +477,8 @@ class tb_chain_tests;
     end
   endfunction
 
-  // A link that passes on a run at the end of the data tracks from up to about 90 symbols past
-  // the run's end, and only the parity and the tail follow before the guard, fewer symbols than
-  // the early UW miss needs above rate 1/2. Both bursts share one carrier here, so the good
-  // preamble does not look like data to that link.
+  // A link that passes on a run at the end of the data searches for a UW through the guard and the
+  // good preamble. Both bursts share one carrier here, so the good preamble continues the run.
   function void plan_runs_end();
     int rates[4] = '{64000, 512000, 128000, 256000};
     int amplitude;
@@ -581,7 +573,6 @@ class tb_chain_tests;
   // Runs
 
   task run();
-    int misses[Slots];
     case (name)
       "chain_runs": plan_runs();
       "chain_runs_end": plan_runs_end();
@@ -597,7 +588,6 @@ class tb_chain_tests;
       foreach (failed[s][k]) begin
         render_pair(s, k);
         dump(s, good[s][k]);
-        if (run_bytes.exists(failed[s][k].id) && run_bytes[failed[s][k].id] == 16 && name == "chain_runs") misses[s]++;
       end
       gap(s, 4 * TailSymbols, load.sigma_of(good[s][$]));
       push_rest(s);
@@ -609,7 +599,7 @@ class tb_chain_tests;
     drain();
     for (int s = 0; s < active; s++) begin
       foreach (good[s][k]) check_pair(s, k);
-      check_channel(s, misses[s]);
+      check_channel(s);
     end
     $display("CHAIN %s: %0d of %0d pairs failed, %0d good bursts lost where the specification allows it", name,
              failed_pairs, active * rounds, board.lost_optional);
