@@ -104,7 +104,7 @@ the row says so.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 42 pass; the 6 listed known issues fail (`holdoff_edge`, `holdoff_hdr_fail`, `holdoff_uw_miss`, `holdoff_6db`, `late_esn0`, `recover_alone`) | `make test BUILD=small SEED=11`, in `.ci/run`, on the revision before the late Es/N0 restart, after which `late_esn0` passes alone and joined the tests |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 46 pass; the 8 listed known issues fail (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_carrier`, `chain_windows`); every model comparison passes | `make test BUILD=small SEED=11`, in `.ci/run` on the final RTL |
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64) | `make top-toa_rms BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
@@ -114,7 +114,7 @@ the row says so.
 | Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 96 reports, worst latency 1,164 cycles, TOA RMS 1.046/64 symbol at 12 dB (limit 1.136/64), large build | `make top-full_load BUILD=large SEED=11` |
 | Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build | `make top-latency_worst BUILD=large SEED=11` |
 | PER 1 % crossing, block against the floating-point receiver on the same bursts, 40 bursts per point | within 0.19 dB at every inner rate (1/2: 2.16 dB both, 2/3: 4.07 against 3.88, 3/4: 4.87 against 4.91, 5/6: 6.44 against 6.40, 7/8: 6.88 against 6.85), target 0.5 dB | `make per BUILD=small SEED=11 PER_BURSTS=40` |
-| Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.6 % branches, every unit above 99 %, every test-plan cover point seen, small build, from the data of `make test` | `make coverage BUILD=small SEED=11` |
+| Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.6 % branches, every unit above 99 %, every test-plan cover point seen, small build, from the data of `make test` | `make coverage BUILD=small SEED=11`, in `.ci/run` on the final RTL |
 | Line and branch coverage, large build | 99.8 % lines, 99.5 % branches, every test-plan cover point seen; the target failed on `per_short`, whose idle channels got a threshold the firmware layer refuses (fixed since, not rerun) | `make coverage BUILD=large SEED=11`, on an earlier revision, before the late-detection, hold-off and window changes |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants` |
@@ -141,9 +141,12 @@ and check, as the rows above show (Synthesis and timing, Layout).
   limits that the Interface page states (Detection after a failed burst). A run of 0x00 or 0xFF
   bytes in a failed payload codes to a constant carrier, so a link can pass its peak test on it and
   search for a UW through the next burst's preamble, and a burst whose payload is a carrier to its
-  end does the same. `chain_runs` loses 1 of 32 good bursts in full (the review's case of k' = 40
+  end does the same. With an early UW miss `chain_runs` lost 1 of 32 good bursts in full (the review's case of k' = 40
   with its last 8 data bytes 0x00), `chain_runs_end` 2 of 8 in `make test` and 14 of 32 in full,
-  and `chain_carrier` 1 of 4 behind a carrier payload, as the floating-point receiver does. An
+  and `chain_carrier` 1 of 4 behind a carrier payload, as the floating-point receiver does, all
+  on the revision that had an early UW miss. Without it `make test` loses 4 of 16 good bursts in
+  `chain_runs` (each behind a run at the end of the data), all 8 in `chain_runs_end` and 2 in
+  `chain_carrier`, and the model comparison of each passes (seed 11). An
   early end of the UW search on a run of data symbols was built for this and withdrawn, because at
   2 dB it ended 285 of 2,000 real bursts' searches in the floating-point receiver (Verification,
   Early UW miss on real bursts). Rarely (3 of 4,000 draws of `dv/model/chain_sweep.py`) a link whose
