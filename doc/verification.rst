@@ -597,9 +597,8 @@ floating-point receiver.
      - ``hdr_fail`` bursts at rate 1/2, RS(255,239), I = 1, k' from 100 to 120, with a run of 8
        or 16 bytes of 0x00 or 0xFF at the start, in the middle (moved over 20 bytes) or at the
        end of the data. One case in 13 is k' = 40 with its last 8 data bytes 0x00
-     - ``CH_UW_MISS`` at least the number of 16-byte runs. A detection that follows a tracked link
-       comes no later than 160 symbols after the later of the run's end and the link's first
-       scored symbol, so the early UW miss and not the UW limit ended that link
+     - A detection that follows a tracked link comes no later than the end of that link's UW
+       search (D + 1,796) and 64 samples of polling
    * - ``chain_runs_end``
      - the last 16 data bytes 0x00 or 0xFF at every inner rate, k' from 100 to 120, both bursts at
        0 Hz offset and with one carrier phase
@@ -619,9 +618,18 @@ floating-point receiver.
        and 7
      - ``CH_WIN_DISCARD`` 0
 
-All four are in the known-issues list. The runs below used ``BUILD=small SEED=11`` on the RTL
-and floating-point receiver of the chain rule. The short runs took 91, 56, 47 and 55 s of CPU
-time in the order of the table.
+All four are in the known-issues list. On the final RTL, which has no early UW miss, ``make test``
+(``.ci/run``) gave the following. ``chain_runs`` loses 4 of 16 good bursts, each behind a run at
+the end of the data, and fails also on the ``hdr_fail`` report of burst 22 (11.75 dB for
+10.00 dB sent). ``chain_runs_end`` loses all 8. ``chain_carrier`` loses 2 and truncates the valid
+carrier bursts on channels 3 and 7. ``chain_windows`` decodes all 8 and fails only on the Es/N0
+of burst 6. The model comparison of each passes, so the floating-point receiver loses the same
+bursts. The full runs have not been repeated on the final RTL.
+
+The runs below used ``BUILD=small SEED=11`` on an earlier revision, whose RTL and receiver ended a
+UW search early once 96 data symbols had been scored (Early UW miss on real bursts), and whose
+``chain_runs`` checked that early end. The short runs took 91, 56, 47 and 55 s of CPU time in the
+order of the table.
 
 .. list-table::
    :header-rows: 1
