@@ -566,12 +566,13 @@ Long runs
    * - Run
      - Result
    * - ``make top-full_load BUILD=large SEED=11``
-     - 96 reports, no sample dropped, worst latency 1,164 cycles. Fails on one Es/N0 estimate
-       (burst 52 on channel 17, 10.25 dB reported for 12.00 dB sent)
+     - passes on the final RTL: 96 reports, no sample dropped, worst latency 1,164 cycles, TOA RMS
+       1.046/64 symbol at 12 dB. An earlier revision failed on one Es/N0 estimate (burst 52 on
+       channel 17, 10.25 dB reported for 12.00 dB sent)
    * - ``make top-latency_worst BUILD=small SEED=11``
      - passes, worst latency 5,214 cycles over 8 channels with I = 4
    * - ``make top-latency_worst BUILD=large SEED=11``
-     - passes, worst latency 7,801 cycles over 32 channels with I = 8. The codewords carry no
+     - passes on the final RTL, worst latency 7,801 cycles over 32 channels with I = 8. The codewords carry no
        errors. Reports leave 272 cycles apart, so the output of 1,784 bytes per report sets most
        of that figure
 

@@ -111,7 +111,7 @@ the row says so.
 | Scheduled windows opening 0 to 119 symbols into the preamble, both edges of the range, clean, 10 dB and 6 dB, 112 bursts | every burst `ok` with every byte right, TOA RMS 0.91/64 symbol at 10 dB, no 6 dB failure in the block or the model | `make top-late_window BUILD=small SEED=11` |
 | Late against on-time windows at 4 dB, lost headers compared with a 95 % Newcombe interval, against the floating-point receiver | 0 of 128 late and 0 of 128 on time (interval -2.9 % to +2.9 %), model comparison passes; on the revision before the entry gear lost its integrator after the UW estimate. The short run of `make test` on the final RTL: 0 of 48 and 1 of 48, passes | `make top-late_4db BUILD=small SEED=11` |
 | Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 24 reports, worst latency 1,003 cycles, TOA RMS 0.839/64 symbol at 12 dB (limit 1.136/64), small build | `make top-full_load BUILD=small SEED=11` |
-| Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 96 reports, worst latency 1,164 cycles, TOA RMS 1.046/64 symbol at 12 dB (limit 1.136/64), large build | `make top-full_load BUILD=large SEED=11` |
+| Full load, every channel at 512 ksym/s, minimum guard | passes: no sample dropped, 96 reports, worst latency 1,164 cycles, TOA RMS 1.046/64 symbol at 12 dB (limit 1.136/64), large build, on the final RTL | `make top-full_load BUILD=large SEED=11` |
 | Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build, on the final RTL | `make top-latency_worst BUILD=large SEED=11` |
 | PER 1 % crossing, block against the floating-point receiver on the same bursts, 40 bursts per point | within 0.19 dB at every inner rate (1/2: 2.16 dB both, 2/3: 4.07 against 3.88, 3/4: 4.87 against 4.91, 5/6: 6.44 against 6.40, 7/8: 6.88 against 6.85), target 0.5 dB | `make per BUILD=small SEED=11 PER_BURSTS=40` |
 | Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.6 % branches, every unit above 99 %, every test-plan cover point seen, small build, from the data of `make test` | `make coverage BUILD=small SEED=11`, in `.ci/run` on the final RTL |
