@@ -1216,10 +1216,11 @@ copies find their testbench's objects in the compiler cache, filled by make test
 copy. The second and third lanes write to ``build/ci/checks.log`` and ``build/ci/mutants.log``,
 which are printed when the run ends.
 
-The times below come from one earlier run of this revision's clone, with the steps one after
-another, on the shared eight-core machine while other builds kept its load near 20, with ``JOBS=2``
-and ``MUTANT_JOBS=2`` set in the environment. They are not the figure of a dedicated CI machine
-with the default job counts, and the three lanes have not had a full run yet.
+The times below come from ``.ci/run`` on a clean clone of the final RTL and tests with an empty
+``HOME``, on the shared eight-core machine while synthesis of the large build, a layout and two
+long simulations ran beside it. The lanes ran side by side, so the steps overlap and the whole run
+is the longest lane. Verilator splits long generated functions (``--output-split-cfuncs 2000``),
+which halved the compile time of the top-level testbench against the run before it.
 
 .. list-table::
    :header-rows: 1
@@ -1227,30 +1228,26 @@ with the default job counts, and the three lanes have not had a full run yet.
    * - Step
      - Time
    * - ``make lint BUILD=small``
-     - 181 s
+     - 61 s
    * - ``make lint BUILD=large``
-     - 185 s
+     - 49 s
    * - ``make elab BUILD=small``
-     - 60 s
+     - 50 s
    * - ``make elab BUILD=large``
-     - 69 s
-   * - ``make test BUILD=small SEED=11``
-     - 3,604 s
-   * - ``make coverage BUILD=small SEED=11``
-     - 2 s
+     - 68 s
    * - ``make formal``
-     - 82 s
-   * - ``make mutants``
-     - 1,057 s
+     - 166 s
+   * - ``make test BUILD=small SEED=11``
+     - 1,434 s
+   * - ``make coverage BUILD=small SEED=11``
+     - 4 s
+   * - ``make mutants``, at the lowest priority
+     - 2,285 s
    * - Whole run
-     - 5,339 s
+     - 2,311 s
 
-Within ``make test`` the unit tests took 16 minutes and the build of the top-level testbench 20
-minutes. That run still simulated the full 64-burst ``toa_rms``, which finished last after 733 s
-of its own. The 16-burst run that replaces it took 3 minutes. ``make coverage`` only merged and
-reported, because every test had left current data. In ``make mutants`` the three copies of the
-top-level testbench took about 2.5 minutes each, build and test, because ccache served nearly
-every object of the unchanged RTL. Every run step passed, with 29 faults killed and M03 waived.
+Every step passed, with 29 faults killed and M03 waived. The mutant lane ended last, because its
+copies waited for cores until the tests ended and then shared the machine with the other runs.
 
 Testbench checks
 ----------------
