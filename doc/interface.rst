@@ -263,8 +263,8 @@ peak test like a preamble. Such a link tracks and searches for a UW up to the li
 symbols, and the chain goes on only after that. When the run lies within about 450 symbols of the
 failed burst's end, the search then runs through the next burst's preamble and that burst can be
 lost. For example, a failed burst at rate 1/2 with RS(255,239), I = 1 and k' = 40 whose last 8
-data bytes are 0x00 gives about 58 constant symbols 139 symbols before its end, and a link that
-lands 200 to 286 symbols before the next preamble passes on them. A burst whose payload is a
+data bytes are 0x00 gives a run of about 58 constant symbols that ends about 139 symbols before
+the burst does, and a link that lands 200 to 286 symbols before the next preamble passes on it. A burst whose payload is a
 carrier to its end looks like a preamble to every link that lands on it, with the same effect.
 These payload runs and the rare early pass above are the residual limits of the rule. Firmware
 that can choose its data (a scrambler above the block, or no long runs of 0x00 and 0xFF) avoids
