@@ -145,10 +145,12 @@ Results
 -------
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
-separate modules, on the RTL of this revision. The run takes about an hour with ``NUM_CORES=3``
-on a loaded machine, most of it in ABC. Area is the sum of cell and macro areas. Slack is the worst
-setup slack at the slow corner over the paths that end in the unit, and depth counts the cells
-between the launching register or port and the capturing one.
+separate modules, on the final RTL (the chain rule after a failed burst and the late Es/N0
+restart). The run took 1 h 10 min with ``NUM_CORES=2`` and 2.8 GB on a machine shared with a
+layout and simulations, most of it in ABC. Area is the sum of cell and macro areas. Slack is the
+worst setup slack at the slow corner over the paths that end in the unit, and depth counts the
+cells between the launching register or port and the capturing one. The control row adds the
+control unit's blocks and the top level's glue.
 
 .. list-table::
    :header-rows: 1
@@ -161,75 +163,74 @@ between the launching register or port and the capturing one.
      - Depth
      - Worst path
    * - ``sw_ingest``
-     - 59,366
-     - 23,631
-     - 24
-     - 242
-     - 16
+     - 65,185
+     - 24,677
+     - 25
+     - 220
+     - 15
      - ``s_axis_tuser_i`` to a 48-bit sample counter
    * - ``sw_acq``
-     - 81,247
-     - 17,305
-     - 27
+     - 84,741
+     - 17,282
+     - 25
      - 255
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 102,423
-     - 13,717
+     - 103,075
+     - 13,921
      - 0
      - 41
      - 34
      - ``flush`` to the first stage of the Es/N0 square
    * - ``sw_frame_sync``
-     - 77,159
-     - 14,395
+     - 98,014
+     - 17,027
      - 12
-     - 29
-     - 30
-     - UW correlator symbol count to an in-phase partial sum
+     - 102
+     - 33
+     - A pipeline register to the first stage of an in-phase product of the UW peak fit
    * - ``sw_viterbi``
-     - 85,082
-     - 23,304
+     - 85,275
+     - 23,346
      - 44
-     - 347
+     - 303
      - 31
-     - Channel progress to the scheduler's grant register
+     - Channel write pointer to the scheduler's grant register
    * - ``sw_rs_decoder``
-     - 68,579
-     - 30,318
+     - 68,538
+     - 30,307
      - 76
      - 313
      - 5
      - Write-back read address to the payload slot macros
-   * - ``sw_control``
-     - 84,079
-     - 12,544
+   * - ``sw_control`` and top level
+     - 84,793
+     - 12,635
      - 12
-     - 293
+     - 358
      - 20
-     - Acquisition's window release to the window-set macro
+     - Acquisition's state write channel to the window-set macro
    * - Whole block
-     - 558,556
-     - 135,313
-     - 195
-     - 29
+     - 589,621
+     - 139,194
+     - 194
+     - 41
      -
      -
 
-Every path meets 575 MHz at the slow corner. The worst, with 29 ps, runs in the UW correlator from
-its symbol count into a partial sum. The frame sync path that failed by 8 ps on an earlier
-revision ran from a pipeline register through a negation into the first stage of a
-quadrature-metric multiply of the UW peak fit. The negation cancels in the products, so the
-multiplier now takes the metrics as they are and only the angle's operand is negated. Hold slack
-with ideal clocks is -52 ps at worst, left to the hold repair after clock tree synthesis. Before
+Every path meets 575 MHz at the slow corner. The worst, with 41 ps, runs in the demodulator from
+``flush`` into the first stage of the Es/N0 square, the path that ``sw_esn0`` was laid out for.
+The UW correlator, with its first-half sums, has 44,723 cells and no path below 102 ps here, but
+it failed setup by 10.6 ps after global routing when laid out alone (Layout). Hold slack with
+ideal clocks is -52 ps at worst, left to the hold repair after clock tree synthesis. Before
 buffering the worst setup slack was -703 ps, on high-fanout nets that placement will buffer.
 
-The control unit here includes its window registers (23,285 cells, two register-file macros),
-counters (26,438 cells, seven macros), channel registers (14,173 cells) and PPS latches (11,936
+The control unit here includes its window registers (23,234 cells, two register-file macros),
+counters (26,341 cells, seven macros), channel registers (14,414 cells) and PPS latches (11,936
 cells). The largest blocks inside the other units are the FFT (51,453 cells, most of them in the
-twenty twiddle multipliers), the Viterbi job scheduler (49,266 cells), the UW correlator (31,359
-cells), the Farrow filter (26,390 cells) and the demodulator's record FIFO (23,580 cells).
+twenty twiddle multipliers), the Viterbi job scheduler (49,880 cells), the UW correlator (44,723
+cells), the Farrow filter (26,390 cells) and the demodulator's record FIFO (24,654 cells).
 
 The small build (``make synth BUILD=small``) has the same structure with 8 channels and depth 4.
 It took 61 minutes with ``NUM_CORES=2`` on a loaded machine, 56 of them in Yosys and ABC. Fewer

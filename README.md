@@ -119,7 +119,7 @@ the row says so.
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), on the final RTL | `make mutants`, in `.ci/run` |
 | CI on a clean clone with an empty `HOME` | pass in 38 min 31 s with the lanes side by side (`make test` 1,434 s, mutants 2,285 s at the lowest priority), on a machine also running synthesis of the large build, a layout and two long simulations; not yet timed on an idle machine | `.ci/run` on a2cf60e, the final RTL and tests |
-| Large build before placement | 558,556 cells, 135,313 um2, 195 macros; worst setup slack +29 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=large`, on the revision before the known-length hold-off, the UW frequency estimate and the registered UW pattern bits |
+| Large build before placement | 589,621 cells, 139,194 um2, 194 macros; worst setup slack +41 ps at the slow corner at 575 MHz (the demodulator's `flush` into the Es/N0 square), hold -52 ps with ideal clocks; 1 h 10 min, 2.8 GB on a shared machine | `make synth BUILD=large`, on the final RTL |
 | Small build before placement | 427,421 cells, 74,523 um2, 81 macros; worst setup slack +32 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=small`, on the same earlier revision |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
