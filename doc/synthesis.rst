@@ -572,15 +572,17 @@ and have not been repeated with them.
      - 1 h 16 min
    * - ``sw_ingest``, port delays against a flop's clock, ``make pnr BUILD=small SYN_TOP=sw_ingest
        NUM_CORES=2 JOBS=2``
-     - Global routing done, detailed routing not finished when these figures were taken
+     - Global routing done. Detailed routing ran out of memory once beside another layout and,
+       restarted from global routing, had 6,333 violations after its first pass and had not
+       finished when these figures were taken
      - 26,625 (22 macros)
      - 9,220
      - 43%
      - 90 / 0 after global routing
      - 0 / 0 after global routing, all corners
      - not routed
-     - 1.16 GB to that point
-     - 1 h 8 min to detailed routing
+     - 10.4 GB in detailed routing
+     - 1 h 8 min to detailed routing, 32 min for its first pass
 
 UW correlator
 ~~~~~~~~~~~~~

@@ -129,7 +129,7 @@ the row says so.
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
 | Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC: third attempt, on the RTL with the UW estimate's first-half sums, -10.6 ps (TNS -17.6 ps) after global routing on a first-half adder tree, 43,994 cells, 9,408 um2, 40 % utilization, detailed routing stopped at 20 % by memory (12.6 GB); the best attempt, without those sums, met setup after global routing by 1 ps and did not finish routing; the first failed by -56 ps | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4` |
 | Layout of `sw_esn0` alone (the demodulator's worst path, `flush` into the Es/N0 square) | passes: routed, 0 DRC violations, setup +20 ps at WC, hold +16 ps at BC; 6,011 cells, 723 um2, 47 % utilization, 2.51 GB, 42 min from clock tree synthesis (without the 20 ps hold margin it failed hold by 2 ps) | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
-| Layout of `sw_ingest` alone, small build, with 22 RAM macros | with the port delays against a flop's clock arrival, macro clock clusters of two and hold repaired to zero margin: hold met after clock tree synthesis (1,165 endpoints, 3,453 buffers) and after global routing (no overflow, setup +90 ps and hold +0.2 ps on estimated parasitics); 26,625 cells, 9,220 um2, 43 % utilization; detailed routing and the routed check had not finished when this was written. The first run, against the ideal edge, stopped in clock tree synthesis at -410 ps of hold | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=2 JOBS=2` |
+| Layout of `sw_ingest` alone, small build, with 22 RAM macros | with the port delays against a flop's clock arrival, macro clock clusters of two and hold repaired to zero margin: hold met after clock tree synthesis (1,165 endpoints, 3,453 buffers) and after global routing (no overflow, setup +90 ps and hold +0.2 ps on estimated parasitics); 26,625 cells, 9,220 um2, 43 % utilization; detailed routing (10.4 GB) ran out of memory once beside another layout and, restarted from global routing, had 6,333 violations after its first pass; it and the routed check had not finished when this was written. The first run, against the ideal edge, stopped in clock tree synthesis at -410 ps of hold | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=2 JOBS=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
 24 GB and has not been run. Three blocks were laid out alone instead, with the block's constraints
