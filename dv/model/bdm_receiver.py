@@ -25,8 +25,6 @@ ENTRY_SYMBOLS = 32
 DATA_SCORE_FIRST = 16
 DATA_SCORE_LIMIT = 15
 DATA_SCORE_SWITCH = 8
-# The design has no early UW miss. early_end.py sets a run limit to measure what one would cost.
-DATA_RUN_LIMIT = None
 CLEAN_BLOCK_FRACTION = 0.75
 RECOVER_END = 96
 RECOVER_END_UNLOADED = 192
@@ -51,6 +49,12 @@ UW_OFFSET_LIMIT = 63.0 / 64.0
 FIRST_VISIT = 64
 LAST_VISIT = 312
 SEARCH_SAMPLES = 4 * (LAST_VISIT + 2) + 8
+
+# Early UW miss on blocks of decision changes. Measurements switch it off here.
+EARLY_UW_MISS = True
+CHANGE_BLOCK_SYMBOLS = 16
+DATA_BLOCK_CHANGES = 12
+DATA_BLOCKS_TO_MISS = 6
 
 # Lock detector windows and the level that drops lock
 LOCK_LEVEL_SYMBOLS = 32
@@ -194,7 +198,6 @@ class Tracker:
         self.correction_sums = [0.0, 0.0]
         self.previous = (1.0, 1.0, 0.0)
         self.data_score = 0
-        self.data_run = 0
         self.data_seen = False
         self.loaded = False
 
@@ -252,7 +255,7 @@ class Tracker:
         self.count += 1
 
     def score_data(self, k, i_tau, q_half):
-        """Data score and its run before the UW. Returns whether the symbol may update the loop,
+        """Data score before the UW. Returns whether the symbol may update the loop,
         which needs both decisions on the preamble point, a score of 0 in the context and no data
         seen."""
         if k < DATA_SCORE_FIRST:
@@ -264,7 +267,6 @@ class Tracker:
             self.data_score = max(0, score - 1)
         else:
             self.data_score = min(DATA_SCORE_LIMIT, score + 2)
-        self.data_run = self.data_run + 1 if self.data_score >= DATA_SCORE_SWITCH else 0
         if score >= DATA_SCORE_SWITCH:
             self.data_seen = True
         return runs
@@ -428,6 +430,31 @@ class UwSearch:
         return None
 
 
+class DataBlocks:
+    """Decision changes on both rails while the UW is searched, for the early UW miss."""
+
+    def __init__(self):
+        self.previous = None
+        self.changes = 0
+        self.run = 0
+        self.blocks = []
+
+    def add(self, values, k):
+        """Takes tracked symbol k and tells whether the search ends on it."""
+        decisions = (values[1].real >= 0.0, values[3].imag >= 0.0)
+        if self.previous is not None:
+            self.changes += sum(new != old for new, old in zip(decisions, self.previous))
+        self.previous = decisions
+        if k % CHANGE_BLOCK_SYMBOLS != CHANGE_BLOCK_SYMBOLS - 1:
+            return False
+
+        # Block end
+        self.blocks.append(self.changes)
+        self.run = self.run + 1 if self.changes >= DATA_BLOCK_CHANGES else 0
+        self.changes = 0
+        return self.run == DATA_BLOCKS_TO_MISS
+
+
 class LockDetector:
 
     def __init__(self, amplitude):
@@ -556,20 +583,23 @@ def follow(samples, detection, coarse, uw_select, max_depth):
     whether that was the early end."""
     tracker = Tracker(samples.tolist(), detection, coarse)
     search = UwSearch(uw_select)
+    blocks = DataBlocks()
     states = []
     early_end = None
     for visit in range(LAST_VISIT + 2):
         values = tracker.record()
         search.add(values, tracker.tau(), tracker.count)
+        if blocks.add(values, visit) and EARLY_UW_MISS and early_end is None:
+            early_end = visit
         tracker.update(values)
         states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded))
-        if early_end is None and DATA_RUN_LIMIT is not None and tracker.data_run == DATA_RUN_LIMIT:
-            early_end = visit
     found = search.find()
     report = dict(detection=detection, coarse=coarse)
 
-    # Symbol k is fetched at D + 544 + 4k until the UW is found. A candidate confirmed on the
-    # symbol that completes the data run wins.
+    # Visit n is tracked symbol n, fetched at D + 544 + 4n. A candidate at visit n is confirmed on
+    # symbol n + 1, once that visit's metrics are in, so the last candidate (311) is confirmed on
+    # symbol 312. A candidate confirmed on the symbol that ends the sixth data block in a row
+    # still wins over the early miss, and a later one loses.
     if early_end is not None and (found is None or found[0] + 1 > early_end):
         return None, detection + TRACK_START + 4 * (early_end + 1), False, (early_end, True)
     if found is None:
