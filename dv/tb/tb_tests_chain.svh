@@ -66,9 +66,15 @@ class tb_chain_tests;
   localparam int LinkSamples = 544;
   localparam int TailSymbols = 48;
 
-  // A link that passes tracks from D + 544 and ends its UW search at D + 1796 at the latest. We
-  // allow 64 samples more for the polling of CH_DETECT.
-  localparam int SearchEndSamples = 1796 + 64;
+  // A link that passes tracks symbol k from D + 544 + 4k. Its UW search ends as a miss at the
+  // limit on symbol 312, or early on the last symbol of a sixth data block in a row (16b + 15 for
+  // b from 5 to 18), and the next link is taken where the following symbol would have been
+  // fetched. Stamps trail the detection points by a few samples of polling.
+  localparam int BlockSymbols = 16;
+  localparam int FirstEarlyBlock = 5;
+  localparam int LastEarlyBlock = 18;
+  localparam int LimitSymbol = 312;
+  localparam int StampSlack = 16;
 
   tb_env env;
   tb_tests_load load;
@@ -353,26 +359,42 @@ class tb_chain_tests;
     return "no report";
   endfunction
 
-  // Detections from the failed burst's own to the good burst's preamble end. After a link that
-  // passed on a run, the next link must come no later than the end of its UW search.
-  function string check_links(int s, int k);
+  // Tracked symbol on which a UW search ended, from the samples between the stamps of its link
+  // and the next one, or -1 where no UW miss can end it
+  function int search_end(longint distance);
+    longint limit = LinkSamples + 4 * (LimitSymbol + 1);
+    longint early;
+    if (distance >= limit - StampSlack && distance <= limit + StampSlack) return LimitSymbol;
+    for (int b = FirstEarlyBlock; b <= LastEarlyBlock; b++) begin
+      early = LinkSamples + 4 * BlockSymbols * (b + 1);
+      if (distance >= early - StampSlack && distance <= early + StampSlack) return BlockSymbols * b + BlockSymbols - 1;
+    end
+    return -1;
+  endfunction
+
+  // Detections from the failed burst's own to the good burst's end. After a link that passed on
+  // a run, the next link must come where a UW miss at the limit or an early UW miss puts it.
+  // ends lists the tracked symbol on which each such search ended.
+  function string check_links(int s, int k, output string ends);
     tb_burst f = failed[s][k];
     tb_burst g = good[s][k];
-    longint last = g.preamble_start() + 4 * PreambleSymbols;
     longint header_end = f.preamble_start() + 4 * tb_tests_load::HeaderEndSymbols;
     longint points[$];
-    longint bound;
+    int symbol;
     string verdict = "";
+    ends = "";
     foreach (detections[s][n]) begin
-      if (detections[s][n] >= f.first_index && detections[s][n] <= last) points.push_back(detections[s][n]);
+      if (detections[s][n] >= f.first_index && detections[s][n] <= g.last_sample_index) points.push_back(detections[s][n]);
     end
     if (!run_end_symbol.exists(f.id)) return "";
     for (int n = 0; n + 1 < points.size(); n++) begin
       if (points[n] < header_end - 4 * 8 || points[n] >= g.preamble_start()) continue;
       if (points[n+1] - points[n] <= LinkSamples + 64) continue;
-      bound = points[n] + SearchEndSamples;
-      if (points[n+1] > bound) begin
-        verdict = {verdict, $sformatf(", link after %0d searched to %0d, past %0d", points[n], points[n+1], bound)};
+      symbol = search_end(points[n+1] - points[n]);
+      if (symbol < 0) begin
+        verdict = {verdict, $sformatf(", link after %0d searched to %0d, which no UW miss explains", points[n], points[n+1])};
+      end else begin
+        ends = {ends, $sformatf(" %0d", symbol)};
       end
     end
     return verdict;
@@ -384,15 +406,17 @@ class tb_chain_tests;
     string points = "";
     string verdict = "";
     string links;
+    string ends;
     foreach (detections[s][n]) begin
-      if (detections[s][n] >= f.first_index && detections[s][n] <= g.preamble_start() + 4 * PreambleSymbols) begin
+      if (detections[s][n] >= f.first_index && detections[s][n] <= g.last_sample_index) begin
         points = {points, $sformatf(" %0d", detections[s][n])};
       end
     end
     if (board.lost.exists(g.id)) verdict = board.optional.exists(g.id) ? ", good burst lost as allowed" : ", good burst lost";
     if (failed_reported[f.id] && board.lost.exists(f.id)) verdict = {verdict, ", failed burst not reported"};
-    links = check_links(s, k);
+    links = check_links(s, k, ends);
     verdict = {verdict, links};
+    if (ends != "") points = {points, ", UW searches ended on symbols", ends};
     $display("CHAIN %s ch %0d pair %0d, %s: failed %0d (rate %0d k' %0d, %s, amp %0d, f %0d ppm, samples %0d to %0d%s) %s, good %0d (rate %0d, amp %0d, f %0d ppm, preamble at %0d) %s, detections after%s%s",
              name, s, k, label_of[g.id], f.id, f.rate, f.kprime, f.noise_free ? "noise-free" : $sformatf("%0.2f dB", f.esn0_db()),
              f.amplitude, f.freq_micro, f.first_index, f.last_sample_index,
