@@ -458,8 +458,8 @@ of preamble symbols in the FFT window of its detection.
 ``holdoff_edge`` checks its pairs in the same way.
 
 The tests were run with ``make run-top-<name> BUILD=small SEED=11 SHORT=1`` on RTL with the chain
-rule, the UW limit of 448 symbols and an early UW miss that the design no longer has, and
-``per.py counts`` on each folder.
+rule, the UW limit of 448 symbols and the withdrawn early UW miss on the data score (Early UW
+miss on real bursts), and ``per.py counts`` on each folder.
 Every good burst of every test ends ``ok`` with every byte right, and the floating-point receiver
 decodes every one of them too. Over all of them the good burst is detected from 456 samples before
 its preamble to 457 samples (114 symbols) into it, the latest after a failed burst 20 dB stronger.
@@ -598,8 +598,9 @@ floating-point receiver.
      - ``hdr_fail`` bursts at rate 1/2, RS(255,239), I = 1, k' from 100 to 120, with a run of 8
        or 16 bytes of 0x00 or 0xFF at the start, in the middle (moved over 20 bytes) or at the
        end of the data. One case in 13 is k' = 40 with its last 8 data bytes 0x00
-     - A detection that follows a tracked link comes no later than the end of that link's UW
-       search (D + 1,796) and 64 samples of polling
+     - A detection that follows a tracked link comes where a UW miss puts it, at D + 1,796 after
+       the limit or at D + 544 + 64 (b + 1) after an early UW miss on block b, within 16 samples
+       of polling. The log gives the tracked symbol on which each such search ended
    * - ``chain_runs_end``
      - the last 16 data bytes 0x00 or 0xFF at every inner rate, k' from 100 to 120, both bursts at
        0 Hz offset and with one carrier phase
@@ -625,7 +626,69 @@ the end of the data, and fails also on the ``hdr_fail`` report of burst 22 (11.7
 10.00 dB sent). ``chain_runs_end`` loses all 8. ``chain_carrier`` loses 2 and truncates the valid
 carrier bursts on channels 3 and 7. ``chain_windows`` decodes all 8 and fails only on the Es/N0
 of burst 6. The model comparison of each passes, so the floating-point receiver loses the same
-bursts. The full runs have not been repeated on the final RTL.
+bursts. The full runs of ``chain_runs``, ``chain_runs_end`` and ``chain_carrier`` were repeated on
+the final RTL (``make run-top-<test> BUILD=small SEED=11``, 188, 168 and 141 s of CPU time).
+``chain_runs`` loses 7 of 32 good bursts and fails also on the Es/N0 of one ``hdr_fail`` report
+(11.75 dB for 10.00 dB sent). ``chain_runs_end`` loses 31 of 32, and one failed burst (burst 36,
+channel 4) gets no ``hdr_fail`` report. The link stamped at sample 12,943, in the tail of the lost
+good burst before it, searched to the limit although burst 36's UW ends near tracked symbol 296 of
+that search. The floating-point receiver, run on the dumps of bursts 35 and 37 joined, takes the
+same link at sample 12,935, finds that UW and reports ``hdr_fail``. The cause has not been traced
+in the block. ``chain_carrier`` loses 5 of 16 good bursts behind the ``hdr_fail`` carrier, as
+allowed, truncates two valid carrier bursts on channel 3 and fails on one ``hdr_fail`` report's
+Es/N0. The full ``chain_windows`` has not been repeated.
+
+The tests dump every good burst with all samples from the start of its search, so ``per.py
+counts`` shows what the early UW miss changes on the same stimulus. We ran ``chain_runs``,
+``chain_runs_end`` and ``chain_carrier`` with ``make run-top-<test> BUILD=small SEED=11``, with
+and without ``SHORT=1``, on RTL without the early miss, then ``per.py counts`` on each folder
+with ``EARLY_UW_MISS`` on and off.
+The block's own losses are those without the rule, apart from burst 45 of the full
+``chain_runs``, which the block decodes and the receiver loses either way. Every tracked link in
+these runs ended its search at the limit, and every link check passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Good bursts
+     - Lost by the receiver without the early miss
+     - Lost with it
+   * - ``chain_runs``, 2 rounds
+     - 16
+     - 4
+     - 2
+   * - ``chain_runs``, 4 rounds
+     - 32
+     - 8
+     - 5
+   * - ``chain_runs_end``, 1 round
+     - 8
+     - 8
+     - 6
+   * - ``chain_runs_end``, 4 rounds
+     - 32
+     - 31
+     - 25
+   * - ``chain_carrier``, 1 round
+     - 8
+     - 2
+     - 2
+   * - ``chain_carrier``, 4 rounds
+     - 32
+     - 5
+     - 5
+
+The early miss saves a good burst only when the link that passed on the run tracks six whole
+blocks of data before the good preamble and none of them falls below 12 changes. A block of
+random symbols has fewer than 12 of its 32 changes about one time in 18, and in burst 3 of
+``chain_runs`` (channel 0) blocks 1 and 6 of the link's search had 10 each, so it searched to the
+limit. Behind the case of k' = 40 with its last 8 data bytes 0x00 (bursts 15 and 35 of the full
+``chain_runs``) the link that passes tracks from only about 55 symbols before the good preamble,
+so both are still lost. In the full ``chain_runs_end`` the rule saves 3 of the 6 bursts lost
+behind a failed burst at rate 1/2 and 3 of 7 at rate 2/3. At rates 3/4 to 7/8 the parity after
+the run is about 90 symbols or fewer, less than six blocks, and all 18 are still lost. A carrier
+payload has no changes, so ``chain_carrier`` is the same with and without the rule.
 
 The runs below used ``BUILD=small SEED=11`` on an earlier revision, whose RTL and receiver ended a
 UW search early once 96 data symbols had been scored (Early UW miss on real bursts), and whose
@@ -1279,7 +1342,8 @@ It takes a stretch of 12-bit samples and goes through the same steps as the bloc
 - the UW search on four timing phases with the 6-bit window, the in-phase metrics for the
   candidate and its confirmation, the parabola through the complex metrics with its bias table,
   the rotation and the residual angle,
-- the UW search limit at tracked symbol 312 (448 symbols after D),
+- the UW search limit at tracked symbol 312 (448 symbols after D) and the early UW miss after
+  six data blocks in a row,
 - the TOA, the timing preset and the phase turn, then the entry and recover gears on the
   transition detector (with the wider frequency gain and longer recover gear for a burst without
   the load), the track gear and the early-late timing loop,
@@ -1310,74 +1374,110 @@ quadrant turn of three quarters, because symbol 0 is measured before the turn.
 Early UW miss on real bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-We considered ending a UW search early, as a UW miss, once the carrier loop's data score had stayed
-at 8 or more for 96 symbols in a row with no candidate confirmed, so that a link that passed on a
-run of 0x00 or 0xFF bytes inside a failed payload would give way before the next preamble. Such a
-rule must never end the search of a real burst at the lowest Es/N0 of the PER runs, rate 1/2 at
-2 dB (point ``0_8``). It fails that condition, so the design does not have it and the Interface
-page lists the payload runs as a residual limit. ``dv/model/early_end.py`` draws bursts as the
-``per`` test does (k' = 64, RS(255,223), I = 1, random carrier offset within 0.125 of the symbol
-rate, phase, timing, UW select, lead of 16 to 64 and guard of 8 to 32 symbols, and one threshold
-for every 12 bursts midway between their noise and preamble powers), runs the floating-point
-receiver on each with the rule switched on, and counts every UW miss and how it ended. ``--run-limit`` sets the run, 96 by default::
+A link that passes its peak test on a run of 0x00 or 0xFF bytes inside a failed payload tracks
+data with no UW in it. The early UW miss ends such a search once six blocks of 16 tracked
+symbols in a row have each had at least 12 decision changes, so the chain of links goes on before
+the next preamble. It must never end the search of a real burst at the lowest Es/N0 of the PER
+runs, rate 1/2 at 2 dB (point ``0_8``). In the floating-point receiver the changes are counted by
+``DataBlocks`` and the rule is switched off by ``EARLY_UW_MISS``.
+
+``dv/model/early_end.py`` draws bursts as the ``per`` test does (k' = 64, RS(255,223), I = 1,
+random carrier offset within 0.125 of the symbol rate, phase, timing, UW select, lead of 16 to 64
+and guard of 8 to 32 symbols, and one threshold for every 12 bursts midway between their noise
+and preamble powers). It runs the receiver on each burst and counts every UW miss and how it
+ended. ``--no-early-miss`` turns the rule off, and ``--trace`` with a burst's seed prints its
+searches block by block, with the decisions, the changes and where the UW lies. The table comes
+from these runs and the same ones with ``--no-early-miss``, at the lowest point of each inner
+rate in ``PER_POINTS``::
 
    cd dv/model
    python3 early_end.py --bursts 2000 --esn0 2 --seed 11
-   python3 early_end.py --bursts 2000 --esn0 2 --seed 11 --run-limit 100000
+   python3 early_end.py --bursts 1000 --esn0 4 --seed 11
+   python3 early_end.py --bursts 1000 --rate 1 --esn0 2.5 --seed 11
+   python3 early_end.py --bursts 1000 --rate 2 --esn0 3.5 --seed 11
+   python3 early_end.py --bursts 1000 --rate 3 --esn0 4.5 --seed 11
+   python3 early_end.py --bursts 1000 --rate 4 --esn0 5.5 --seed 11
 
 .. list-table::
    :header-rows: 1
 
-   * - Es/N0 and bursts
-     - Data run that ends the search
+   * - Rate, Es/N0, bursts
+     - Early UW miss
      - Searches ended early
      - UW misses at the limit
      - Bursts without a report
      - Bursts not ``ok``
-   * - 2 dB, 2,000
-     - 96 symbols
-     - 285
+   * - 1/2, 2 dB, 2,000
+     - on
+     - 11
      - 0
-     - 285
-     - 605
-   * - 2 dB, 2,000
-     - none
+     - 11
+     - 389
+   * - 1/2, 2 dB, 2,000
+     - off
      - 0
      - 0
      - 0
      - 379
-   * - 4 dB, 1,000
-     - 96 symbols
-     - 21
-     - 0
-     - 21
-     - 31
-   * - 4 dB, 1,000
-     - none
+   * - 1/2, 4 dB, 1,000
+     - on
      - 0
      - 0
      - 0
      - 10
+   * - 1/2, 4 dB, 1,000
+     - off
+     - 0
+     - 0
+     - 0
+     - 10
+   * - 2/3, 2.5 dB, 1,000
+     - on
+     - 3
+     - 0
+     - 3
+     - 816
+   * - 2/3, 2.5 dB, 1,000
+     - off
+     - 0
+     - 0
+     - 0
+     - 816
+   * - 3/4, 3.5 dB, 1,000
+     - on and off
+     - 0
+     - 0
+     - 0
+     - 772
+   * - 5/6, 4.5 dB, 1,000
+     - on and off
+     - 0
+     - 0
+     - 0
+     - 793
+   * - 7/8, 5.5 dB, 1,000
+     - on and off
+     - 0
+     - 0
+     - 0
+     - 520
 
-At 2 dB the early end ends 285 of the 2,000 searches, between tracked symbols 114 and 177, and
-226 of those bursts would have decoded without it. On the block, with the rule in the RTL, ``make run-per-0_8
-PER_BURSTS=200 BUILD=small SEED=11`` gave 23 bursts without a report, all counted in
-``CH_UW_MISS``, where the receiver without the rule reported every one of the 200 and decoded 19 of
-those 23. At 4 dB,
-near the 1 % point of rate 1/2, it still triples the bursts lost (``--bursts 1000 --esn0 4
---seed 11``). In the cases we
-traced, the carrier loop sits off the preamble point on the preamble itself. The quadrant gear
-decides on the first tracked symbol alone, which at 2 dB is often a quadrant or two wrong. Once
-the data score stops the loop from symbol 16 on, nothing brings it back, and block B fails its
-magnitude test because noise lifts the amplitude estimate, so the preamble estimate is not loaded
-either. Every preamble symbol then leaves the preamble point, the score stays at 15, and the run
-reaches 96 before the UW. An example is the first burst of the run above (seed
-8746786137845098540, amplitude 277, 0.0207 cycle per symbol, D 8.8 symbols into the preamble):
-the first symbol reads 9 degrees against about -110 degrees on the symbols after it, block B's
-mean is 289 against a limit of 295, and the score stays at 14 or 15 from symbol 22 to the end of
-the search at symbol 114.
-Without the early end the UW correlation resolves the rotation and the residual angle, and most
-such bursts decode.
+Every search that ended early belongs to a real burst, so the rule fails its condition at 2 dB.
+There it ends 11 of the 2,000 searches, 5 on tracked symbol 159 and 6 on symbol 175, from 1 to 13
+symbols before the UW candidate would have been confirmed, and 10 of those bursts decode without
+the rule. At 2.5 dB and rate 2/3 it ends 3 searches, on bursts that fail without it too. In each
+case two or three preamble blocks just ahead of the UW count as data, and the UW's own blocks
+complete the six. On those blocks the decisions mostly alternate between two quadrants, so the
+carrier phase sits near a decision boundary and noise moves one rail on about every second symbol.
+For example, with seed 5774120205021213929 (amplitude 672, 0.0898 cycle per symbol, detected 23
+symbols into the preamble) blocks 0 to 3 have 8, 8, 7 and 4 changes, blocks 4 and 5 (symbols 64 to
+95, still preamble) have 15 and 12, the UW runs from symbol 97 to 160, and the search ends on
+symbol 159. Its candidate at visit 160 would have been confirmed on symbol 161.
+
+An earlier attempt ended the search once the carrier loop's data score had stayed at 8 or more
+for 96 symbols in a row. It ended 285 of the same 2,000 searches at 2 dB and tripled the bursts
+lost at 4 dB, because a loop locked a quadrant off keeps the score up on the preamble itself, and
+it was withdrawn.
 
 ``bdm_model.py --mcrb`` prints the TOA bound, ``--toa`` the model's own TOA spread, and
 ``--per RATE`` sweeps the packet error rate of the model alone.
