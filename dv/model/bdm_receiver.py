@@ -50,10 +50,9 @@ FIRST_VISIT = 64
 LAST_VISIT = 312
 SEARCH_SAMPLES = 4 * (LAST_VISIT + 2) + 8
 
-# Early UW miss on blocks of decision changes. Measurements switch it off here.
+# Early UW miss on blocks of soft-decision sums. Measurements switch it off here.
 EARLY_UW_MISS = True
-CHANGE_BLOCK_SYMBOLS = 16
-DATA_BLOCK_CHANGES = 12
+SEARCH_BLOCK_SYMBOLS = 16
 DATA_BLOCKS_TO_MISS = 6
 
 # Lock detector windows and the level that drops lock
@@ -431,28 +430,40 @@ class UwSearch:
 
 
 class DataBlocks:
-    """Decision changes on both rails while the UW is searched, for the early UW miss."""
+    """Soft-decision sums of both rails while the UW is searched, for the early UW miss. A block
+    is data when twice the magnitude of its sums falls below the sum of its magnitudes, which a
+    carrier never does at any phase the loop holds it."""
 
     def __init__(self):
-        self.previous = None
-        self.changes = 0
+        self.sums = [0, 0]
+        self.magnitude = 0
         self.run = 0
         self.blocks = []
 
-    def add(self, values, k):
-        """Takes tracked symbol k and tells whether the search ends on it."""
-        decisions = (values[1].real >= 0.0, values[3].imag >= 0.0)
-        if self.previous is not None:
-            self.changes += sum(new != old for new, old in zip(decisions, self.previous))
-        self.previous = decisions
-        if k % CHANGE_BLOCK_SYMBOLS != CHANGE_BLOCK_SYMBOLS - 1:
+    def add(self, values, k, amplitude):
+        """Takes tracked symbol k, with the amplitude held before it, and tells whether the
+        search ends on it."""
+        soft = [search_soft(values[1].real, amplitude), search_soft(values[3].imag, amplitude)]
+        self.sums = [total + value for total, value in zip(self.sums, soft)]
+        self.magnitude += abs(soft[0]) + abs(soft[1])
+        if k % SEARCH_BLOCK_SYMBOLS != SEARCH_BLOCK_SYMBOLS - 1:
             return False
 
         # Block end
-        self.blocks.append(self.changes)
-        self.run = self.run + 1 if self.changes >= DATA_BLOCK_CHANGES else 0
-        self.changes = 0
+        spread = abs(self.sums[0]) + abs(self.sums[1])
+        data = 2 * spread < self.magnitude
+        self.blocks.append((self.sums[0], self.sums[1], self.magnitude, data))
+        self.run = self.run + 1 if data else 0
+        self.sums = [0, 0]
+        self.magnitude = 0
         return self.run == DATA_BLOCKS_TO_MISS
+
+
+def search_soft(value, amplitude):
+    """Soft decision of a search symbol. Symbol 0 meets no amplitude yet and saturates."""
+    if amplitude <= 0.0:
+        return 0 if value == 0.0 else int(math.copysign(SOFT_LIMIT, value))
+    return soft_decision(value, amplitude)
 
 
 class LockDetector:
@@ -589,7 +600,8 @@ def follow(samples, detection, coarse, uw_select, max_depth):
     for visit in range(LAST_VISIT + 2):
         values = tracker.record()
         search.add(values, tracker.tau(), tracker.count)
-        if blocks.add(values, visit) and EARLY_UW_MISS and early_end is None:
+        ending = blocks.add(values, visit, tracker.amplitude)
+        if ending and EARLY_UW_MISS and early_end is None:
             early_end = visit
         tracker.update(values)
         states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded))

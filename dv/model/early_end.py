@@ -56,7 +56,7 @@ def one_burst(job):
 
 
 def trace(job):
-    """Prints every UW search of one burst: its decisions block by block, the changes in each
+    """Prints every UW search of one burst: its decisions block by block, the soft sums of each
     block, where the UW lies and which candidate was confirmed."""
     burst = draw_burst(job)
     misses = []
@@ -74,7 +74,7 @@ def trace(job):
         for visit in range(bdm_receiver.LAST_VISIT + 2):
             values = tracker.record()
             search.add(values, tracker.tau(), tracker.count)
-            blocks.add(values, visit)
+            blocks.add(values, visit, tracker.amplitude)
             quadrants += str(2 * (values[1].real < 0.0) + (values[3].imag < 0.0))
             tracker.update(values)
         found = search.find()
@@ -83,10 +83,10 @@ def trace(job):
               f"coarse {coarse:.4f}, UW ends near tracked symbol {uw_end:.1f}, "
               f"candidate {'none' if found is None else found[0]}"
               f"{'' if found is None else f' confirmed on symbol {found[0] + 1}'}")
-        for b, changes in enumerate(blocks.blocks):
-            first = bdm_receiver.CHANGE_BLOCK_SYMBOLS * b
-            print(f"    block {b:2d} symbols {first:3d}-{first + 15:3d}  {quadrants[first:first + 16]}  {changes:2d}"
-                  f"{' data' if changes >= bdm_receiver.DATA_BLOCK_CHANGES else ''}")
+        for b, (sum_i, sum_q, magnitude, data) in enumerate(blocks.blocks):
+            first = bdm_receiver.SEARCH_BLOCK_SYMBOLS * b
+            print(f"    block {b:2d} symbols {first:3d}-{first + 15:3d}  {quadrants[first:first + 16]}  "
+                  f"S_I {sum_i:4d} S_Q {sum_q:4d} M {magnitude:3d}{' data' if data else ''}")
 
 
 def main():
