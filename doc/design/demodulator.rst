@@ -383,12 +383,23 @@ below 5/8 of the amplitude or the surplus turns negative. When the signal goes a
 crosses in about 20 symbols at 10 dB, and a carrier parked on the wrong rails shows a negative
 surplus. Before the UW ``locked`` reads 1.
 
-Es/N0 uses a1, the average of \|I(tau)\| + \|Q(tau+2)\|, and a2, the average of
-I(tau)\ :sup:`2` + Q(tau+2)\ :sup:`2`, from the first symbol with ``uw_found`` set. The averages
-start as plain means and become 256-symbol running averages. Es/N0 = a1\ :sup:`2` /
-(2 a2 - a1\ :sup:`2`), taken through a leading-one detector and a 32-entry log2 table, and scaled
-to 0.25 dB as 193/1024 of the log2 difference in 1/64. The record carries the value from the
-moments before its own symbol. A noise moment of zero or less gives 40 dB, and no moments give 0.
+Es/N0 uses a1, the average of \|I(tau)\| + \|Q(tau+2)\|, and a2, the average of I(tau)\ :sup:`2` +
+Q(tau+2)\ :sup:`2`, from the first symbol with ``uw_found`` set. The averages start as means whose
+step is set by the leading one of the count and become 256-symbol running averages. Es/N0 =
+a1\ :sup:`2` / (2 a2 - a1\ :sup:`2`), taken through a leading-one detector and a 32-entry log2
+table, and scaled to 0.25 dB as 193/1024 of the log2 difference in 1/64. The record carries the
+value from the moments before its own symbol. A noise moment of zero or less gives 40 dB, and no
+moments give 0.
+
+A ``hdr_fail`` report is taken on the symbol after the header, so its moments cover the 46 header
+symbols and nothing else. The UW cannot be added, because its symbols carry the residual angle that
+frame sync only measures at the end of the UW. Over 92 rail samples the noise moment alone varies by
+sqrt(2/92), about 15 % or 0.6 dB, and an ideal decision-directed estimate has a standard deviation
+of about 0.7 dB. The start-up steps by the leading one of the count rather than by 1/n, which leaves
+about 41 effective symbols of the 46. At 6 dB, decision errors also raise the reading by about
+0.45 dB. A reading 1.5 dB off is therefore only about two standard deviations out, and a few percent
+of these reports miss the tolerance (see the README's known issues). The ISI term was 0 on every
+report that missed.
 
 A carrier offset ahead of the channelizer's matched filter makes the effective pulse complex.
 Its odd imaginary part puts the other rail's symbols onto each decision sample, at

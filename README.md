@@ -151,12 +151,18 @@ and check, as the rows above show (Synthesis and timing, Layout).
   2 dB it ended 285 of 2,000 real bursts' searches in the floating-point receiver (Verification,
   Early UW miss on real bursts). Rarely (3 of 4,000 draws of `dv/model/chain_sweep.py`) a link whose
   FFT window ends fewer than 7.5 symbols into the next preamble passes, and that burst is lost too.
-- A `hdr_fail` report's Es/N0 comes from the UW and header alone and can miss the 1.5 dB tolerance:
-  12.00 dB for 10 dB at 0.125 of the symbol rate in `holdoff_hdr_fail`, 8.00 dB for 6 dB in
-  `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 11.75 dB for 10 dB in `chain_runs` and
-  18.25 dB for 20 dB in `chain_windows` (seed 11). These five tests fail on it alone, with every
-  good burst decoded. `holdoff_payload` passed before its `hdr_fail` runs were checked against the
-  chain rule, which changed the bursts its random draws give.
+- A `hdr_fail` report's Es/N0 comes from the 46 header symbols alone and can miss the 1.5 dB
+  tolerance. It reads 12.00 dB for 10 dB at 0.125 of the symbol rate in `holdoff_hdr_fail`, 8.00 dB
+  for 6 dB in `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 11.75 dB for 10 dB in
+  `chain_runs` and 18.25 dB for 20 dB in `chain_windows` (seed 11). These five tests fail on it
+  alone, with every good burst decoded. A floating-point decision-directed estimate on the same
+  decision samples of those bursts reads 11.64, 7.20, 12.38, 12.03 and 18.39 dB, so the samples
+  themselves give these readings, and over the 24 `hdr_fail` reports at 6 and 10 dB in
+  `holdoff_6db` and `holdoff_hdr_fail` the reading has a standard deviation of 0.9 dB
+  (Demodulator, Amplitude, lock and Es/N0). Meeting the tolerance needs more symbols, for
+  example a data-aided estimate over the UW from frame sync. `holdoff_payload` passed before its
+  `hdr_fail` runs were checked against the chain rule, which changed the bursts its random draws
+  give.
 - `chain_carrier`: a good burst at 10 dB whose every data byte is 0x00 ends `truncated` instead of
   `ok` on two channels (rate 2/3 with k' = 79, rate 1/2 with k' = 87, seed 11). The floating-point
   receiver decodes the first and truncates the second. The lock detector drops on the constant
