@@ -169,6 +169,35 @@ Here tau is the candidate visit's own tau. We keep the cursor 5 samples behind t
 searching (``fetch_offset`` 5), because the first header symbol can start up to 5 samples before
 the confirming record's first sample and the fetch can only move forward from the cursor.
 
+Early UW miss
+-------------
+
+A link can pass its peak test on a run of 0x00 or 0xFF bytes inside a failed payload, because
+those bytes code to a constant carrier. Left alone, its search would run to the limit and through
+the next burst's preamble. We therefore end a search early once it has seen modulated data for
+clearly longer than a UW. Every record brings two hard decisions, the sign bits of its soft I and
+Q values (zero counts as positive), and a change is a sign that differs from the same rail on the
+record before. Symbol 0 has none. The changes are counted over blocks of 16 tracked symbols
+(block b holds symbols 16b to 16b + 15), and a block with at least 12 is a data block. On the last
+symbol of the sixth data block in a row the visit leaves exactly as a miss at the limit does, with
+``EventUwMiss`` and ``rearm_wait`` and the cursor on the sample where the next symbol would have
+been fetched. A candidate confirmed on that same visit wins, and the UW is found. The earliest
+early miss is on symbol 95.
+
+A real UW touches at most five blocks up to the symbol that confirms it, so after a carrier it
+never completes a sixth data block. Counting changes does not depend on the quadrant the carrier
+loop has settled in. A noisy preamble with one rail near zero gives about 8 changes per block,
+nearly all on that rail, and does not look like data.
+
+The statistics live in the frame sync context as ``progress.search``: the two signs of the last
+record, the changes so far in the current block and the run of data blocks. They share the 16
+bits of ``progress`` with the payload count ``progress.remaining``, which is only live after the
+header, so ``CtxWidth`` stays at 940 bits. The block position is the low four bits of
+``symbol_count``, which equals the tracked symbol number while the channel searches. The record's
+decisions are there from t = 0, so we count that symbol's changes at t = 0 and carry the new
+statistics and a ``data_run`` flag in the record. The outcome at t = 19 only adds that flag to the
+miss condition, and only a search visit that goes on writes the statistics back.
+
 TOA and timing preset
 ---------------------
 
@@ -391,8 +420,8 @@ nothing could tell whose it was.
 
 A burst truncated in its payload carries its length, so acquisition can hold detection off to its
 last sample. The write-back gives ``rearm_known`` and ``rearm_at``, the sample after the last one.
-With tau the record's instant and r = ``remaining`` (the payload symbols from this one on, 1 on
-the last one), it is
+With tau the record's instant and r = ``progress.remaining`` (the payload symbols from this one
+on, 1 on the last one), it is
 
    rearm_at = floor(tau) + 4 (r - 1) + 3 + (fraction of tau >= 1/2)
 
@@ -413,7 +442,7 @@ results into the segment that holds the record at that time. Cycle t counts from
    * - t
      - Step
    * - 0 to 6
-     - Quantizer, window reads and sums, header check, frequency in Hz
+     - Quantizer, window reads and sums, decision changes, header check, frequency in Hz
    * - 7 to 9
      - Strongest metric, candidate and neighbours from the history, products, confirmation
    * - 10
@@ -447,9 +476,25 @@ UW miss cases, that two channels with the same samples give the same TOA, and th
 retirement, the record spacing, one symbol in flight per channel, one descriptor write per
 allocated slot, the order of posts and soft writes, that the parabola ratio handed to the
 divider is below one, and that a channel never posts a header while its last header job is out
-and never leaves a burst with one out. The held-header case flushes a burst in ``FsWaitHead``
-and returns its header result only after 4000 cycles per channel, well after the same channel's
-next burst would have posted its own header.
+and never leaves a burst with one out. It also keeps its own count of the search's decision
+changes and asserts that a search ends before the limit exactly when that count completes a sixth
+data block, that the statistics written back match the count, and that the run written back
+stays below six. The held-header case flushes a burst in ``FsWaitHead`` and returns its header
+result only after 4000 cycles per channel, well after the same channel's next burst would have
+posted its own header.
+
+Three groups of bursts check the early UW miss. The bench applies the rule to the decisions it
+drives, so the expected symbol does not come from the unit.
+
+* Four carriers turn into random data, whose rails change sign with probability 0.7, from tracked
+  symbol 0, 37, 70 and 150, noise-free and at 6 and 2 dB. The miss must come on the symbol k that
+  the rule gives, with the cursor at D + 544 + 4(k + 1). The first, at exact timing, ends on
+  symbol 95.
+* Three carriers sit 45 degrees off at 2 and 4 dB, so one rail is noise around zero for the whole
+  search. They must run to the limit, as must the plain UW miss burst.
+* Two bursts carry data from tracked symbol 80 to their UW (pattern 2, whose every 16-symbol span
+  holds at least 12 changes). One is confirmed 8 symbols into the sixth data block and the other
+  on its last symbol. Both must be found on that symbol and decode.
 
 Three groups of bursts check the UW estimates directly.
 

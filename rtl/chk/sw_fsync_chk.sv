@@ -1,8 +1,11 @@
-// Frame sync invariants: retirement order, descriptor slots and the post sequence
+// Frame sync invariants: retirement order, descriptor slots, the post sequence and the UW search
 
 module sw_fsync_chk
   import sw_pkg::*;
-  import sw_fsync_pkg::LastCandidate;
+  import sw_fsync_pkg::LastCandidate, sw_fsync_pkg::BlockSymbols, sw_fsync_pkg::DataChanges;
+  import sw_fsync_pkg::DataBlocks, sw_fsync_pkg::BlockWidth, sw_fsync_pkg::ChangeWidth;
+  import sw_fsync_pkg::RunWidth, sw_fsync_pkg::search_t, sw_fsync_pkg::fsync_state_e;
+  import sw_fsync_pkg::FsPreamble;
 #(
     parameter int unsigned NumChannels = 32,
     localparam int unsigned ChannelIndexWidth = $clog2(NumChannels)
@@ -51,11 +54,16 @@ module sw_fsync_chk
     input logic signed [FreqWidth-1:0] record_freq_i,
     input logic signed [FreqWidth-1:0] writeback_freq_i,
 
-    input logic                    search_visit_i,
-    input logic                    confirm_i,
-    input logic [            15:0] search_count_i,
-    input logic                    writeback_found_i,
-    input logic                    event_valid_i
+    input logic        search_visit_i,
+    input logic        confirm_i,
+    input logic [15:0] search_count_i,
+    input logic        writeback_found_i,
+    input logic        event_valid_i,
+
+    input logic         [ChannelIndexWidth-1:0] record_channel_i,
+    input soft_t                                record_decision_i,
+    input fsync_state_e                         writeback_state_i,
+    input search_t                              writeback_search_i
 );
 
   localparam int unsigned Latency = 24;
@@ -237,8 +245,55 @@ module sw_fsync_chk
   // The divider's fraction holds only for a numerator below the denominator
   assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start_i |-> divide_in_range_i);
 
-  // End of the UW search. The retiring visit is still in the late segment when its event and
-  // its write-back leave.
+  // Decision changes of the search, counted here from the records alone. The retiring visit is
+  // still in the late segment when its event and its write-back leave.
+  logic [NumChannels-1:0] shadow_i;
+  logic [NumChannels-1:0] shadow_q;
+  logic [ChangeWidth-1:0] shadow_changes[NumChannels];
+  logic [RunWidth:0] shadow_run[NumChannels];
+  logic first_symbol;
+  logic block_end;
+  logic [ChangeWidth-1:0] block_changes;
+  logic [RunWidth:0] run_next;
+  logic data_run;
+
+  always_comb begin
+    logic [ChangeWidth-1:0] prior_changes;
+    logic [RunWidth:0] prior_run;
+    logic change_i;
+    logic change_q;
+
+    first_symbol = search_count_i == '0;
+    prior_changes = first_symbol ? '0 : shadow_changes[record_channel_i];
+    prior_run = first_symbol ? '0 : shadow_run[record_channel_i];
+    change_i = !first_symbol && (record_decision_i.i[SoftWidth-1] != shadow_i[record_channel_i]);
+    change_q = !first_symbol && (record_decision_i.q[SoftWidth-1] != shadow_q[record_channel_i]);
+    block_changes = prior_changes + ChangeWidth'(change_i) + ChangeWidth'(change_q);
+    block_end = search_count_i[BlockWidth-1:0] == BlockWidth'(BlockSymbols - 1);
+    run_next = prior_run;
+    if (block_end) begin
+      run_next = (block_changes >= ChangeWidth'(DataChanges)) ? prior_run + 1'b1 : '0;
+    end
+    data_run = run_next == (RunWidth + 1)'(DataBlocks);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      shadow_i <= '0;
+      shadow_q <= '0;
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        shadow_changes[channel] <= '0;
+        shadow_run[channel] <= '0;
+      end
+    end else if (writeback_valid_i && search_visit_i) begin
+      shadow_i[record_channel_i] <= record_decision_i.i[SoftWidth-1];
+      shadow_q[record_channel_i] <= record_decision_i.q[SoftWidth-1];
+      shadow_changes[record_channel_i] <= block_end ? '0 : block_changes;
+      shadow_run[record_channel_i] <= run_next;
+    end
+  end
+
+  // End of the UW search
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       writeback_valid_i && search_visit_i && confirm_i |->
       writeback_mode_i == ModeTrack && writeback_found_i)
@@ -246,16 +301,38 @@ module sw_fsync_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       writeback_valid_i && search_visit_i && !confirm_i &&
-      search_count_i <= 16'(LastCandidate) |->
+      search_count_i <= 16'(LastCandidate) && !data_run |->
       writeback_mode_i == ModeTrack && !$past(
       event_valid_i
   ))
   else $error("UW search ended early");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i && search_visit_i && !confirm_i && data_run |->
+      writeback_mode_i == ModeSearch && $past(
+      event_valid_i
+  ))
+  else $error("data run did not end the UW search");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       event_valid_i |-> search_visit_i && !confirm_i &&
-      search_count_i > 16'(LastCandidate))
+      (search_count_i > 16'(LastCandidate) || data_run))
   else $error("UW miss without its cause");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_i && search_count_i <= 16'(LastCandidate) |->
+      block_end && search_count_i >= 16'(DataBlocks * BlockSymbols - 1))
+  else $error("early UW miss off a block end");
+
+  // The statistics that a search carries on, in the bits it shares with the payload count
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i && writeback_mode_i == ModeTrack && writeback_state_i == FsPreamble |->
+      search_visit_i && writeback_search_i.data_blocks < RunWidth'(DataBlocks) &&
+      {1'b0, writeback_search_i.data_blocks} == run_next &&
+      writeback_search_i.changes == (block_end ? '0 : block_changes) &&
+      writeback_search_i.last_i == record_decision_i.i[SoftWidth-1] &&
+      writeback_search_i.last_q == record_decision_i.q[SoftWidth-1])
+  else $error("UW search statistics lost");
 
   // Only the UW frequency step of a burst without the preamble estimate moves the loop frequency
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -306,5 +383,9 @@ bind sw_frame_sync sw_fsync_chk #(
     .confirm_i          (late.confirm),
     .search_count_i     (late.ctx.fsync.symbol_count),
     .writeback_found_i  (writeback.ctx.fsync.uw_found),
-    .event_valid_i      (events.valid)
+    .event_valid_i      (events.valid),
+    .record_channel_i   (late.channel),
+    .record_decision_i  (late.decision),
+    .writeback_state_i  (writeback.ctx.fsync.state),
+    .writeback_search_i (writeback.ctx.fsync.progress.search)
 );

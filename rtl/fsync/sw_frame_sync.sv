@@ -65,6 +65,8 @@ module sw_frame_sync
     header_t header;
     logic [15:0] payload_symbols;
     logic confirm;
+    search_t search;
+    logic data_run;
   } visit_t;
 
   // What the visit does, from t = 20
@@ -130,6 +132,10 @@ module sw_frame_sync
   logic [ToaWidth-1:0] toa;
   logic [PhaseWidth-1:0] preset_phase;
   logic signed [FreqWidth-1:0] preset_freq;
+
+  // Decision statistics of the search after this symbol
+  search_t search_next;
+  logic data_run;
 
   // Flushed while its header job was still out
   logic holding;
@@ -228,11 +234,46 @@ module sw_frame_sync
       .product_o(hz_product)
   );
 
+  // Decision changes. Symbol 0 has no predecessor, and every block starts its count from zero.
+  always_comb begin
+    logic sign_i;
+    logic sign_q;
+    logic [ChangeWidth-1:0] changes;
+    logic [RunWidth-1:0] data_blocks;
+    logic block_end;
+    logic data_block;
+
+    sign_i  = early.decision.i[SoftWidth-1];
+    sign_q  = early.decision.q[SoftWidth-1];
+    changes = early.ctx.fsync.progress.search.changes;
+    if (early.ctx.fsync.symbol_count != '0) begin
+      changes = changes + ChangeWidth'(sign_i ^ early.ctx.fsync.progress.search.last_i) +
+          ChangeWidth'(sign_q ^ early.ctx.fsync.progress.search.last_q);
+    end
+    data_blocks = early.ctx.fsync.progress.search.data_blocks;
+    block_end = early.ctx.fsync.symbol_count[BlockWidth-1:0] == BlockWidth'(BlockSymbols - 1);
+    data_block = changes >= ChangeWidth'(DataChanges);
+
+    search_next = '0;
+    search_next.last_i = sign_i;
+    search_next.last_q = sign_q;
+    search_next.changes = block_end ? '0 : changes;
+    search_next.data_blocks = data_blocks;
+    if (block_end) begin
+      search_next.data_blocks = data_block ? data_blocks + 1'b1 : '0;
+    end
+    data_run = block_end && data_block && (data_blocks == RunWidth'(DataBlocks - 1));
+  end
+
   // Early segment, t = 0 to 7
   always_ff @(posedge clk_i) begin
     if (symbol.valid) begin
       early <= incoming;
     end else begin
+      if (stage[0]) begin
+        early.search   <= search_next;
+        early.data_run <= data_run;
+      end
       if (stage[1]) begin
         early.freq_total <= freq_total;
       end
@@ -336,7 +377,7 @@ module sw_frame_sync
     logic [HalfCount:0] low;
     if (stage[16]) begin
       low = {1'b0, late.tau_position[MuWidth+:HalfCount]} +
-          (HalfCount + 1)'({late.ctx.fsync.remaining - 1'b1, 2'b11}) +
+          (HalfCount + 1)'({late.ctx.fsync.progress.remaining - 1'b1, 2'b11}) +
           (HalfCount + 1)'(late.tau_position[MuWidth-1]);
       rearm_carry <= low[HalfCount];
       rearm_at[HalfCount-1:0] <= low[HalfCount-1:0];
@@ -402,7 +443,7 @@ module sw_frame_sync
           fsync.uw_found = 1'b1;
           fsync.symbol_count = '0;
           fsync.fetch_offset = '0;
-        end else if (fsync.symbol_count > 16'(LastCandidate)) begin
+        end else if ((fsync.symbol_count > 16'(LastCandidate)) || late.data_run) begin
           decision.miss = 1'b1;
           decision.mode = ModeSearch;
           decision.rearm_wait = 1'b1;
@@ -411,6 +452,7 @@ module sw_frame_sync
           decision.wait_descriptor = 1'b1;
           step_select = StepSearch;
           fsync.symbol_count = fsync.symbol_count + 1'b1;
+          fsync.progress.search = late.search;
         end
       end
 
@@ -452,7 +494,7 @@ module sw_frame_sync
           decision.soft_write = 1'b1;
           fsync.header = late.header;
           fsync.freq_hz = late.freq_hz;
-          fsync.remaining = late.payload_symbols - 1'b1;
+          fsync.progress.remaining = late.payload_symbols - 1'b1;
           fsync.state = FsPayload;
         end
       end
@@ -462,7 +504,7 @@ module sw_frame_sync
           end_burst = 1'b1;
         end else begin
           decision.soft_write = 1'b1;
-          fsync.remaining = fsync.remaining - 1'b1;
+          fsync.progress.remaining = fsync.progress.remaining - 1'b1;
         end
       end
 
@@ -494,7 +536,7 @@ module sw_frame_sync
 
     // The next symbol is the last one, so it issues once its decision samples are in
     if (!end_burst && (decision.mode == ModeTrack) && (fsync.state == FsPayload) &&
-        (fsync.remaining == 16'd1)) begin
+        (fsync.progress.remaining == 16'd1)) begin
       fsync.state = FsFinal;
       decision.step.need = late.step.need - 1'b1;
     end

@@ -55,12 +55,39 @@ package sw_fsync_pkg;
   // Report frequency uses this many bits of the symbol rate
   localparam int unsigned RateWidth = 20;
 
+  // Early UW miss. The search gives up on the last symbol of the sixth block in a row that holds
+  // at least 12 decision changes, because a real UW is confirmed well before that.
+  localparam int unsigned BlockSymbols = 16;
+  localparam int unsigned DataChanges = 12;
+  localparam int unsigned DataBlocks = 6;
+  localparam int unsigned BlockWidth = $clog2(BlockSymbols);
+  localparam int unsigned ChangeWidth = $clog2(2 * BlockSymbols + 1);
+  localparam int unsigned RunWidth = $clog2(DataBlocks);
+  localparam int unsigned ProgressWidth = 16;
+  localparam int unsigned SearchSpareWidth = ProgressWidth - RunWidth - ChangeWidth - 2;
+
+  // Decision statistics of the UW search
+  typedef struct packed {
+    logic [SearchSpareWidth-1:0] spare;
+    logic [RunWidth-1:0] data_blocks;
+    logic [ChangeWidth-1:0] changes;
+    logic last_i;
+    logic last_q;
+  } search_t;
+
+  // The search statistics share their bits with the payload count, which is live only after the
+  // header
+  typedef union packed {
+    logic [ProgressWidth-1:0] remaining;
+    search_t search;
+  } progress_t;
+
   // Frame sync state kept between symbols
   typedef struct packed {
     fsync_state_e state;
     logic uw_found;
     logic [15:0] symbol_count;
-    logic [15:0] remaining;
+    progress_t progress;
     logic slot;
     logic [1:0] uw_select;
     logic [2:0] fetch_offset;

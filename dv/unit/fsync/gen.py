@@ -9,6 +9,7 @@ UW_PATTERNS = [0xab21157a2776f66a70887c31234cdbab, 0x464fde2cc82c35abc31fc5fc440
                0x33e055da6898e5c16f2c92bbec598335, 0x586e4bfc8e815c31253e6a25e37d0ba6]
 ROLL_OFF = 0.35
 PREAMBLE = 256
+UW_SYMBOLS = 64
 HEADER_SYMBOLS = 46
 TRACK_START = 544
 SPAN = 12
@@ -16,8 +17,9 @@ SPAN = 12
 # Outcomes the testbench expects
 OK, HDR_FAIL, TRUNCATED, UW_MISS, QUIET = range(5)
 # Bursts with their own checks: a noise-free timing sweep, a residual carrier angle at the UW, a
-# carrier that drifts across the UW as after a late detection
-PLAIN, SWEEP, ANGLE, DRIFT = range(4)
+# carrier that drifts across the UW as after a late detection, and three around the early UW miss
+# (a carrier that turns into data, a carrier with one rail near zero, a UW after a run of data)
+PLAIN, SWEEP, ANGLE, DRIFT, EARLY, ONE_RAIL, RUN = range(7)
 SWEEP_STEPS = 64
 ANGLE_DEGREES = (30.0, -30.0, 40.0, -40.0)
 ANGLE_REPEATS = 4
@@ -33,6 +35,19 @@ GEN_Y = 0o133
 # Events it injects, and where
 NONE, LOCK, FLUSH = range(3)
 AT_NONE, AT_PREAMBLE, AT_HEADER, AT_WAIT, AT_PAYLOAD, AT_WAIT_HELD = range(6)
+# Early UW miss rule
+BLOCK_SYMBOLS = 16
+DATA_CHANGES = 12
+DATA_BLOCKS = 6
+# Random data that changes sign on a rail with this probability, so that every block of it is a
+# data block whatever the draw. The run bursts start their data on tracked symbol 80, and their
+# detection offset puts the UW confirmation 8 symbols into the sixth block or on its last symbol.
+BUSY_FLIP = 0.7
+EARLY_CASES = [(0, None, 0.5), (37, None, None), (70, 6.0, None), (150, 2.0, None)]
+ONE_RAIL_CASES = [(2.0, 45.0), (2.0, -45.0), (4.0, 45.0)]
+RUN_DATA_START = 80
+RUN_DETECT_OFFSETS = (17, 9)
+RUN_UW = 2
 PUNCTURE_KEPT = {0: [2], 1: [2, 1], 2: [2, 1, 1], 3: [2, 1, 1, 1, 1], 4: [2, 1, 1, 1, 1, 1, 1]}
 
 
@@ -103,10 +118,39 @@ class Scenario:
     pass
 
 
+def busy_data(rng, count):
+    """Random +1/-1 halves whose rails change sign with probability BUSY_FLIP."""
+    flips = rng.random((count, 2)) < BUSY_FLIP
+    flips[0] = rng.random(2) < 0.5
+    rails = np.where(np.cumsum(flips, axis=0) % 2 == 1, -1.0, 1.0)
+    return rails.reshape(-1)
+
+
+def early_miss(halves, first):
+    """The rule on noise-free decisions from burst symbol first on: the tracked symbol that ends
+    the sixth data block in a row (or None) and the run of data blocks after every symbol."""
+    signs = halves[2 * first:].reshape(-1, 2) < 0
+    runs, run, changes, trigger = [], 0, 0, None
+    for k in range(len(signs)):
+        if k > 0:
+            changes += int(np.sum(signs[k] != signs[k - 1]))
+        if k % BLOCK_SYMBOLS == BLOCK_SYMBOLS - 1:
+            run = run + 1 if changes >= DATA_CHANGES else 0
+            changes = 0
+            if run == DATA_BLOCKS and trigger is None:
+                trigger = k
+        runs.append(run)
+    return trigger, runs
+
+
 def make_burst(rng, scenario, max_depth):
     s = scenario
+    first_tracked = s.detect_offset + TRACK_START // 4
     if s.outcome == UW_MISS:
         halves = np.ones(2 * (PREAMBLE + 420))
+        if s.kind == EARLY:
+            data_from = first_tracked + s.data_start
+            halves[2 * data_from:] = busy_data(rng, len(halves) // 2 - data_from)
         s.header40, s.symbols, s.header_signs, s.payload_signs = 0, 0, 0, 0
         return halves
     rate = int(rng.integers(5))
@@ -137,10 +181,27 @@ def make_burst(rng, scenario, max_depth):
         header_halves = convolve_header(s.header40)
     payload_count = s.symbols if s.symbols else 8
     payload_halves = rng.choice([-1.0, 1.0], 2 * payload_count)
+    uw = np.array([-1.0 if (UW_PATTERNS[s.uw] >> (127 - j)) & 1 else 1.0 for j in range(128)])
+    preamble = np.ones(2 * PREAMBLE)
+    if s.kind == RUN:
+        # The first header symbol turns both rails against the last UW symbol
+        header_halves[0:2] = -uw[126:128]
+        confirm = PREAMBLE + UW_SYMBOLS - first_tracked
+        data_from = first_tracked + RUN_DATA_START
+        for attempt in range(100):
+            preamble[2 * data_from:] = busy_data(rng, PREAMBLE - data_from)
+            trigger, runs = early_miss(np.concatenate([preamble, uw, header_halves]), first_tracked)
+            if confirm % BLOCK_SYMBOLS == BLOCK_SYMBOLS - 1:
+                good = trigger == confirm
+            else:
+                good = (trigger is None or trigger > confirm) and runs[confirm] == DATA_BLOCKS - 1
+            if good:
+                break
+        else:
+            raise SystemExit('no data run for the UW confirmation on symbol %d' % confirm)
     s.header_signs = int(''.join('1' if v < 0 else '0' for v in header_halves), 2)
     s.payload_signs = int(''.join('1' if v < 0 else '0' for v in payload_halves), 2)
-    uw = np.array([-1.0 if (UW_PATTERNS[s.uw] >> (127 - j)) & 1 else 1.0 for j in range(128)])
-    return np.concatenate([np.ones(2 * PREAMBLE), uw, header_halves, payload_halves])
+    return np.concatenate([preamble, uw, header_halves, payload_halves])
 
 
 def synthesize(rng, scenario, halves, taps):
@@ -171,9 +232,11 @@ def plan(rng, channels, max_depth):
     scenarios = []
 
     def add(channel, outcome, esn0=None, event=NONE, where=AT_NONE, bad_field=0, twin=-1,
-            kind=PLAIN, eps=None, angle=None, freq=None, drift=0.0):
+            kind=PLAIN, eps=None, angle=None, freq=None, drift=0.0, data_start=0,
+            detect_offset=None):
         s = Scenario()
         s.drift = drift
+        s.data_start, s.fixed_detect = data_start, detect_offset
         s.channel, s.outcome, s.esn0, s.event, s.where, s.bad_field, s.twin = (
             channel, outcome, esn0, event, where, bad_field, twin)
         s.kind, s.sweep_eps, s.angle, s.fixed_freq = kind, eps, angle, freq
@@ -214,6 +277,14 @@ def plan(rng, channels, max_depth):
         add(index % channels, OK, freq=sign * 32.4 / 128)
     for index, (esn0, drift) in enumerate(DRIFT_CASES):
         add(index % channels, OK, esn0=esn0, kind=DRIFT, drift=drift)
+
+    # Early UW miss: data after a carrier, a carrier with one rail near zero, a UW after a data run
+    for index, (data_start, esn0, eps) in enumerate(EARLY_CASES):
+        add(index % channels, UW_MISS, esn0=esn0, kind=EARLY, eps=eps, data_start=data_start)
+    for index, (esn0, degrees) in enumerate(ONE_RAIL_CASES):
+        add((index + 4) % channels, UW_MISS, esn0=esn0, kind=ONE_RAIL, angle=degrees)
+    for index, detect_offset in enumerate(RUN_DETECT_OFFSETS):
+        add((index + 2) % channels, OK, kind=RUN, eps=0.5, detect_offset=detect_offset)
     return scenarios
 
 
@@ -253,8 +324,13 @@ def main():
                 s.eps = s.sweep_eps
                 s.uw = int(round(s.eps * SWEEP_STEPS)) % 4
                 s.rotation = int(round(s.eps * SWEEP_STEPS)) // 4 % 4
-            elif s.kind == ANGLE:
+            elif s.kind == ANGLE or s.kind == ONE_RAIL:
                 s.residual = s.angle / 360.0
+            elif s.kind == EARLY:
+                s.eps = s.sweep_eps if s.sweep_eps is not None else float(rng.uniform(0.3, 0.7))
+            elif s.kind == RUN:
+                s.eps, s.uw, s.rotation = s.sweep_eps, RUN_UW, 0
+                s.detect_offset = s.fixed_detect
             if s.fixed_freq is not None:
                 s.freq = s.fixed_freq
         if s.twin in twin_cache:

@@ -31,6 +31,14 @@ module tb_fsync
   localparam int KindSweep = 1;
   localparam int KindAngle = 2;
   localparam int KindDrift = 3;
+  localparam int KindEarly = 4;
+  localparam int KindOneRail = 5;
+  localparam int KindRun = 6;
+  // Early UW miss rule, on the decisions that the bench drives
+  localparam int RuleBlockSymbols = 16;
+  localparam int RuleDataChanges = 12;
+  localparam int RuleDataBlocks = 6;
+  localparam int SearchLimitSymbol = 312;
   // Worst TOA error of the noise-free sweep in 1/64 symbol, both for the reported TOA and for
   // the timing preset of the first header symbol, which is not rounded to the TOA step
   localparam real SweepLimit = 1.0;
@@ -102,6 +110,8 @@ module tb_fsync
     bit lock_lost;
     bit flush_sent;
     bit need_checked;
+    bit found;
+    int found_symbol;
   } seen_t;
 
   logic clk_i = 1'b0;
@@ -168,6 +178,11 @@ module tb_fsync
   real phase_worst[5];
   int phase_count[5];
   int header_soft[NumChannels][2*HeaderSymbols];
+  logic [1:0] decision_signs[NumChannels][$];
+  int early_miss_count;
+  int one_rail_count;
+  int run_partial_count;
+  int run_complete_count;
   longint twin_toa[int];
   int twin_rotation[int];
 
@@ -403,8 +418,32 @@ module tb_fsync
     return bits;
   endfunction
 
+  // The symbol that ends the sixth data block in a row among the first `count` decisions of the
+  // burst (-1 if none), and the run of data blocks after the last of them
+  function automatic void early_miss_rule(input int channel, input int count, output int trigger,
+                                          output int run);
+    int changes;
+    trigger = -1;
+    run = 0;
+    changes = 0;
+    for (int symbol_index = 0; symbol_index < count; symbol_index++) begin
+      if (symbol_index > 0) begin
+        changes += int'(decision_signs[channel][symbol_index][1] !=
+                        decision_signs[channel][symbol_index-1][1]);
+        changes += int'(decision_signs[channel][symbol_index][0] !=
+                        decision_signs[channel][symbol_index-1][0]);
+      end
+      if (symbol_index % RuleBlockSymbols == RuleBlockSymbols - 1) begin
+        run = (changes >= RuleDataChanges) ? run + 1 : 0;
+        changes = 0;
+        if (run == RuleDataBlocks && trigger < 0) trigger = symbol_index;
+      end
+    end
+  endfunction
+
   function automatic void start_next(input int channel);
     seen[channel] = '{default: 0};
+    decision_signs[channel].delete();
     phase_measured[channel] = 1'b0;
     if (pending[channel].size() == 0) begin
       current[channel] = -1;
@@ -436,6 +475,7 @@ module tb_fsync
         bit locked;
         bit ready;
         scenario_t s;
+        symbol_t record;
         channel = (next_channel + offset) % NumChannels;
         if (current[channel] < 0 || in_flight[channel]) continue;
         s = scenario[current[channel]];
@@ -464,9 +504,12 @@ module tb_fsync
         ready = flush || ((!wait_header[channel] || header.ready[channel]) &&
                           (!wait_descriptor[channel] || descriptor.free[channel]));
         if (!ready) continue;
+        record = visit(channel, flush, locked);
+        decision_signs[channel].push_back(
+            {record.decision.i[SoftWidth-1], record.decision.q[SoftWidth-1]});
         symbol.valid   <= 1'b1;
         symbol.channel <= ChannelIndexWidth'(channel);
-        symbol.symbol  <= visit(channel, flush, locked);
+        symbol.symbol  <= record;
         seen[channel].flush_sent |= flush;
         seen[channel].lock_lost |= !locked;
         in_flight[channel] = 1'b1;
@@ -638,6 +681,10 @@ module tb_fsync
       if (!in_flight[channel]) fail("write-back without a symbol in flight");
       in_flight[channel] = 1'b0;
       stored_ctx[channel] = writeback.ctx;
+      if (writeback.ctx.fsync.uw_found && !seen[channel].found) begin
+        seen[channel].found = 1'b1;
+        seen[channel].found_symbol = seen[channel].visits - 1;
+      end
       step[channel] = writeback.step;
       wait_header[channel] = writeback.wait_header;
       wait_descriptor[channel] = writeback.wait_descriptor;
@@ -694,6 +741,38 @@ module tb_fsync
     if (freq_error > freq_limit || freq_error < -freq_limit) fail({name, ": frequency after the drift"});
     if (report_error > freq_limit + 1.0e-5 || report_error < -freq_limit - 1.0e-5)
       fail({name, ": report frequency after the drift"});
+  endtask
+
+  // A UW after a run of data must be found, both with five data blocks and some symbols before
+  // its confirmation and when the confirmation completes the sixth data block
+  task automatic check_run(input int channel, input string name);
+    scenario_t s;
+    real uw_end;
+    int confirm;
+    int trigger;
+    int run;
+    s = scenario[current[channel]];
+    uw_end = real'(s.toa_milli) / 16000.0 - real'(s.base);
+    confirm = int'((uw_end - real'(s.start) - 2.0) / 4.0) + 1;
+    if (!seen[channel].found || seen[channel].found_symbol != confirm) begin
+      fail($sformatf(
+           "%s: UW found on symbol %0d, expected %0d", name, seen[channel].found_symbol, confirm));
+    end
+    early_miss_rule(channel, confirm + 1, trigger, run);
+    if (confirm % RuleBlockSymbols == RuleBlockSymbols - 1) begin
+      if (trigger != confirm) begin
+        fail($sformatf(
+             "%s: the sixth data block ends on symbol %0d, not on the confirmation", name, trigger
+             ));
+      end else begin
+        run_complete_count++;
+      end
+    end else if (trigger >= 0 || run != RuleDataBlocks - 1) begin
+      fail($sformatf(
+           "%s: %0d data blocks before the confirmation, early end on %0d", name, run, trigger));
+    end else begin
+      run_partial_count++;
+    end
   endtask
 
   task automatic check_burst(input int channel, input bit flushed, input bit rearm);
@@ -786,6 +865,9 @@ module tb_fsync
             fail($sformatf("%s: end cursor off by %0d", name, distance));
           end
         end
+        if (s.kind == KindRun) begin
+          check_run(channel, name);
+        end
         if (s.twin >= 0) begin
           if (twin_toa.exists(s.twin)) begin
             if (twin_toa[s.twin] != longint'(report.toa) || twin_rotation[s.twin] != int'(report.rotation)) begin
@@ -830,11 +912,29 @@ module tb_fsync
         end
       end
       UwMiss: begin
+        int trigger;
+        int run;
+        int expected;
+        longint distance;
         if (!v.missed || v.allocated || v.described || !rearm || rearm_known[channel]) begin
           fail({name, ": UW miss handling"});
         end
-        if (v.visits != LastCandidate + 2)
-          fail($sformatf("%s: miss after %0d visits", name, v.visits));
+        early_miss_rule(channel, v.visits, trigger, run);
+        expected = (trigger >= 0 && trigger < SearchLimitSymbol) ? trigger : SearchLimitSymbol;
+        if (v.visits != expected + 1) begin
+          fail($sformatf("%s: miss on symbol %0d, expected %0d", name, v.visits - 1, expected));
+        end
+        distance = cursor[channel] - (s.base + s.start + 4 * (longint'(expected) + 1));
+        if (distance != 0) fail($sformatf("%s: cursor after the miss off by %0d", name, distance));
+        if (s.kind == KindEarly) begin
+          $display("%s: early UW miss on symbol %0d", name, expected);
+          if (trigger < 0) fail({name, ": the data never ends the search by the rule"});
+          else early_miss_count++;
+        end
+        if (s.kind == KindOneRail) begin
+          if (trigger >= 0) fail({name, ": the one-rail carrier reads as data by the rule"});
+          else one_rail_count++;
+        end
       end
       default: begin
         if (v.missed || v.allocated || v.described || !rearm || !flushed || rearm_known[channel]) begin
@@ -904,6 +1004,14 @@ module tb_fsync
                group == 3 ? "6 dB, 30 and 40 degrees at the UW" :
                "carrier drifting across the UW", phase_count[group],
                $sqrt(phase_square_sum[group] / phase_count[group]), phase_worst[group]);
+    end
+    $display("Early UW miss: %0d data runs ended early, %0d one-rail carriers ran to the limit",
+             early_miss_count, one_rail_count);
+    $display("UW after a data run: %0d found in the sixth data block, %0d on its last symbol",
+             run_partial_count, run_complete_count);
+    if (early_miss_count == 0 || one_rail_count == 0 || run_partial_count == 0 ||
+        run_complete_count == 0) begin
+      fail("early UW miss cases not all run");
     end
     $display("%0d bursts in %0d cycles", finished, cycles);
     if (errors == 0) begin
