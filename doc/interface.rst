@@ -259,13 +259,17 @@ lost.
 
 A link can also pass on a stretch of a failed payload that is itself a carrier. Bytes 0x00 and
 0xFF code to constant symbols and the format has no scrambler, so a run of such bytes passes the
-peak test like a preamble. Such a link tracks and searches for a UW up to the limit of 448
-symbols, and the chain goes on only after that. When the run lies within about 450 symbols of the
-failed burst's end, the search then runs through the next burst's preamble and that burst can be
-lost. For example, a failed burst at rate 1/2 with RS(255,239), I = 1 and k' = 40 whose last 8
-data bytes are 0x00 gives a run of about 58 constant symbols that ends about 139 symbols before
-the burst does, and a link that lands 200 to 286 symbols before the next preamble passes on it. A burst whose payload is a
-carrier to its end looks like a preamble to every link that lands on it, with the same effect.
+peak test like a preamble. Such a link tracks and searches for a UW. The coded data after the run
+reads as data blocks (Tracking), and six of them in a row end the search with an early UW miss,
+after which the chain goes on. The tracked preamble of the next burst ends a run of data blocks,
+so when fewer than six whole blocks of data are tracked before it, the search runs through that
+preamble and the burst can be lost. For example, a failed burst at rate 1/2 with RS(255,239),
+I = 1 and k' = 40 whose last 8 data bytes are 0x00 gives a run of about 58 constant symbols that
+ends about 139 symbols before the burst does, and a link that lands 200 to 286 symbols before the
+next preamble passes on it. Its tracking starts 150 to 64 symbols before the next preamble, and
+six data blocks take 96 symbols, so the links that land late in that range can still lose the next
+burst. A burst whose payload is a carrier to its end looks like a preamble to every link that lands
+on it. No data follows to end such a search, so it too can run through the next preamble.
 These payload runs and the rare early pass above are the residual limits of the rule. Firmware
 that can choose its data (a scrambler above the block, or no long runs of 0x00 and 0xFF) avoids
 the first.
@@ -315,6 +319,23 @@ The UW must end within 448 symbols of D. The last candidate is taken at tracked 
 search that has confirmed none by symbol 312 ends there. The burst is counted in ``CH_UW_MISS``,
 gives no report, and the channel goes on searching (Detection after a failed burst) from sample
 D + 1796, where symbol 313 would have been fetched.
+
+A search also ends when the symbols it tracks look like modulated data rather than a preamble.
+Each tracked symbol k has two soft decisions s\ :sub:`I` and s\ :sub:`Q`, 4-bit values from -7
+to 7, the same as the Viterbi decoder gets for the symbols after the UW. The search symbols are
+taken in blocks of 16, so block b holds symbols 16b to 16b + 15. Over a block S\ :sub:`I` is the
+sum of s\ :sub:`I`, S\ :sub:`Q` the sum of s\ :sub:`Q` and M the sum of
+\|s\ :sub:`I`\| + \|s\ :sub:`Q`\|. The block is a data block when
+2 (\|S\ :sub:`I`\| + \|S\ :sub:`Q`\|) < M, which a block with M = 0 never is. A carrier gives
+nearly the same decisions on every symbol, so \|S\ :sub:`I`\| + \|S\ :sub:`Q`\| comes close to M at
+any carrier phase, while random data and the UW keep it well below M/2.
+
+The search ends on the last symbol of the sixth data block in a row, unless that symbol confirms a
+UW candidate, which is then found as usual. This early UW miss is handled exactly like a miss at
+the limit. The burst is counted in ``CH_UW_MISS`` and gives no report, and the channel goes on
+searching from sample D + 544 + 4 (k + 1) with the detector state that its FFT window left. The
+earliest early miss is on symbol 95. A UW and the symbol that confirms it span at most five
+blocks, so a burst whose preamble has been tracked is never cut short.
 
 The UW is found at any of the four carrier phase rotations. The header follows it. A header with a
 CRC error or an invalid field gives a ``hdr_fail`` report without bytes. Otherwise the payload is

@@ -174,29 +174,41 @@ Early UW miss
 
 A link can pass its peak test on a run of 0x00 or 0xFF bytes inside a failed payload, because
 those bytes code to a constant carrier. Left alone, its search would run to the limit and through
-the next burst's preamble. We therefore end a search early once it has seen modulated data for
-clearly longer than a UW. Every record brings two hard decisions, the sign bits of its soft I and
-Q values (zero counts as positive), and a change is a sign that differs from the same rail on the
-record before. Symbol 0 has none. The changes are counted over blocks of 16 tracked symbols
-(block b holds symbols 16b to 16b + 15), and a block with at least 12 is a data block. On the last
-symbol of the sixth data block in a row the visit leaves exactly as a miss at the limit does, with
-``EventUwMiss`` and ``rearm_wait`` and the cursor on the sample where the next symbol would have
-been fetched. A candidate confirmed on that same visit wins, and the UW is found. The earliest
-early miss is on symbol 95.
+the next burst's preamble. We therefore end a search early once it has tracked modulated data for
+clearly longer than a UW lasts.
 
-A real UW touches at most five blocks up to the symbol that confirms it, so after a carrier it
-never completes a sixth data block. Counting changes does not depend on the quadrant the carrier
-loop has settled in. A noisy preamble with one rail near zero gives about 8 changes per block,
-nearly all on that rail, and does not look like data.
+The test uses the soft decisions s_I and s_Q of each record (-7 to 7, the values that go to the
+soft ring after the UW). The tracked symbols fall into blocks of 16 (block b holds symbols 16b to
+16b + 15). Over a block we sum s_I into S_I, s_Q into S_Q and \|s_I\| + \|s_Q\| into M, and the
+block is a data block when 2 (\|S_I\| + \|S_Q\|) < M. On the last symbol of the sixth data block
+in a row the visit leaves exactly as a miss at the limit does, with ``EventUwMiss`` and
+``rearm_wait`` and the cursor on the sample where the next symbol would have been fetched. A
+candidate confirmed on that same visit wins, and the UW is found. The earliest early miss is on
+symbol 95.
 
-The statistics live in the frame sync context as ``progress.search``: the two signs of the last
-record, the changes so far in the current block and the run of data blocks. They share the 16
-bits of ``progress`` with the payload count ``progress.remaining``, which is only live after the
-header, so ``CtxWidth`` stays at 940 bits. The block position is the low four bits of
+A carrier gives nearly the same pair of decisions on every symbol, so \|S_I\| + \|S_Q\| stays
+close to M whatever angle the loop holds it at. A count of sign changes of the hard decisions
+would depend on that angle. A preamble held 45 degrees off the preamble point puts one rail on
+noise around zero, and at 2 dB the chatter on that rail makes some of its blocks look like data
+to such a count. The sums see the same block as a carrier on the other rail, with
+\|S_I\| + \|S_Q\| near M. Random data gives sums near zero. So does the UW,
+whose every 16-symbol span has \|S_I\| + \|S_Q\| of at most 10 in units of one symbol, against
+an M of 32. A UW and its confirming symbol touch at most five blocks, so after a tracked preamble
+they never complete a sixth data block. A block with M = 0, such as one quantized from silence,
+is not a data block and ends a run.
+
+The search view of ``progress`` in the frame sync context holds S_I and S_Q in 8 bits each (-112
+to 112), M in 8 bits (0 to 224) and the run of data blocks in 3 bits, 27 bits in all. Its payload
+view holds the payload count ``remaining`` and the report frequency ``freq_hz``. Both are written
+on the visit that posts the payload and read only from then on, because a ``hdr_fail`` report and
+a truncation before the payload take the frequency of their own record. The two views share 48
+bits, so ``CtxWidth`` stays at 940 bits. The block position is the low four bits of
 ``symbol_count``, which equals the tracked symbol number while the channel searches. The record's
-decisions are there from t = 0, so we count that symbol's changes at t = 0 and carry the new
-statistics and a ``data_run`` flag in the record. The outcome at t = 19 only adds that flag to the
-miss condition, and only a search visit that goes on writes the statistics back.
+decisions are there from t = 0, so we add them to the sums at t = 0. At t = 1 a block end compares
+and clears the sums, updates the run and sets ``data_run`` in the record, which keeps the adds and
+the compare in separate cycles. The outcome at t = 19 only adds ``data_run`` to the miss
+condition, and only a search visit that goes on writes the sums back. The sums rely on decisions
+of -7 to 7, and the checker asserts that a search never sees -8.
 
 TOA and timing preset
 ---------------------
@@ -420,8 +432,8 @@ nothing could tell whose it was.
 
 A burst truncated in its payload carries its length, so acquisition can hold detection off to its
 last sample. The write-back gives ``rearm_known`` and ``rearm_at``, the sample after the last one.
-With tau the record's instant and r = ``progress.remaining`` (the payload symbols from this one
-on, 1 on the last one), it is
+With tau the record's instant and r = ``progress.payload.remaining`` (the payload symbols from
+this one on, 1 on the last one), it is
 
    rearm_at = floor(tau) + 4 (r - 1) + 3 + (fraction of tau >= 1/2)
 
@@ -442,7 +454,8 @@ results into the segment that holds the record at that time. Cycle t counts from
    * - t
      - Step
    * - 0 to 6
-     - Quantizer, window reads and sums, decision changes, header check, frequency in Hz
+     - Quantizer, window reads and sums, soft block sums and their compare, header check, frequency
+       in Hz
    * - 7 to 9
      - Strongest metric, candidate and neighbours from the history, products, confirmation
    * - 10
@@ -476,15 +489,17 @@ UW miss cases, that two channels with the same samples give the same TOA, and th
 retirement, the record spacing, one symbol in flight per channel, one descriptor write per
 allocated slot, the order of posts and soft writes, that the parabola ratio handed to the
 divider is below one, and that a channel never posts a header while its last header job is out
-and never leaves a burst with one out. It also keeps its own count of the search's decision
-changes and asserts that a search ends before the limit exactly when that count completes a sixth
-data block, that the statistics written back match the count, and that the run written back
-stays below six. The held-header case flushes a burst in ``FsWaitHead`` and returns its header
+and never leaves a burst with one out. It also keeps its own block sums of the search, wide
+enough never to wrap, and asserts that a search ends before the limit exactly when they complete
+a sixth data block, that the sums written back match its own and that the run written back stays
+below six. The held-header case flushes a burst in ``FsWaitHead`` and returns its header
 result only after 4000 cycles per channel, well after the same channel's next burst would have
 posted its own header.
 
-Three groups of bursts check the early UW miss. The bench applies the rule to the decisions it
-drives, so the expected symbol does not come from the unit.
+Four groups of bursts check the early UW miss. The bench applies the rule to the soft decisions
+it drives, so the expected symbol does not come from the unit. ``gen.py`` draws the data of these
+bursts until every block of it passes the rule with 0.65 M in place of M, so that the soft values
+of 3 and 4 that the bench makes of a sent symbol still give data blocks.
 
 * Four carriers turn into random data, whose rails change sign with probability 0.7, from tracked
   symbol 0, 37, 70 and 150, noise-free and at 6 and 2 dB. The miss must come on the symbol k that
@@ -492,9 +507,13 @@ drives, so the expected symbol does not come from the unit.
   symbol 95.
 * Three carriers sit 45 degrees off at 2 and 4 dB, so one rail is noise around zero for the whole
   search. They must run to the limit, as must the plain UW miss burst.
-* Two bursts carry data from tracked symbol 80 to their UW (pattern 2, whose every 16-symbol span
-  holds at least 12 changes). One is confirmed 8 symbols into the sixth data block and the other
-  on its last symbol. Both must be found on that symbol and decode.
+* Two bursts carry data from tracked symbol 80 to their UW (pattern 2). One is confirmed 8
+  symbols into the sixth data block and the other on its last symbol. Both must be found on that
+  symbol and decode.
+* One noise-free burst has five data blocks, a silent block 7 (M = 0) and data after it. Its
+  search must end on symbol 223, six data blocks after the silence, where a rule that took M = 0
+  as data would end it on symbol 127. The silence comes after symbol 96 because the level that
+  scales the UW window is learnt on the first 96 symbols.
 
 Three groups of bursts check the UW estimates directly.
 

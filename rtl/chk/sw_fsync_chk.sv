@@ -2,10 +2,9 @@
 
 module sw_fsync_chk
   import sw_pkg::*;
-  import sw_fsync_pkg::LastCandidate, sw_fsync_pkg::BlockSymbols, sw_fsync_pkg::DataChanges;
-  import sw_fsync_pkg::DataBlocks, sw_fsync_pkg::BlockWidth, sw_fsync_pkg::ChangeWidth;
-  import sw_fsync_pkg::RunWidth, sw_fsync_pkg::search_t, sw_fsync_pkg::fsync_state_e;
-  import sw_fsync_pkg::FsPreamble;
+  import sw_fsync_pkg::LastCandidate, sw_fsync_pkg::BlockSymbols, sw_fsync_pkg::DataBlocks;
+  import sw_fsync_pkg::BlockWidth, sw_fsync_pkg::RunWidth, sw_fsync_pkg::search_t;
+  import sw_fsync_pkg::fsync_state_e, sw_fsync_pkg::FsPreamble;
 #(
     parameter int unsigned NumChannels = 32,
     localparam int unsigned ChannelIndexWidth = $clog2(NumChannels)
@@ -245,53 +244,71 @@ module sw_fsync_chk
   // The divider's fraction holds only for a numerator below the denominator
   assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start_i |-> divide_in_range_i);
 
-  // Decision changes of the search, counted here from the records alone. The retiring visit is
-  // still in the late segment when its event and its write-back leave.
-  logic [NumChannels-1:0] shadow_i;
-  logic [NumChannels-1:0] shadow_q;
-  logic [ChangeWidth-1:0] shadow_changes[NumChannels];
+  // Soft block sums of the search, kept here from the records alone and wide enough never to
+  // wrap. The retiring visit is still in the late segment when its event and its write-back leave.
+  localparam int unsigned ShadowWidth = 12;
+  localparam logic [SoftWidth-1:0] MostNegative = {1'b1, {(SoftWidth - 1) {1'b0}}};
+
+  typedef logic signed [ShadowWidth-1:0] shadow_t;
+
+  shadow_t shadow_sum_i[NumChannels];
+  shadow_t shadow_sum_q[NumChannels];
+  shadow_t shadow_absolute[NumChannels];
   logic [RunWidth:0] shadow_run[NumChannels];
-  logic first_symbol;
   logic block_end;
-  logic [ChangeWidth-1:0] block_changes;
+  shadow_t block_sum_i;
+  shadow_t block_sum_q;
+  shadow_t block_absolute;
+  logic data_block;
   logic [RunWidth:0] run_next;
   logic data_run;
 
   always_comb begin
-    logic [ChangeWidth-1:0] prior_changes;
-    logic [RunWidth:0] prior_run;
-    logic change_i;
-    logic change_q;
+    logic first_symbol;
+    shadow_t value_i;
+    shadow_t value_q;
+    shadow_t magnitude_i;
+    shadow_t magnitude_q;
 
     first_symbol = search_count_i == '0;
-    prior_changes = first_symbol ? '0 : shadow_changes[record_channel_i];
-    prior_run = first_symbol ? '0 : shadow_run[record_channel_i];
-    change_i = !first_symbol && (record_decision_i.i[SoftWidth-1] != shadow_i[record_channel_i]);
-    change_q = !first_symbol && (record_decision_i.q[SoftWidth-1] != shadow_q[record_channel_i]);
-    block_changes = prior_changes + ChangeWidth'(change_i) + ChangeWidth'(change_q);
+    value_i = ShadowWidth'(record_decision_i.i);
+    value_q = ShadowWidth'(record_decision_i.q);
+    block_sum_i = (first_symbol ? '0 : shadow_sum_i[record_channel_i]) + value_i;
+    block_sum_q = (first_symbol ? '0 : shadow_sum_q[record_channel_i]) + value_q;
+    block_absolute = (first_symbol ? '0 : shadow_absolute[record_channel_i]) +
+        (value_i < 0 ? -value_i : value_i) + (value_q < 0 ? -value_q : value_q);
+    magnitude_i = block_sum_i < 0 ? -block_sum_i : block_sum_i;
+    magnitude_q = block_sum_q < 0 ? -block_sum_q : block_sum_q;
+    data_block = 2 * (magnitude_i + magnitude_q) < block_absolute;
     block_end = search_count_i[BlockWidth-1:0] == BlockWidth'(BlockSymbols - 1);
-    run_next = prior_run;
+    run_next = first_symbol ? '0 : shadow_run[record_channel_i];
     if (block_end) begin
-      run_next = (block_changes >= ChangeWidth'(DataChanges)) ? prior_run + 1'b1 : '0;
+      run_next = data_block ? run_next + 1'b1 : '0;
     end
     data_run = run_next == (RunWidth + 1)'(DataBlocks);
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      shadow_i <= '0;
-      shadow_q <= '0;
       for (int channel = 0; channel < NumChannels; channel++) begin
-        shadow_changes[channel] <= '0;
+        shadow_sum_i[channel] <= '0;
+        shadow_sum_q[channel] <= '0;
+        shadow_absolute[channel] <= '0;
         shadow_run[channel] <= '0;
       end
     end else if (writeback_valid_i && search_visit_i) begin
-      shadow_i[record_channel_i] <= record_decision_i.i[SoftWidth-1];
-      shadow_q[record_channel_i] <= record_decision_i.q[SoftWidth-1];
-      shadow_changes[record_channel_i] <= block_end ? '0 : block_changes;
+      shadow_sum_i[record_channel_i] <= block_end ? '0 : block_sum_i;
+      shadow_sum_q[record_channel_i] <= block_end ? '0 : block_sum_q;
+      shadow_absolute[record_channel_i] <= block_end ? '0 : block_absolute;
       shadow_run[record_channel_i] <= run_next;
     end
   end
+
+  // The block sums are sized for decisions of -7 to 7
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i && search_visit_i |->
+      record_decision_i.i != MostNegative && record_decision_i.q != MostNegative)
+  else $error("search decision of -8");
 
   // End of the UW search
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -324,15 +341,15 @@ module sw_fsync_chk
       block_end && search_count_i >= 16'(DataBlocks * BlockSymbols - 1))
   else $error("early UW miss off a block end");
 
-  // The statistics that a search carries on, in the bits it shares with the payload count
+  // The sums that a search carries on, in the bits it shares with the payload view
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       writeback_valid_i && writeback_mode_i == ModeTrack && writeback_state_i == FsPreamble |->
       search_visit_i && writeback_search_i.data_blocks < RunWidth'(DataBlocks) &&
       {1'b0, writeback_search_i.data_blocks} == run_next &&
-      writeback_search_i.changes == (block_end ? '0 : block_changes) &&
-      writeback_search_i.last_i == record_decision_i.i[SoftWidth-1] &&
-      writeback_search_i.last_q == record_decision_i.q[SoftWidth-1])
-  else $error("UW search statistics lost");
+      ShadowWidth'(writeback_search_i.sum_i) == (block_end ? '0 : block_sum_i) &&
+      ShadowWidth'(writeback_search_i.sum_q) == (block_end ? '0 : block_sum_q) &&
+      ShadowWidth'(writeback_search_i.absolute_sum) == (block_end ? '0 : block_absolute))
+  else $error("UW search sums lost");
 
   // Only the UW frequency step of a burst without the preamble estimate moves the loop frequency
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -133,7 +133,8 @@ module sw_frame_sync
   logic [PhaseWidth-1:0] preset_phase;
   logic signed [FreqWidth-1:0] preset_freq;
 
-  // Decision statistics of the search after this symbol
+  // Soft block sums of the search after this symbol
+  search_t search_sums;
   search_t search_next;
   logic data_run;
 
@@ -234,35 +235,49 @@ module sw_frame_sync
       .product_o(hz_product)
   );
 
-  // Decision changes. Symbol 0 has no predecessor, and every block starts its count from zero.
+  // Soft block sums, this symbol added at t = 0
   always_comb begin
-    logic sign_i;
-    logic sign_q;
-    logic [ChangeWidth-1:0] changes;
-    logic [RunWidth-1:0] data_blocks;
+    logic [SoftWidth-2:0] magnitude_i;
+    logic [SoftWidth-2:0] magnitude_q;
+
+    magnitude_i = early.decision.i[SoftWidth-1] ? (SoftWidth - 1)'(-early.decision.i) :
+        (SoftWidth - 1)'(early.decision.i);
+    magnitude_q = early.decision.q[SoftWidth-1] ? (SoftWidth - 1)'(-early.decision.q) :
+        (SoftWidth - 1)'(early.decision.q);
+
+    search_sums = '0;
+    search_sums.data_blocks = early.ctx.fsync.progress.search.data_blocks;
+    search_sums.sum_i = early.ctx.fsync.progress.search.sum_i + BlockSumWidth'(early.decision.i);
+    search_sums.sum_q = early.ctx.fsync.progress.search.sum_q + BlockSumWidth'(early.decision.q);
+    search_sums.absolute_sum = early.ctx.fsync.progress.search.absolute_sum +
+        AbsoluteSumWidth'(magnitude_i) + AbsoluteSumWidth'(magnitude_q);
+  end
+
+  // Block decision at t = 1. A block ends with its sums cleared for the next one.
+  always_comb begin
+    logic [BlockSumWidth-2:0] magnitude_i;
+    logic [BlockSumWidth-2:0] magnitude_q;
+    logic [AbsoluteSumWidth:0] doubled;
     logic block_end;
     logic data_block;
 
-    sign_i  = early.decision.i[SoftWidth-1];
-    sign_q  = early.decision.q[SoftWidth-1];
-    changes = early.ctx.fsync.progress.search.changes;
-    if (early.ctx.fsync.symbol_count != '0) begin
-      changes = changes + ChangeWidth'(sign_i ^ early.ctx.fsync.progress.search.last_i) +
-          ChangeWidth'(sign_q ^ early.ctx.fsync.progress.search.last_q);
-    end
-    data_blocks = early.ctx.fsync.progress.search.data_blocks;
+    magnitude_i = early.search.sum_i[BlockSumWidth-1] ? (BlockSumWidth - 1)'(-early.search.sum_i) :
+        (BlockSumWidth - 1)'(early.search.sum_i);
+    magnitude_q = early.search.sum_q[BlockSumWidth-1] ? (BlockSumWidth - 1)'(-early.search.sum_q) :
+        (BlockSumWidth - 1)'(early.search.sum_q);
+    doubled = {AbsoluteSumWidth'(magnitude_i) + AbsoluteSumWidth'(magnitude_q), 1'b0};
     block_end = early.ctx.fsync.symbol_count[BlockWidth-1:0] == BlockWidth'(BlockSymbols - 1);
-    data_block = changes >= ChangeWidth'(DataChanges);
+    data_block = doubled < {1'b0, early.search.absolute_sum};
 
-    search_next = '0;
-    search_next.last_i = sign_i;
-    search_next.last_q = sign_q;
-    search_next.changes = block_end ? '0 : changes;
-    search_next.data_blocks = data_blocks;
+    search_next = early.search;
+    data_run = 1'b0;
     if (block_end) begin
-      search_next.data_blocks = data_block ? data_blocks + 1'b1 : '0;
+      search_next.sum_i = '0;
+      search_next.sum_q = '0;
+      search_next.absolute_sum = '0;
+      search_next.data_blocks = data_block ? early.search.data_blocks + 1'b1 : '0;
+      data_run = data_block && (early.search.data_blocks == RunWidth'(DataBlocks - 1));
     end
-    data_run = block_end && data_block && (data_blocks == RunWidth'(DataBlocks - 1));
   end
 
   // Early segment, t = 0 to 7
@@ -271,11 +286,12 @@ module sw_frame_sync
       early <= incoming;
     end else begin
       if (stage[0]) begin
-        early.search   <= search_next;
-        early.data_run <= data_run;
+        early.search <= search_sums;
       end
       if (stage[1]) begin
         early.freq_total <= freq_total;
+        early.search <= search_next;
+        early.data_run <= data_run;
       end
       if (stage[2]) begin
         early.ctx.fsync.level <= level;
@@ -377,7 +393,7 @@ module sw_frame_sync
     logic [HalfCount:0] low;
     if (stage[16]) begin
       low = {1'b0, late.tau_position[MuWidth+:HalfCount]} +
-          (HalfCount + 1)'({late.ctx.fsync.progress.remaining - 1'b1, 2'b11}) +
+          (HalfCount + 1)'({late.ctx.fsync.progress.payload.remaining - 1'b1, 2'b11}) +
           (HalfCount + 1)'(late.tau_position[MuWidth-1]);
       rearm_carry <= low[HalfCount];
       rearm_at[HalfCount-1:0] <= low[HalfCount-1:0];
@@ -493,8 +509,8 @@ module sw_frame_sync
           decision.report_header = late.header;
           decision.soft_write = 1'b1;
           fsync.header = late.header;
-          fsync.freq_hz = late.freq_hz;
-          fsync.progress.remaining = late.payload_symbols - 1'b1;
+          fsync.progress.payload.remaining = late.payload_symbols - 1'b1;
+          fsync.progress.payload.freq_hz = late.freq_hz;
           fsync.state = FsPayload;
         end
       end
@@ -504,7 +520,7 @@ module sw_frame_sync
           end_burst = 1'b1;
         end else begin
           decision.soft_write = 1'b1;
-          fsync.progress.remaining = fsync.progress.remaining - 1'b1;
+          fsync.progress.payload.remaining = fsync.progress.payload.remaining - 1'b1;
         end
       end
 
@@ -536,7 +552,7 @@ module sw_frame_sync
 
     // The next symbol is the last one, so it issues once its decision samples are in
     if (!end_burst && (decision.mode == ModeTrack) && (fsync.state == FsPayload) &&
-        (fsync.progress.remaining == 16'd1)) begin
+        (fsync.progress.payload.remaining == 16'd1)) begin
       fsync.state = FsFinal;
       decision.step.need = late.step.need - 1'b1;
     end
@@ -649,7 +665,7 @@ module sw_frame_sync
       descriptor.write_slot <= late.ctx.fsync.slot;
       descriptor.write_data.toa <= late.ctx.fsync.toa;
       descriptor.write_data.freq_hz <= outcome.report_freq_now ? late.freq_hz :
-          late.ctx.fsync.freq_hz;
+          late.ctx.fsync.progress.payload.freq_hz;
       descriptor.write_data.esn0 <= late.esn0;
       descriptor.write_data.rotation <= late.ctx.fsync.rotation;
       descriptor.write_data.header_ok <= outcome.report_header_ok;

@@ -55,31 +55,41 @@ package sw_fsync_pkg;
   // Report frequency uses this many bits of the symbol rate
   localparam int unsigned RateWidth = 20;
 
-  // Early UW miss. The search gives up on the last symbol of the sixth block in a row that holds
-  // at least 12 decision changes, because a real UW is confirmed well before that.
+  // Early UW miss. A block of 16 search symbols is data when twice |S_I| + |S_Q| of its soft
+  // sums is below the sum of its soft magnitudes, which no carrier meets at any phase. The search
+  // gives up on the last symbol of the sixth data block in a row.
   localparam int unsigned BlockSymbols = 16;
-  localparam int unsigned DataChanges = 12;
   localparam int unsigned DataBlocks = 6;
+  localparam int unsigned DecisionLimit = 2 ** (SoftWidth - 1) - 1;
   localparam int unsigned BlockWidth = $clog2(BlockSymbols);
-  localparam int unsigned ChangeWidth = $clog2(2 * BlockSymbols + 1);
+  localparam int unsigned BlockSumWidth = $clog2(BlockSymbols * DecisionLimit + 1) + 1;
+  localparam int unsigned AbsoluteSumWidth = $clog2(2 * BlockSymbols * DecisionLimit + 1);
   localparam int unsigned RunWidth = $clog2(DataBlocks);
-  localparam int unsigned ProgressWidth = 16;
-  localparam int unsigned SearchSpareWidth = ProgressWidth - RunWidth - ChangeWidth - 2;
 
-  // Decision statistics of the UW search
+  // Payload count and report frequency, both written when the header passes
+  typedef struct packed {
+    logic [15:0] remaining;
+    logic signed [31:0] freq_hz;
+  } payload_t;
+
+  localparam int unsigned ProgressWidth = $bits(payload_t);
+  localparam int unsigned SearchSpareWidth =
+      ProgressWidth - RunWidth - 2 * BlockSumWidth - AbsoluteSumWidth;
+
+  // Soft block sums of the UW search
   typedef struct packed {
     logic [SearchSpareWidth-1:0] spare;
     logic [RunWidth-1:0] data_blocks;
-    logic [ChangeWidth-1:0] changes;
-    logic last_i;
-    logic last_q;
+    logic signed [BlockSumWidth-1:0] sum_i;
+    logic signed [BlockSumWidth-1:0] sum_q;
+    logic [AbsoluteSumWidth-1:0] absolute_sum;
   } search_t;
 
-  // The search statistics share their bits with the payload count, which is live only after the
-  // header
+  // Nothing reads the payload view before the header passes, and the search view is dead after
+  // the UW, so the two share their bits
   typedef union packed {
-    logic [ProgressWidth-1:0] remaining;
-    search_t search;
+    payload_t payload;
+    search_t  search;
   } progress_t;
 
   // Frame sync state kept between symbols
@@ -107,7 +117,6 @@ package sw_fsync_pkg;
     logic signed [FreqWidth-1:0] coarse_freq;
     logic [RateWidth-1:0] sym_rate;
     header_t header;
-    logic signed [31:0] freq_hz;
   } fsync_ctx_t;
 
 endpackage

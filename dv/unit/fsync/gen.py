@@ -17,9 +17,10 @@ SPAN = 12
 # Outcomes the testbench expects
 OK, HDR_FAIL, TRUNCATED, UW_MISS, QUIET = range(5)
 # Bursts with their own checks: a noise-free timing sweep, a residual carrier angle at the UW, a
-# carrier that drifts across the UW as after a late detection, and three around the early UW miss
-# (a carrier that turns into data, a carrier with one rail near zero, a UW after a run of data)
-PLAIN, SWEEP, ANGLE, DRIFT, EARLY, ONE_RAIL, RUN = range(7)
+# carrier that drifts across the UW as after a late detection, and four around the early UW miss
+# (a carrier that turns into data, a carrier with one rail near zero, a UW after a run of data,
+# data with a silent block after its fifth block)
+PLAIN, SWEEP, ANGLE, DRIFT, EARLY, ONE_RAIL, RUN, SILENT = range(8)
 SWEEP_STEPS = 64
 ANGLE_DEGREES = (30.0, -30.0, 40.0, -40.0)
 ANGLE_REPEATS = 4
@@ -37,17 +38,23 @@ NONE, LOCK, FLUSH = range(3)
 AT_NONE, AT_PREAMBLE, AT_HEADER, AT_WAIT, AT_PAYLOAD, AT_WAIT_HELD = range(6)
 # Early UW miss rule
 BLOCK_SYMBOLS = 16
-DATA_CHANGES = 12
 DATA_BLOCKS = 6
-# Random data that changes sign on a rail with this probability, so that every block of it is a
-# data block whatever the draw. The run bursts start their data on tracked symbol 80, and their
-# detection offset puts the UW confirmation 8 symbols into the sixth block or on its last symbol.
+# Data whose rails change sign with this probability keeps its block sums small. The drawn data
+# must pass the rule with this factor on the block magnitude, so that the soft values the bench
+# drives, 3 or 4 where the drawn value is 1, still give a data block.
 BUSY_FLIP = 0.7
+DATA_MARGIN = 0.65
 EARLY_CASES = [(0, None, 0.5), (37, None, None), (70, 6.0, None), (150, 2.0, None)]
 ONE_RAIL_CASES = [(2.0, 45.0), (2.0, -45.0), (4.0, 45.0)]
+# The run bursts start their data on tracked symbol 80, and their detection offset puts the UW
+# confirmation 8 symbols into the sixth block or on its last symbol
 RUN_DATA_START = 80
 RUN_DETECT_OFFSETS = (17, 9)
 RUN_UW = 2
+# The silent burst is quiet from two symbols before block 7 to two after it, so that the block
+# has no soft magnitude, with five data blocks before it. The silence comes after the first 96
+# tracked symbols, because the UW window scales by the level that the unit learns on those.
+SILENT_BLOCK = 7
 PUNCTURE_KEPT = {0: [2], 1: [2, 1], 2: [2, 1, 1], 3: [2, 1, 1, 1, 1], 4: [2, 1, 1, 1, 1, 1, 1]}
 
 
@@ -126,21 +133,35 @@ def busy_data(rng, count):
     return rails.reshape(-1)
 
 
-def early_miss(halves, first):
-    """The rule on noise-free decisions from burst symbol first on: the tracked symbol that ends
-    the sixth data block in a row (or None) and the run of data blocks after every symbol."""
-    signs = halves[2 * first:].reshape(-1, 2) < 0
-    runs, run, changes, trigger = [], 0, 0, None
-    for k in range(len(signs)):
-        if k > 0:
-            changes += int(np.sum(signs[k] != signs[k - 1]))
+def early_miss(halves, first, margin=1.0):
+    """The rule on the sent values from burst symbol first on: the tracked symbol that ends the
+    sixth data block in a row (or None) and the run of data blocks after every symbol. With a
+    margin below 1 a block only counts as data when it is clearly one."""
+    values = halves[2 * first:].reshape(-1, 2)
+    runs, run, trigger = [], 0, None
+    for k in range(len(values)):
         if k % BLOCK_SYMBOLS == BLOCK_SYMBOLS - 1:
-            run = run + 1 if changes >= DATA_CHANGES else 0
-            changes = 0
+            block = values[k + 1 - BLOCK_SYMBOLS:k + 1]
+            sums = np.sum(np.abs(np.sum(block, axis=0)))
+            run = run + 1 if 2 * sums < margin * np.sum(np.abs(block)) else 0
             if run == DATA_BLOCKS and trigger is None:
                 trigger = k
         runs.append(run)
     return trigger, runs
+
+
+def fill_data(rng, halves, first, start, stop):
+    """Busy data on tracked symbols start to stop - 1, drawn until every block inside that span
+    is clearly a data block."""
+    for attempt in range(100):
+        halves[2 * (first + start):2 * (first + stop)] = busy_data(rng, stop - start)
+        whole = stop // BLOCK_SYMBOLS * BLOCK_SYMBOLS
+        values = halves[2 * first:2 * (first + whole)].reshape(-1, BLOCK_SYMBOLS, 2)
+        blocks = values[(start + BLOCK_SYMBOLS - 1) // BLOCK_SYMBOLS:]
+        sums = np.sum(np.abs(np.sum(blocks, axis=1)), axis=1)
+        if np.all(2 * sums < DATA_MARGIN * np.sum(np.abs(blocks), axis=(1, 2))):
+            return
+    raise SystemExit('no clear data blocks on tracked symbols %d to %d' % (start, stop - 1))
 
 
 def make_burst(rng, scenario, max_depth):
@@ -148,9 +169,24 @@ def make_burst(rng, scenario, max_depth):
     first_tracked = s.detect_offset + TRACK_START // 4
     if s.outcome == UW_MISS:
         halves = np.ones(2 * (PREAMBLE + 420))
+        tracked = len(halves) // 2 - first_tracked
         if s.kind == EARLY:
-            data_from = first_tracked + s.data_start
-            halves[2 * data_from:] = busy_data(rng, len(halves) // 2 - data_from)
+            fill_data(rng, halves, first_tracked, s.data_start, tracked)
+        elif s.kind == SILENT:
+            # Five data blocks, the silent one, and six more data blocks that end the search
+            data_from = first_tracked + (SILENT_BLOCK + 1 - DATA_BLOCKS) * BLOCK_SYMBOLS
+            quiet_from = first_tracked + SILENT_BLOCK * BLOCK_SYMBOLS - 2
+            quiet_to = quiet_from + BLOCK_SYMBOLS + 4
+            before = SILENT_BLOCK * BLOCK_SYMBOLS - 1
+            last = (SILENT_BLOCK + 1 + DATA_BLOCKS) * BLOCK_SYMBOLS - 1
+            for attempt in range(100):
+                halves[2 * data_from:] = busy_data(rng, len(halves) // 2 - data_from)
+                halves[2 * quiet_from:2 * quiet_to] = 0.0
+                trigger, runs = early_miss(halves, first_tracked, DATA_MARGIN)
+                if runs[before] == DATA_BLOCKS - 1 and trigger == last:
+                    break
+            else:
+                raise SystemExit('no data run around the silent block')
         s.header40, s.symbols, s.header_signs, s.payload_signs = 0, 0, 0, 0
         return halves
     rate = int(rng.integers(5))
@@ -190,11 +226,14 @@ def make_burst(rng, scenario, max_depth):
         data_from = first_tracked + RUN_DATA_START
         for attempt in range(100):
             preamble[2 * data_from:] = busy_data(rng, PREAMBLE - data_from)
-            trigger, runs = early_miss(np.concatenate([preamble, uw, header_halves]), first_tracked)
+            sent = np.concatenate([preamble, uw, header_halves])
+            trigger, runs = early_miss(sent, first_tracked)
+            clear_trigger, clear_runs = early_miss(sent, first_tracked, DATA_MARGIN)
             if confirm % BLOCK_SYMBOLS == BLOCK_SYMBOLS - 1:
-                good = trigger == confirm
+                good = clear_trigger == confirm
             else:
-                good = (trigger is None or trigger > confirm) and runs[confirm] == DATA_BLOCKS - 1
+                good = ((trigger is None or trigger > confirm) and
+                        runs[confirm] == clear_runs[confirm] == DATA_BLOCKS - 1)
             if good:
                 break
         else:
@@ -285,6 +324,7 @@ def plan(rng, channels, max_depth):
         add((index + 4) % channels, UW_MISS, esn0=esn0, kind=ONE_RAIL, angle=degrees)
     for index, detect_offset in enumerate(RUN_DETECT_OFFSETS):
         add((index + 2) % channels, OK, kind=RUN, eps=0.5, detect_offset=detect_offset)
+    add(7 % channels, UW_MISS, kind=SILENT, eps=0.5)
     return scenarios
 
 
@@ -328,6 +368,8 @@ def main():
                 s.residual = s.angle / 360.0
             elif s.kind == EARLY:
                 s.eps = s.sweep_eps if s.sweep_eps is not None else float(rng.uniform(0.3, 0.7))
+            elif s.kind == SILENT:
+                s.eps = s.sweep_eps
             elif s.kind == RUN:
                 s.eps, s.uw, s.rotation = s.sweep_eps, RUN_UW, 0
                 s.detect_offset = s.fixed_detect

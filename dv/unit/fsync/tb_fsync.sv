@@ -34,9 +34,9 @@ module tb_fsync
   localparam int KindEarly = 4;
   localparam int KindOneRail = 5;
   localparam int KindRun = 6;
+  localparam int KindSilent = 7;
   // Early UW miss rule, on the decisions that the bench drives
   localparam int RuleBlockSymbols = 16;
-  localparam int RuleDataChanges = 12;
   localparam int RuleDataBlocks = 6;
   localparam int SearchLimitSymbol = 312;
   // Worst TOA error of the noise-free sweep in 1/64 symbol, both for the reported TOA and for
@@ -178,11 +178,12 @@ module tb_fsync
   real phase_worst[5];
   int phase_count[5];
   int header_soft[NumChannels][2*HeaderSymbols];
-  logic [1:0] decision_signs[NumChannels][$];
+  soft_t decisions[NumChannels][$];
   int early_miss_count;
   int one_rail_count;
   int run_partial_count;
   int run_complete_count;
+  int silent_count;
   longint twin_toa[int];
   int twin_rotation[int];
 
@@ -418,32 +419,51 @@ module tb_fsync
     return bits;
   endfunction
 
+  function automatic int absolute(input int value);
+    return value < 0 ? -value : value;
+  endfunction
+
   // The symbol that ends the sixth data block in a row among the first `count` decisions of the
-  // burst (-1 if none), and the run of data blocks after the last of them
-  function automatic void early_miss_rule(input int channel, input int count, output int trigger,
-                                          output int run);
-    int changes;
+  // burst (-1 if none), the run of data blocks after the last of them and the number of blocks
+  // without any soft magnitude. With zero_as_data set such a block counts as data, which is the
+  // wrong rule that the silent burst must tell apart.
+  function automatic void early_miss_rule(input int channel, input int count,
+                                          input bit zero_as_data, output int trigger,
+                                          output int run, output int zero_blocks);
+    int sum_i;
+    int sum_q;
+    int magnitude_sum;
     trigger = -1;
     run = 0;
-    changes = 0;
+    zero_blocks = 0;
+    sum_i = 0;
+    sum_q = 0;
+    magnitude_sum = 0;
     for (int symbol_index = 0; symbol_index < count; symbol_index++) begin
-      if (symbol_index > 0) begin
-        changes += int'(decision_signs[channel][symbol_index][1] !=
-                        decision_signs[channel][symbol_index-1][1]);
-        changes += int'(decision_signs[channel][symbol_index][0] !=
-                        decision_signs[channel][symbol_index-1][0]);
-      end
+      int value_i;
+      int value_q;
+      value_i = int'(decisions[channel][symbol_index].i);
+      value_q = int'(decisions[channel][symbol_index].q);
+      sum_i += value_i;
+      sum_q += value_q;
+      magnitude_sum += absolute(value_i) + absolute(value_q);
       if (symbol_index % RuleBlockSymbols == RuleBlockSymbols - 1) begin
-        run = (changes >= RuleDataChanges) ? run + 1 : 0;
-        changes = 0;
+        bit data;
+        data = 2 * (absolute(sum_i) + absolute(sum_q)) < magnitude_sum ||
+            (zero_as_data && magnitude_sum == 0);
+        if (magnitude_sum == 0) zero_blocks++;
+        run = data ? run + 1 : 0;
         if (run == RuleDataBlocks && trigger < 0) trigger = symbol_index;
+        sum_i = 0;
+        sum_q = 0;
+        magnitude_sum = 0;
       end
     end
   endfunction
 
   function automatic void start_next(input int channel);
     seen[channel] = '{default: 0};
-    decision_signs[channel].delete();
+    decisions[channel].delete();
     phase_measured[channel] = 1'b0;
     if (pending[channel].size() == 0) begin
       current[channel] = -1;
@@ -505,8 +525,7 @@ module tb_fsync
                           (!wait_descriptor[channel] || descriptor.free[channel]));
         if (!ready) continue;
         record = visit(channel, flush, locked);
-        decision_signs[channel].push_back(
-            {record.decision.i[SoftWidth-1], record.decision.q[SoftWidth-1]});
+        decisions[channel].push_back(record.decision);
         symbol.valid   <= 1'b1;
         symbol.channel <= ChannelIndexWidth'(channel);
         symbol.symbol  <= record;
@@ -751,6 +770,7 @@ module tb_fsync
     int confirm;
     int trigger;
     int run;
+    int zero_blocks;
     s = scenario[current[channel]];
     uw_end = real'(s.toa_milli) / 16000.0 - real'(s.base);
     confirm = int'((uw_end - real'(s.start) - 2.0) / 4.0) + 1;
@@ -758,7 +778,7 @@ module tb_fsync
       fail($sformatf(
            "%s: UW found on symbol %0d, expected %0d", name, seen[channel].found_symbol, confirm));
     end
-    early_miss_rule(channel, confirm + 1, trigger, run);
+    early_miss_rule(channel, confirm + 1, 1'b0, trigger, run, zero_blocks);
     if (confirm % RuleBlockSymbols == RuleBlockSymbols - 1) begin
       if (trigger != confirm) begin
         fail($sformatf(
@@ -914,12 +934,13 @@ module tb_fsync
       UwMiss: begin
         int trigger;
         int run;
+        int zero_blocks;
         int expected;
         longint distance;
         if (!v.missed || v.allocated || v.described || !rearm || rearm_known[channel]) begin
           fail({name, ": UW miss handling"});
         end
-        early_miss_rule(channel, v.visits, trigger, run);
+        early_miss_rule(channel, v.visits, 1'b0, trigger, run, zero_blocks);
         expected = (trigger >= 0 && trigger < SearchLimitSymbol) ? trigger : SearchLimitSymbol;
         if (v.visits != expected + 1) begin
           fail($sformatf("%s: miss on symbol %0d, expected %0d", name, v.visits - 1, expected));
@@ -934,6 +955,18 @@ module tb_fsync
         if (s.kind == KindOneRail) begin
           if (trigger >= 0) fail({name, ": the one-rail carrier reads as data by the rule"});
           else one_rail_count++;
+        end
+        if (s.kind == KindSilent) begin
+          int wrong_trigger;
+          int wrong_zero_blocks;
+          early_miss_rule(channel, v.visits, 1'b1, wrong_trigger, run, wrong_zero_blocks);
+          $display("%s: early UW miss on symbol %0d after %0d silent blocks", name, expected,
+                   zero_blocks);
+          if (trigger < 0 || zero_blocks == 0 || wrong_trigger == trigger) begin
+            fail({name, ": no silent block that the rule must not count as data"});
+          end else begin
+            silent_count++;
+          end
         end
       end
       default: begin
@@ -1009,8 +1042,10 @@ module tb_fsync
              early_miss_count, one_rail_count);
     $display("UW after a data run: %0d found in the sixth data block, %0d on its last symbol",
              run_partial_count, run_complete_count);
+    $display("Silent block in a data run: %0d searches ended six data blocks after it",
+             silent_count);
     if (early_miss_count == 0 || one_rail_count == 0 || run_partial_count == 0 ||
-        run_complete_count == 0) begin
+        run_complete_count == 0 || silent_count == 0) begin
       fail("early UW miss cases not all run");
     end
     $display("%0d bursts in %0d cycles", finished, cycles);
