@@ -335,7 +335,9 @@ UW candidate, which is then found as usual. This early UW miss is handled exactl
 the limit. The burst is counted in ``CH_UW_MISS`` and gives no report, and the channel goes on
 searching from sample D + 544 + 4 (k + 1) with the detector state that its FFT window left. The
 earliest early miss is on symbol 95. A UW and the symbol that confirms it span at most five
-blocks, so a burst whose preamble has been tracked is never cut short.
+blocks, so a burst can lose its search this way only if a block of its preamble reads as data. In
+the floating-point receiver that ended none of 6,000 searches of real bursts at 2 dB
+(Verification, Early UW miss on real bursts).
 
 The UW is found at any of the four carrier phase rotations. The header follows it. A header with a
 CRC error or an invalid field gives a ``hdr_fail`` report without bytes. Otherwise the payload is
