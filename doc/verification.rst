@@ -1375,23 +1375,25 @@ Early UW miss on real bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A link that passes its peak test on a run of 0x00 or 0xFF bytes inside a failed payload tracks
-data with no UW in it. The early UW miss ends such a search once six blocks of 16 tracked
-symbols in a row have each had at least 12 decision changes, so the chain of links goes on before
-the next preamble. It must never end the search of a real burst at the lowest Es/N0 of the PER
-runs, rate 1/2 at 2 dB (point ``0_8``). In the floating-point receiver the changes are counted by
-``DataBlocks`` and the rule is switched off by ``EARLY_UW_MISS``.
+data with no UW in it. The early UW miss (Interface, Tracking) ends such a search after six data
+blocks of soft-decision sums in a row, so the chain of links goes on before the next preamble. It
+must never end the search of a real burst at the lowest Es/N0 of the PER runs, rate 1/2 at 2 dB
+(point ``0_8``). In the floating-point receiver the sums are kept by ``DataBlocks`` and the rule
+is switched off by ``EARLY_UW_MISS``.
 
 ``dv/model/early_end.py`` draws bursts as the ``per`` test does (k' = 64, RS(255,223), I = 1,
 random carrier offset within 0.125 of the symbol rate, phase, timing, UW select, lead of 16 to 64
 and guard of 8 to 32 symbols, and one threshold for every 12 bursts midway between their noise
 and preamble powers). It runs the receiver on each burst and counts every UW miss and how it
 ended. ``--no-early-miss`` turns the rule off, and ``--trace`` with a burst's seed prints its
-searches block by block, with the decisions, the changes and where the UW lies. The table comes
-from these runs and the same ones with ``--no-early-miss``, at the lowest point of each inner
-rate in ``PER_POINTS``::
+searches block by block, with the decisions, the sums and where the UW lies. The table comes from
+these runs and the same ones with ``--no-early-miss``, at the lowest point of each inner rate in
+``PER_POINTS`` and at 2 dB with two more seeds::
 
    cd dv/model
    python3 early_end.py --bursts 2000 --esn0 2 --seed 11
+   python3 early_end.py --bursts 2000 --esn0 2 --seed 12
+   python3 early_end.py --bursts 2000 --esn0 2 --seed 13
    python3 early_end.py --bursts 1000 --esn0 4 --seed 11
    python3 early_end.py --bursts 1000 --rate 1 --esn0 2.5 --seed 11
    python3 early_end.py --bursts 1000 --rate 2 --esn0 3.5 --seed 11
@@ -1401,83 +1403,66 @@ rate in ``PER_POINTS``::
 .. list-table::
    :header-rows: 1
 
-   * - Rate, Es/N0, bursts
-     - Early UW miss
+   * - Rate, Es/N0, seed, bursts
      - Searches ended early
-     - UW misses at the limit
+     - Of those, searches of a real burst
      - Bursts without a report
-     - Bursts not ``ok``
-   * - 1/2, 2 dB, 2,000
-     - on
-     - 11
-     - 0
-     - 11
-     - 389
-   * - 1/2, 2 dB, 2,000
-     - off
+     - Bursts not ``ok``, rule on and off
+   * - 1/2, 2 dB, 11, 2,000
      - 0
      - 0
      - 0
-     - 379
-   * - 1/2, 4 dB, 1,000
-     - on
+     - 379 and 379
+   * - 1/2, 2 dB, 12, 2,000
+     - 1
+     - 0
+     - 0
+     - 409 and 409
+   * - 1/2, 2 dB, 13, 2,000
+     - 1
+     - 0
+     - 0
+     - 412 and 412
+   * - 1/2, 4 dB, 11, 1,000
      - 0
      - 0
      - 0
-     - 10
-   * - 1/2, 4 dB, 1,000
-     - off
+     - 10 and 10
+   * - 2/3, 2.5 dB, 11, 1,000
      - 0
      - 0
      - 0
-     - 10
-   * - 2/3, 2.5 dB, 1,000
-     - on
-     - 3
-     - 0
-     - 3
-     - 816
-   * - 2/3, 2.5 dB, 1,000
-     - off
+     - 816 and 816
+   * - 3/4, 3.5 dB, 11, 1,000
      - 0
      - 0
      - 0
-     - 816
-   * - 3/4, 3.5 dB, 1,000
-     - on and off
+     - 772 and 772
+   * - 5/6, 4.5 dB, 11, 1,000
      - 0
      - 0
      - 0
-     - 772
-   * - 5/6, 4.5 dB, 1,000
-     - on and off
+     - 793 and 793
+   * - 7/8, 5.5 dB, 11, 1,000
      - 0
      - 0
      - 0
-     - 793
-   * - 7/8, 5.5 dB, 1,000
-     - on and off
-     - 0
-     - 0
-     - 0
-     - 520
+     - 520 and 520
 
-Every search that ended early belongs to a real burst, so the rule fails its condition at 2 dB.
-There it ends 11 of the 2,000 searches, 5 on tracked symbol 159 and 6 on symbol 175, from 1 to 13
-symbols before the UW candidate would have been confirmed, and 10 of those bursts decode without
-the rule. At 2.5 dB and rate 2/3 it ends 3 searches, on bursts that fail without it too. In each
-case two or three preamble blocks just ahead of the UW count as data, and the UW's own blocks
-complete the six. On those blocks the decisions mostly alternate between two quadrants, so the
-carrier phase sits near a decision boundary and noise moves one rail on about every second symbol.
-For example, with seed 5774120205021213929 (amplitude 672, 0.0898 cycle per symbol, detected 23
-symbols into the preamble) blocks 0 to 3 have 8, 8, 7 and 4 changes, blocks 4 and 5 (symbols 64 to
-95, still preamble) have 15 and 12, the UW runs from symbol 97 to 160, and the search ends on
-symbol 159. Its candidate at visit 160 would have been confirmed on symbol 161.
+The rule ended no search of a real burst. The two searches it did end were links taken on the
+payload of a burst that had failed its header (seeds 7092873905499318466 and
+5178660221188328631), and without the rule both ran to the limit at symbol 312, so the rule did
+what it is for. On a real burst the preamble blocks stay far from data whatever phase the loop
+holds them at. For example, in the search of the first of those bursts the six preamble blocks
+give \|S\ :sub:`I`\| + \|S\ :sub:`Q`\| of 113, 130, 94, 105, 103 and 60 against M of 129, 144, 112,
+133, 119 and 92, and only the three blocks of the UW read as data.
 
-An earlier attempt ended the search once the carrier loop's data score had stayed at 8 or more
-for 96 symbols in a row. It ended 285 of the same 2,000 searches at 2 dB and tripled the bursts
-lost at 4 dB, because a loop locked a quadrant off keeps the score up on the preamble itself, and
-it was withdrawn.
+Two earlier forms of the rule failed this condition and were not kept. One ended the search once
+the carrier loop's data score had stayed at 8 or more for 96 symbols. It ended 285 of the 2,000
+searches at 2 dB, because a loop locked a quadrant off keeps the score up on the preamble itself.
+The other counted hard-decision changes, 12 or more in a block of 16 symbols. It ended 11 of the
+2,000 at 2 dB and 3 of 1,000 at 2.5 dB and rate 2/3, because a carrier held near 45 degrees off the
+preamble point makes one rail change on about every second symbol.
 
 ``bdm_model.py --mcrb`` prints the TOA bound, ``--toa`` the model's own TOA spread, and
 ``--per RATE`` sweeps the packet error rate of the model alone.

@@ -58,6 +58,9 @@ DATA_BLOCKS_TO_MISS = 6
 # Lock detector windows and the level that drops lock
 LOCK_LEVEL_SYMBOLS = 32
 LOCK_SURPLUS_SYMBOLS = 128
+LOCK_ACTIVITY_LIMIT = 31
+LOCK_ACTIVITY_RISE = 2
+LOCK_ACTIVITY_GATE = 16
 LOCK_LEVEL_FRACTION = 5.0 / 8.0
 
 SOFT_LIMIT = 7
@@ -467,22 +470,38 @@ def search_soft(value, amplitude):
 
 
 class LockDetector:
+    """Level and surplus averages from the first symbol after the UW. The surplus comes from
+    decision transitions, so it moves only while a decision activity, counted over earlier
+    symbols, stands at the gate or above, and its test starts once it has moved 128 times."""
 
     def __init__(self, amplitude):
         self.amplitude = amplitude
         self.count = 0
+        self.updates = 0
         self.level = 0.0
         self.surplus = 0.0
+        self.activity = LOCK_ACTIVITY_LIMIT
+        self.previous = None
 
     def update(self, values):
         level = abs(values[1].real) + abs(values[3].imag)
         surplus = level - abs(values[1].imag) - abs(values[3].real)
         self.count += 1
         self.level += (level - self.level) / min(self.count, LOCK_LEVEL_SYMBOLS)
-        self.surplus += (surplus - self.surplus) / min(self.count, LOCK_SURPLUS_SYMBOLS)
+
+        # Activity from decision changes, taken after the gate has been read
+        gate = self.activity >= LOCK_ACTIVITY_GATE
+        decisions = (values[1].real < 0.0, values[3].imag < 0.0)
+        changes = 0 if self.previous is None else sum(new != old for new, old in zip(decisions, self.previous))
+        self.activity = max(0, min(LOCK_ACTIVITY_LIMIT, self.activity + LOCK_ACTIVITY_RISE * changes - 1))
+        self.previous = decisions
+        if gate:
+            self.updates += 1
+            self.surplus += (surplus - self.surplus) / min(self.updates, LOCK_SURPLUS_SYMBOLS)
+
         if self.count >= LOCK_LEVEL_SYMBOLS and self.level < LOCK_LEVEL_FRACTION * self.amplitude:
             return False
-        return self.count < LOCK_SURPLUS_SYMBOLS or self.surplus >= 0.0
+        return self.updates < LOCK_SURPLUS_SYMBOLS or self.surplus >= 0.0
 
 
 # Decoding
