@@ -187,6 +187,7 @@ SHORT_ARGS_toa_rms := +bursts=16
 SHORT_ARGS_late_4db := +rounds=3
 SHORT_ARGS_chain_sweep := +short
 SHORT_ARGS_holdoff_spacing := +pairs=2
+SHORT_ARGS_constant_payload := +short
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it
 run-top-%:
@@ -266,8 +267,9 @@ model-compare:
 	  done; \
 	  test $$status -eq 0
 
-# The chain tests dump their good bursts for model-compare like the hold-off tests
-MODEL_ALL_TESTS += chain_runs chain_runs_end chain_carrier chain_windows
+# The chain tests dump their good bursts for model-compare like the hold-off tests, and
+# constant_payload dumps every burst
+MODEL_ALL_TESTS += chain_runs chain_runs_end chain_carrier chain_windows constant_payload
 
 # Coverage
 
