@@ -292,6 +292,10 @@ random, and so are the symbol rate, UW select and ``ACQ_RANGE`` of every channel
        and a sample offered through reset, then ``clean``
      - all three accepted in the first cycle after reset, every register at its reset value,
        sample counts
+   * - ``constant_payload``
+     - bursts whose every data byte is 0x00 or 0xFF, and random payloads with a run of 64 or 200
+       such bytes, back to back on every channel (eight in ``make test``, see Constant payloads)
+     - ``CH_OK`` equal to the channel's bursts, ``CH_DROPPED`` 0
 
 The tests that repeat a burst with silence in place of the samples before it read the detection
 point back from ``CH_DETECT`` while the samples arrive. After a hold-off or a failed peak test the
@@ -734,6 +738,87 @@ order of the table.
        report of burst 6 in a slot window, which reads 18.25 dB for 20.00 dB sent
    * - ``chain_windows``, 4 rounds
      - passes, 32 of 32 good bursts ``ok``, 233 s of CPU time
+
+Constant payloads
+~~~~~~~~~~~~~~~~~
+
+A burst whose data bytes are all 0x00 is a carrier from its first payload symbol to its last,
+because the format has no scrambler, the RS parity of zeros is zero and the 171/133 code turns
+zeros into constant output. Bytes of 0xFF give the opposite point, and only their RS parity
+breaks it. Such a stretch puts as much signal on the cross rails as on the decision rails, so the
+lock detector's surplus moves only on symbols whose Q decision changes (Demodulator page,
+Amplitude, lock and Es/N0). ``constant_payload`` checks that these bursts decode like any other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Payload
+     - Settings
+   * - every data byte 0x00, or every data byte 0xFF
+     - every inner rate at 10 dB and rate 1/2 at 6 dB, both RS codes, k' from 1 to 16 or the full
+       223 or 239, the carrier at 0 Hz or at either edge of ``ACQ_RANGE``, I from 1 to
+       ``MaxDepth``
+   * - random data bytes with a run of 64 or 200 bytes of 0x00 or 0xFF
+     - the same, with k' large enough for at least 8 random bytes on either side of the run
+
+A run lies in the bytes as they are sent, where byte j is byte j / I of codeword j mod I, so that
+it reaches the air as one stretch of constant symbols whatever I is. ``make
+top-constant_payload`` sends the whole cross product of the first row with I stepping through 1
+to ``MaxDepth`` (144 bursts) and 24 bursts of the second, with both run lengths and values in
+each of the six rate and Es/N0 settings, over every channel. ``make test`` runs 12 bursts of the
+first row and 4 of the second (``+short``). They cover every inner rate, both values at either
+Es/N0, both RS codes, both edges and the full k' at I from 1 to 4 in the small build, on eight
+channels (0, 4 and so on up to 28 in the large build).
+
+The channels run at 64, 512, 128 and 256 ksym/s in turn with ``ACQ_RANGE`` at 12.5 % of the
+symbol rate, and each keeps one amplitude range, 12.5 % wide, from 160 to 850 LSB. The bursts are
+dealt out longest first, each to the channel with the fewest samples so far, and follow each
+other with guards of 8 to 32 symbols. Each channel gets one sample every 9n to 12n cycles, with n
+the number of channels in use, so the input runs at the peak load.
+
+Every report is held to the reference model, matched to its burst by TOA, so every burst must
+end ``ok`` with every byte right and every field within the limits of the Interface page. The
+test reads ``CH_OK`` and ``CH_DROPPED`` of each channel at the end, and logs a ``CONSTANT`` line
+per burst with its outcome. Every burst is dumped with the samples from the one after the
+previous burst's last sample, where the channel's search starts again, and ``make model-compare``
+runs ``per.py counts`` on all of them.
+
+The results below come from RTL whose surplus still moves on every symbol. ``make
+run-top-constant_payload BUILD=small SEED=11 SHORT=1`` fails, with 11 of the 16 bursts
+``truncated`` and 5 ``ok``. Nothing else is wrong: every burst gets its report, and TOA, frequency
+and Es/N0 are within their limits on every report. The 52 errors are the status, byte count and
+payload of each truncated burst, its report arriving before its last sample, and ``CH_OK`` on all
+eight channels. ``make top-constant_payload BUILD=small SEED=11`` truncates 104 of the 168
+bursts in the same way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bursts
+     - Truncated, short run
+     - Truncated at 10 dB, full run
+     - Truncated at 6 dB, full run
+   * - Every byte 0x00 or 0xFF, full k'
+     - 6 of 6
+     - 60 of 60
+     - 12 of 12
+   * - Every byte 0x00 or 0xFF, k' up to 16
+     - 3 of 6
+     - 12 of 60
+     - 5 of 12
+   * - Run of 200 bytes
+     - 2 of 2
+     - 10 of 10
+     - 2 of 2
+   * - Run of 64 bytes
+     - 0 of 2
+     - 1 of 10
+     - 2 of 2
+
+On both runs the floating-point receiver with the surplus moving on every symbol truncates exactly
+the bursts the block truncates, and with the surplus held between Q transitions it decodes every
+burst, so ``make model-compare`` fails on this test too. The short run takes about 190 s and the
+full run 1,150 s of simulation CPU time.
 
 Tests against the floating-point receiver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1347,8 +1432,9 @@ It takes a stretch of 12-bit samples and goes through the same steps as the bloc
 - the TOA, the timing preset and the phase turn, then the entry and recover gears on the
   transition detector (with the wider frequency gain and longer recover gear for a burst without
   the load), the track gear and the early-late timing loop,
-- the lock detector, the header with its CRC and field checks, 4-bit soft decisions, the
-  depunctured soft Viterbi decoder (vectorized over the 64 states) and ``reedsolo``.
+- the lock detector, whose surplus moves only on a symbol whose Q decision differs from the one
+  before, the header with its CRC and field checks, 4-bit soft decisions, the depunctured soft
+  Viterbi decoder (vectorized over the 64 states) and ``reedsolo``.
 
 Everything is computed in double precision. We keep the block's normalization of the loop errors
 by the leading one of the amplitude (with the CORDIC gain), because it sets the loop gains, but
@@ -1357,7 +1443,10 @@ design pages leave a detail open we chose as follows, so a mismatch with the blo
 looked for here first:
 
 - The lock detector's level and surplus start as plain means and are compared with their
-  limits only once their 32-symbol and 128-symbol windows are full.
+  limits only once their 32-symbol and 128-symbol windows are full. The surplus counts only the
+  symbols on which it moves, so it is compared from the 128th Q transition after the UW on. The
+  first symbol after the UW has no decision before it and leaves the surplus alone, and a Q value
+  of exactly zero counts as a positive decision.
 - The 6-bit window puts the symbol amplitude at 15 steps, so the UW threshold is 960.
 - Block B passes when the magnitude of its mean is at least 3/4 of the amplitude over the square
   root of 2, the value of a clean preamble block without the CORDIC gain.
