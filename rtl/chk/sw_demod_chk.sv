@@ -2,7 +2,7 @@
 
 module sw_demod_chk
   import sw_pkg::*;
-  import sw_demod_pkg::SymbolCountWidth, sw_demod_pkg::LoadSymbol;
+  import sw_demod_pkg::SymbolCountWidth, sw_demod_pkg::LoadSymbol, sw_demod_pkg::InterpWidth;
   import sw_ctx_pkg::*;
 #(
     parameter int unsigned NumChannels = 32,
@@ -113,6 +113,18 @@ module sw_demod_chk
       issue_ctx_i.carrier.freq, Latency
   ))
   else $error("loop frequency moved after data_seen");
+
+  // After the UW the lock surplus holds on a symbol whose Q decision repeats the previous one
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i && !symbol_i.first && !symbol_i.flush && symbol_i.ctx.fsync.uw_found &&
+      $past(
+      issue_ctx_i.carrier.uw_seen, Latency
+  ) && symbol_i.interp[3].q[InterpWidth-1] == $past(
+      issue_ctx_i.carrier.previous_sign_q, Latency
+  ) |-> symbol_i.ctx.carrier.lock_metric == $past(
+      issue_ctx_i.carrier.lock_metric, Latency
+  ))
+  else $error("lock surplus moved without a Q transition");
 
   // Record FIFO and interpolant sequence
   assert property (@(posedge clk_i) disable iff (!rst_ni) entry_push_i |-> entry_ready_i)

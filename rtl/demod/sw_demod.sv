@@ -383,17 +383,18 @@ module sw_demod
   );
 
   sw_lock_detector u_lock_detector (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .measure    (measure.sink),
-      .amplitude_i(entry.ctx.carrier.amplitude),
-      .energy_i   (entry.ctx.carrier.lock_energy),
-      .metric_i   (entry.ctx.carrier.lock_metric),
-      .uw_found_i (entry.uw_found),
-      .uw_seen_i  (entry.ctx.carrier.uw_seen),
-      .energy_o   (lock_energy),
-      .metric_o   (lock_metric),
-      .locked_o   (locked)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .measure          (measure.sink),
+      .amplitude_i      (entry.ctx.carrier.amplitude),
+      .energy_i         (entry.ctx.carrier.lock_energy),
+      .metric_i         (entry.ctx.carrier.lock_metric),
+      .uw_found_i       (entry.uw_found),
+      .uw_seen_i        (entry.ctx.carrier.uw_seen),
+      .previous_sign_q_i(entry.ctx.carrier.previous_sign_q),
+      .energy_o         (lock_energy),
+      .metric_o         (lock_metric),
+      .locked_o         (locked)
   );
 
   sw_esn0_moments u_moments (

@@ -1,8 +1,10 @@
 // Lock detector for the tracked part of a burst. Two averages run from the symbol where
-// frame sync reports the UW: the decision-rail level |I(tau)| + |Q(tau+T/2)| and the
-// in-phase surplus of the decision rails over the cross_level rails at the same instants. Lock is
-// lost when the level falls below 5/8 of the preamble amplitude (the signal has gone) or the
-// surplus turns negative (the carrier no longer sits on the decision rails).
+// frame sync reports the UW: the decision-rail level |I(tau)| + |Q(tau+T/2)| and the surplus of
+// the decision rails over the cross rails at the same instants. The surplus only moves on a
+// symbol whose Q decision differs from the previous one, where Q(tau) lies between two Q symbols
+// of opposite sign, so a constant carrier in the payload leaves it alone. Lock is lost when the
+// level falls below 5/8 of the preamble amplitude or the surplus turns negative (the carrier no
+// longer sits on the decision rails).
 
 module sw_lock_detector
   import sw_pkg::*;
@@ -18,6 +20,7 @@ module sw_lock_detector
     input  logic signed [LockMetricWidth-1:0] metric_i,
     input  logic                              uw_found_i,
     input  logic                              uw_seen_i,
+    input  logic                              previous_sign_q_i,
     output logic        [     LevelWidth-1:0] energy_o,
     output logic signed [LockMetricWidth-1:0] metric_o,
     output logic                              locked_o
@@ -29,6 +32,7 @@ module sw_lock_detector
   logic [1:0] valid;
   logic [RailSumWidth-1:0] level;
   logic signed [RailSumWidth:0] surplus;
+  logic q_changed;
 
   function automatic logic [InterpWidth-1:0] magnitude(input logic signed [InterpWidth-1:0] value);
     return value[InterpWidth-1] ? InterpWidth'(-value) : InterpWidth'(value);
@@ -45,6 +49,9 @@ module sw_lock_detector
       ));
       cross_level = RailSumWidth'(magnitude(measure.interp[1].q)) +
           RailSumWidth'(magnitude(measure.interp[3].i));
+      // The restart symbol counts as unchanged, because its previous decision was taken before
+      // frame sync turned the NCO
+      q_changed <= uw_seen_i && (previous_sign_q_i != measure.interp[3].q[InterpWidth-1]);
       surplus <= $signed(
           {1'b0, RailSumWidth'(magnitude(
               measure.interp[1].i
@@ -74,7 +81,7 @@ module sw_lock_detector
             LockEnergyShift;
         metric_step = ((LockMetricWidth'(surplus) <<< MetricFraction) - metric) >>> LockMetricShift;
         energy_o <= LevelWidth'($signed({1'b0, energy}) + energy_step);
-        metric_o <= metric + metric_step;
+        metric_o <= q_changed ? metric + metric_step : metric;
       end
     end
   end
