@@ -378,10 +378,23 @@ amplitude A gives 4. The division is a shift by the amplitude's leading one and 
 
 The lock detector restarts on the first symbol with ``uw_found`` set and keeps two averages: the
 level \|I(tau)\| + \|Q(tau+2)\| over 32 symbols, and the surplus of the decision rails over the
-cross rails (\|Q(tau)\| + \|I(tau+2)\|) over 128 symbols. ``locked`` drops when the level falls
-below 5/8 of the amplitude or the surplus turns negative. When the signal goes away the level
-crosses in about 20 symbols at 10 dB, and a carrier parked on the wrong rails shows a negative
-surplus. Before the UW ``locked`` reads 1.
+cross rails (\|Q(tau)\| + \|I(tau+2)\|) over 128 updates. The surplus average is updated only on
+a symbol whose Q decision differs from the Q decision of the symbol before it, and holds on every
+other symbol. The restart symbol counts as unchanged and holds the start value of 1/8 of the
+amplitude, because its previous decision was taken before frame sync turned the NCO. ``locked``
+drops when the level falls below 5/8 of the amplitude or the surplus turns negative. When the
+signal goes away the level crosses in about 20 symbols at 10 dB. Before the UW ``locked`` reads 1.
+
+The surplus comes only from transitions. Q(tau) lies halfway between two Q symbols, so it is near
+zero when they differ and as large as Q(tau+2) when they agree, and I(tau+2) behaves the same way
+on the I rail. Without any transition all four magnitudes are equal. A payload of 0x00 or 0xFF
+bytes codes to a constant carrier (the format has no scrambler), so an average over every symbol
+would decay to zero on such a run and noise would then take it negative and truncate a good
+burst. With the gate, random data updates the average on half of its symbols, and a constant run
+only where noise flips a Q decision. Those updates still average above zero, because the matched
+filter correlates the noise on Q(tau) with the noise on the flipped decision. A carrier parked on
+the wrong rails still drives the surplus negative, since its Q decisions then change at random,
+but with half the updates it gets there more slowly than an ungated average would.
 
 Es/N0 uses a1, the average of \|I(tau)\| + \|Q(tau+2)\|, and a2, the average of I(tau)\ :sup:`2` +
 Q(tau+2)\ :sup:`2`, from the first symbol with ``uw_found`` set. The averages start as means whose
@@ -558,7 +571,8 @@ Context
    * - ``carrier.block_phase``
      - Carrier phase of block A against the coarse NCO
    * - ``carrier.previous_half_i``, ``carrier.previous_sign_i``, ``carrier.previous_sign_q``
-     - I(tau+2) and the decisions of the last symbol, for the transition detector
+     - I(tau+2) and the decisions of the last symbol, for the transition detector, the lock
+       surplus and the cross-rail moment
    * - ``carrier.data_score``, ``carrier.data_seen``
      - Evidence that the preamble has ended before the UW, and the hold it starts
    * - ``carrier.loaded``
@@ -614,6 +628,25 @@ request FIFO and the slot of the block sum after the fifth interpolant.
      - 6 dB
      - +0.02
      - -40 degrees
+
+Two more sets follow with payloads of 0x00 and of 0xFF bytes, which code to a constant symbol.
+Each burst has a random 46-symbol header. On channels 0 to 5 the payload is the longest one at
+rate 1/2 in the build, 8 x 255 x I + 6 symbols with I the build's largest interleave depth (8,166
+in the small build). For 0x00 the run goes on to the last symbol, while for 0xFF it ends with the
+data bytes and random symbols stand in for the parity. These channels sit at the centre and at
+both edges of the range, at 10 dB on channels 0 to 2 and at 6 dB on channels 3 to 5. The other
+channels carry shorter runs at random offsets and levels. Every channel must stay locked to its
+last symbol and meet the limits below apart from the decision errors and the timing error.
+
+The decision errors up to the end of the run are printed against a reference that reads a value
+less than 1/8 of the rail amplitude below zero as bit 0, as the testbench reads a soft decision of
+0, but they are not limited. The carrier loop's entry and recover gears use the transition
+detector, which reads zero on a constant run, so the carrier coasts there at the frequency it had
+at the UW. On channel 6 of the 0xFF set (seed 11, 6.5 dB) the preamble estimate is 4.8e-4 cycle
+per symbol off, the phase walks by about 30 degrees before the track gear pulls it back, and the
+burst has 95 decision errors against 52 for the reference. The timing loop coasts through the
+whole run in the same way and is up to a sample off at its end, so timing is not measured on
+these sets.
 
 A third set, run on its own with ``+late_detection`` on the simulator command line, moves the
 detection point late into the preamble, at 6 dB and the edge of the range. Here the frame sync

@@ -16,6 +16,7 @@ ROLLOFF = 0.35
 SPAN = 12
 TRACK_START = 544
 ENTRY_SYMBOLS = 32
+HEADER_SYMBOLS = 46
 SWEEP_BURSTS = 128
 SWEEP_ESN0 = (12.0, 16.0, 20.0, 24.0)
 LATE_SWEEP_DETECT = (0, 8, 16, 24, 32, 40, 50, 60, 70, 80, 90, 100, 105, 110, 115, 119)
@@ -68,6 +69,9 @@ def make_channel(rng, config):
     data = config['data_symbols']
     a = np.concatenate([np.zeros(PREAMBLE, int), a_uw, rng.integers(0, 2, data)])
     b = np.concatenate([np.zeros(PREAMBLE, int), b_uw, rng.integers(0, 2, data)])
+    if config['run_end'] >= 0:
+        a[DATA_START + HEADER_SYMBOLS:config['run_end']] = config['constant_bit']
+        b[DATA_START + HEADER_SYMBOLS:config['run_end']] = config['constant_bit']
     symbols = len(a)
     total = (LEAD + symbols + TAIL) * SPS
     t0 = LEAD * SPS + config['delay']
@@ -95,14 +99,22 @@ def make_channel(rng, config):
 
     # Reference receiver with the true timing and carrier. After a phase kick at the UW the
     # symbols of the entry gear are left out on both sides, the pull-in is checked on its own.
+    # A burst with a constant run is counted up to the run's end. There the reference reads a
+    # value less than 1/8 of the rail amplitude below zero as bit 0, as the testbench reads a
+    # soft decision of 0, because with one symbol value throughout that bias no longer averages
+    # out.
     errors = 0
     last = symbols if config['drop'] < 0 else config['drop']
+    threshold = 0.0
+    if config['run_end'] >= 0:
+        last = config['run_end']
+        threshold = -config['amplitude'] / 8
     for k in range(error_start(config), last):
         instant = t0 + SPS * k
         rotate = lambda t: np.exp(-2j * np.pi * (config['freq'] * t / SPS + config['phase']))
         i_value = (lagrange(y_int, instant) * rotate(instant)).real
         q_value = (lagrange(y_int, instant + 2) * rotate(instant + 2)).imag
-        errors += int((i_value < 0) != a[k]) + int((q_value < 0) != b[k])
+        errors += int((i_value < threshold) != a[k]) + int((q_value < threshold) != b[k])
     return y_int, a, b, t0, errors
 
 
@@ -121,6 +133,8 @@ def draw_config(rng, data_symbols, freq, esn0, detect_symbols, residual=0.0023, 
         detect_symbols=detect_symbols(),
         drop=-1,
         flush=-1,
+        run_end=-1,
+        constant_bit=0,
         kick=0.0 if kick is None else kick(),
     )
 
@@ -218,6 +232,35 @@ def sweep_configs(rng, channels, first):
     return configs
 
 
+def constant_configs(rng, channels, depth, byte):
+    """Payloads whose data bytes are all 0x00 or all 0xFF, at the longest rate 1/2 burst of the
+    build. Both code to one constant symbol, which for 0x00 runs on through the zero parity and
+    the tail. For 0xFF the run ends with the data and random symbols stand in for the parity.
+    The header before the run is random too."""
+    payload_bits = 8 * depth * 255 + 6
+    run_bits = payload_bits if byte == 0x00 else 8 * depth * 223
+    configs = []
+    for _ in range(channels):
+        configs.append(draw_config(
+            rng,
+            data_symbols=lambda: int(rng.integers(400, 1200)),
+            freq=lambda: float(rng.uniform(-0.125, 0.125)),
+            esn0=lambda: float(rng.uniform(6, 16)),
+            detect_symbols=lambda: int(rng.integers(8, 24)),
+        ))
+        configs[-1]['run_end'] = DATA_START + configs[-1]['data_symbols']
+
+    # Centre and both edges of the range, at 10 and 6 dB
+    roles = [dict(esn0=esn0, freq=freq) for esn0 in (10.0, 6.0) for freq in (0.0, 0.125, -0.125)]
+    for channel, role in enumerate(roles[:channels]):
+        configs[channel].update(role)
+        configs[channel]['data_symbols'] = HEADER_SYMBOLS + payload_bits
+        configs[channel]['run_end'] = DATA_START + HEADER_SYMBOLS + run_bits
+    for config in configs:
+        config['constant_bit'] = 0 if byte == 0x00 else 1
+    return configs
+
+
 def late_sweep_bursts():
     """Detection points from the preamble start to the last one whose UW is still found, noise-free
     and at 10 dB, at both edges of the range with the FFT residual of either sign."""
@@ -264,7 +307,7 @@ def write_set(rng, configs, directory, prefix):
             fields = [len(y), base_offset, base_offset + detect, base_offset + detect + TRACK_START,
                       coarse, freq_units, phase_units, t0_units, config['uw_select'], len(a),
                       DATA_START, config['drop'], config['flush'], esn0_quarter, errors, max_errors,
-                      kick_units, error_start(config)]
+                      kick_units, error_start(config), config['run_end']]
             index.write(' '.join(str(value) for value in fields) + '\n')
             with open(os.path.join(directory, f'{prefix}samples_{channel}.txt'), 'w') as handle:
                 for value in y:
@@ -293,6 +336,8 @@ def main():
         for index in range(SWEEP_BURSTS // args.channels):
             configs = sweep_configs(rng, args.channels, index * args.channels)
             write_set(rng, configs, args.out, f'sweep{index}_')
+        write_set(rng, constant_configs(rng, args.channels, args.depth, 0x00), args.out, 'zeros_')
+        write_set(rng, constant_configs(rng, args.channels, args.depth, 0xFF), args.out, 'ones_')
 
     # A separate generator keeps the vectors of the other sets as they were
     late_rng = np.random.default_rng(args.seed + 1)
