@@ -3,6 +3,7 @@
 module sw_demod_chk
   import sw_pkg::*;
   import sw_demod_pkg::SymbolCountWidth, sw_demod_pkg::LoadSymbol, sw_demod_pkg::InterpWidth;
+  import sw_demod_pkg::LockActivityWidth, sw_demod_pkg::LockActivityGate, sw_demod_pkg::LockActivityRise;
   import sw_ctx_pkg::*;
 #(
     parameter int unsigned NumChannels = 32,
@@ -106,7 +107,7 @@ module sw_demod_chk
   // Once data_seen is set the loop frequency holds until the UW, unless the preamble load lands
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       symbol_valid_i && !symbol_i.first && $past(
-      issue_ctx_i.carrier.data_seen && !issue_ctx_i.fsync.uw_found &&
+      issue_ctx_i.carrier.score.preamble.data_seen && !issue_ctx_i.fsync.uw_found &&
           issue_ctx_i.carrier.symbol_count != SymbolCountWidth'(LoadSymbol),
       Latency
   ) |-> symbol_i.ctx.carrier.freq == $past(
@@ -114,17 +115,43 @@ module sw_demod_chk
   ))
   else $error("loop frequency moved after data_seen");
 
-  // After the UW the lock surplus holds on a symbol whose Q decision repeats the previous one
+  // After the UW the lock surplus holds while the decision activity is low, and the activity
+  // follows its own rule
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i && !symbol_i.first && !symbol_i.flush && symbol_i.ctx.fsync.uw_found &&
+      $past(
+      issue_ctx_i.carrier.uw_seen &&
+          issue_ctx_i.carrier.score.lock_activity < LockActivityWidth'(LockActivityGate),
+      Latency
+  ) |-> symbol_i.ctx.carrier.lock_metric == $past(
+      issue_ctx_i.carrier.lock_metric, Latency
+  ))
+  else $error("lock surplus moved on a quiet stretch");
+
+  function automatic logic [LockActivityWidth-1:0] next_activity(
+      input logic [LockActivityWidth-1:0] activity, input logic [1:0] changes);
+    int raised;
+    raised = int'(activity) + int'(LockActivityRise) * int'(changes) - 1;
+    if (raised < 0) begin
+      return '0;
+    end
+    return (raised >= 2 ** LockActivityWidth) ? '1 : LockActivityWidth'(raised);
+  endfunction
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       symbol_valid_i && !symbol_i.first && !symbol_i.flush && symbol_i.ctx.fsync.uw_found &&
       $past(
       issue_ctx_i.carrier.uw_seen, Latency
-  ) && symbol_i.interp[3].q[InterpWidth-1] == $past(
-      issue_ctx_i.carrier.previous_sign_q, Latency
-  ) |-> symbol_i.ctx.carrier.lock_metric == $past(
-      issue_ctx_i.carrier.lock_metric, Latency
+  ) |-> symbol_i.ctx.carrier.score.lock_activity == next_activity(
+      $past(
+          issue_ctx_i.carrier.score.lock_activity, Latency
+      ),
+      2'(symbol_i.interp[1].i[InterpWidth-1] != $past(
+          issue_ctx_i.carrier.previous_sign_i, Latency
+      )) + 2'(symbol_i.interp[3].q[InterpWidth-1] != $past(
+          issue_ctx_i.carrier.previous_sign_q, Latency))
   ))
-  else $error("lock surplus moved without a Q transition");
+  else $error("lock activity off its rule");
 
   // Record FIFO and interpolant sequence
   assert property (@(posedge clk_i) disable iff (!rst_ni) entry_push_i |-> entry_ready_i)

@@ -79,6 +79,7 @@ module sw_demod
   logic [StepWidth-1:0] loop_advance;
   logic [LevelWidth-1:0] lock_energy;
   logic signed [LockMetricWidth-1:0] lock_metric;
+  logic [LockActivityWidth-1:0] lock_activity;
   logic locked;
   logic [LevelWidth-1:0] amplitude;
   soft_t decision;
@@ -341,8 +342,8 @@ module sw_demod
       .since_detect_i(FreezeCountWidth'(entry.base_count - entry.ctx.carrier.detect_count)),
       .uw_found_i    (entry.uw_found),
       .uw_seen_i     (entry.ctx.carrier.uw_seen),
-      .data_score_i  (entry.ctx.carrier.data_score),
-      .data_seen_i   (entry.ctx.carrier.data_seen),
+      .data_score_i  (entry.ctx.carrier.score.preamble.data_score),
+      .data_seen_i   (entry.ctx.carrier.score.preamble.data_seen),
       .data_score_o  (data_score),
       .data_seen_o   (data_seen),
       .loaded_i      (entry.ctx.carrier.loaded),
@@ -391,9 +392,12 @@ module sw_demod
       .metric_i         (entry.ctx.carrier.lock_metric),
       .uw_found_i       (entry.uw_found),
       .uw_seen_i        (entry.ctx.carrier.uw_seen),
+      .previous_sign_i_i(entry.ctx.carrier.previous_sign_i),
       .previous_sign_q_i(entry.ctx.carrier.previous_sign_q),
+      .activity_i       (entry.ctx.carrier.score.lock_activity),
       .energy_o         (lock_energy),
       .metric_o         (lock_metric),
+      .activity_o       (lock_activity),
       .locked_o         (locked)
   );
 
@@ -476,8 +480,12 @@ module sw_demod
         record.ctx.carrier.previous_sign_q = previous_sign_q;
         record.ctx.carrier.moment_cross = moment_cross;
         record.ctx.carrier.isi_power = isi_power;
-        record.ctx.carrier.data_score = data_score;
-        record.ctx.carrier.data_seen = data_seen;
+        if (entry.uw_found) begin
+          record.ctx.carrier.score.lock_activity = lock_activity;
+        end else begin
+          record.ctx.carrier.score.preamble.data_score = data_score;
+          record.ctx.carrier.score.preamble.data_seen  = data_seen;
+        end
         record.ctx.carrier.loaded = loaded;
       end
       symbol.channel <= entry.channel;

@@ -51,6 +51,24 @@ package sw_demod_pkg;
   localparam int unsigned DataScoreUp = 2;
   localparam int unsigned DataScoreLimit = 8;
 
+  // Decision activity after the UW. Every rail whose decision changes adds LockActivityRise,
+  // every symbol takes 1 off, and the lock surplus moves only from LockActivityGate up.
+  localparam int unsigned LockActivityWidth = DataScoreWidth + 1;
+  localparam int unsigned LockActivityRise = 2;
+  localparam int unsigned LockActivityGate = 16;
+
+  // Data evidence before the UW
+  typedef struct packed {
+    logic [DataScoreWidth-1:0] data_score;
+    logic data_seen;
+  } preamble_score_t;
+
+  // The data score is dead once the UW is found, so its bits carry the lock activity after it
+  typedef union packed {
+    preamble_score_t preamble;
+    logic [LockActivityWidth-1:0] lock_activity;
+  } score_t;
+
   // Preamble frequency estimate. Blocks A and B are summed, their angles are taken on the
   // symbol after each block, and the estimate is loaded on the symbol after block B. Symbol 0
   // stays out because the quadrant turn after it breaks the phase average.
@@ -130,8 +148,7 @@ package sw_demod_pkg;
     logic previous_sign_q;
     logic signed [MomentCrossWidth-1:0] moment_cross;
     logic [MomentSquareWidth-1:0] isi_power;
-    logic [DataScoreWidth-1:0] data_score;
-    logic data_seen;
+    score_t score;
     logic loaded;
   } carrier_ctx_t;
 

@@ -371,7 +371,7 @@ module tb_demod #(
     tau = longint'(record.tau_position) - (cfg[channel].base_offset << 16);
 
     // The loop holds from the symbol after data_seen is set
-    if (!state[channel].found && record.ctx.carrier.data_seen && !result[channel].seen_hold) begin
+    if (!state[channel].found && record.ctx.carrier.score.preamble.data_seen && !result[channel].seen_hold) begin
       result[channel].seen_hold  = 1'b1;
       result[channel].seen_count = int'(record.ctx.carrier.symbol_count);
       result[channel].seen_phase = phase_error(channel, record, tau);
@@ -387,7 +387,7 @@ module tb_demod #(
     if (trace_channel == channel) begin
       $display("trace %0d: count %0d found %0d seen %0d score %0d since_uw %0d phase %.1f freq %.2e",
                channel, record.ctx.carrier.symbol_count, state[channel].found,
-               record.ctx.carrier.data_seen, record.ctx.carrier.data_score,
+               record.ctx.carrier.score.preamble.data_seen, record.ctx.carrier.score.preamble.data_score,
                record.ctx.carrier.moment_count,
                real'(phase_error(channel, record, tau)) * 360.0 / 16777216.0,
                real'(cfg[channel].coarse + longint'(record.ctx.carrier.freq) - cfg[channel].freq) / 16777216.0);
