@@ -344,6 +344,12 @@ CRC error or an invalid field gives a ``hdr_fail`` report without bytes. Otherwi
 demodulated and decoded, and the report carries its bytes. A burst ends on its last payload
 symbol. Its last sample is the sample nearest the Q-rail instant of that symbol.
 
+Lock is judged only while the payload is modulated, so a long run of 0x00 or 0xFF bytes, which
+codes to a constant carrier, does not truncate a burst, and neither does a payload that is a
+carrier to its end. The carrier loop gets no phase error from such a stretch, though, so at low
+Es/N0 a long one can slip a quadrant and the burst then ends ``rs_fail``. In the floating-point
+receiver that happened to about 1 % of payloads of 0x00 bytes at 6 dB and about 10 % at 4 dB.
+
 Windows
 ~~~~~~~
 

@@ -746,8 +746,8 @@ A burst whose data bytes are all 0x00 is a carrier from its first payload symbol
 because the format has no scrambler, the RS parity of zeros is zero and the 171/133 code turns
 zeros into constant output. Bytes of 0xFF give the opposite point, and only their RS parity
 breaks it. Such a stretch puts as much signal on the cross rails as on the decision rails, so the
-lock detector's surplus moves only on symbols whose Q decision changes (Demodulator page,
-Amplitude, lock and Es/N0). ``constant_payload`` checks that these bursts decode like any other.
+lock detector's surplus moves only while a decision activity over the earlier symbols is high
+(Demodulator page, Amplitude, lock and Es/N0). ``constant_payload`` checks that these bursts decode like any other.
 
 .. list-table::
    :header-rows: 1
@@ -783,7 +783,7 @@ per burst with its outcome. Every burst is dumped with the samples from the one 
 previous burst's last sample, where the channel's search starts again, and ``make model-compare``
 runs ``per.py counts`` on all of them.
 
-The results below come from RTL whose surplus still moves on every symbol. ``make
+The results below come from the RTL before the gate, whose surplus moved on every symbol. ``make
 run-top-constant_payload BUILD=small SEED=11 SHORT=1`` fails, with 11 of the 16 bursts
 ``truncated`` and 5 ``ok``. Nothing else is wrong: every burst gets its report, and TOA, frequency
 and Es/N0 are within their limits on every report. The 52 errors are the status, byte count and
@@ -816,8 +816,7 @@ bursts in the same way.
      - 2 of 2
 
 On both runs the floating-point receiver with the surplus moving on every symbol truncates exactly
-the bursts the block truncates, and with the surplus held between Q transitions it decodes every
-burst, so ``make model-compare`` fails on this test too. The short run takes about 190 s and the
+the bursts the block truncated, and with the gate it decodes every burst. The short run takes about 190 s and the
 full run 1,150 s of simulation CPU time.
 
 Tests against the floating-point receiver
@@ -1432,8 +1431,8 @@ It takes a stretch of 12-bit samples and goes through the same steps as the bloc
 - the TOA, the timing preset and the phase turn, then the entry and recover gears on the
   transition detector (with the wider frequency gain and longer recover gear for a burst without
   the load), the track gear and the early-late timing loop,
-- the lock detector, whose surplus moves only on a symbol whose Q decision differs from the one
-  before, the header with its CRC and field checks, 4-bit soft decisions, the depunctured soft
+- the lock detector, whose surplus moves only while the decision activity of the earlier symbols
+  is at its gate, the header with its CRC and field checks, 4-bit soft decisions, the depunctured soft
   Viterbi decoder (vectorized over the 64 states) and ``reedsolo``.
 
 Everything is computed in double precision. We keep the block's normalization of the loop errors
@@ -1444,9 +1443,10 @@ looked for here first:
 
 - The lock detector's level and surplus start as plain means and are compared with their
   limits only once their 32-symbol and 128-symbol windows are full. The surplus counts only the
-  symbols on which it moves, so it is compared from the 128th Q transition after the UW on. The
-  first symbol after the UW has no decision before it and leaves the surplus alone, and a Q value
-  of exactly zero counts as a positive decision.
+  symbols on which it moves, so it is compared from its 128th update after the UW on, where the
+  block's average starts at 1/8 of the amplitude and is compared at once. The first symbol after
+  the UW has no decision before it and counts no change, and a value of exactly zero counts as a
+  positive decision.
 - The 6-bit window puts the symbol amplitude at 15 steps, so the UW threshold is 960.
 - Block B passes when the magnitude of its mean is at least 3/4 of the amplitude over the square
   root of 2, the value of a clean preamble block without the CORDIC gain.

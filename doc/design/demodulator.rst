@@ -378,23 +378,31 @@ amplitude A gives 4. The division is a shift by the amplitude's leading one and 
 
 The lock detector restarts on the first symbol with ``uw_found`` set and keeps two averages: the
 level \|I(tau)\| + \|Q(tau+2)\| over 32 symbols, and the surplus of the decision rails over the
-cross rails (\|Q(tau)\| + \|I(tau+2)\|) over 128 updates. The surplus average is updated only on
-a symbol whose Q decision differs from the Q decision of the symbol before it, and holds on every
-other symbol. The restart symbol counts as unchanged and holds the start value of 1/8 of the
-amplitude, because its previous decision was taken before frame sync turned the NCO. ``locked``
-drops when the level falls below 5/8 of the amplitude or the surplus turns negative. When the
-signal goes away the level crosses in about 20 symbols at 10 dB. Before the UW ``locked`` reads 1.
+cross rails (\|Q(tau)\| + \|I(tau+2)\|) over 128 updates, which starts at 1/8 of the amplitude.
+``locked`` drops when the level falls below 5/8 of the amplitude or the surplus turns negative.
+When the signal goes away the level crosses in about 20 symbols at 10 dB. Before the UW ``locked``
+reads 1.
 
 The surplus comes only from transitions. Q(tau) lies halfway between two Q symbols, so it is near
 zero when they differ and as large as Q(tau+2) when they agree, and I(tau+2) behaves the same way
 on the I rail. Without any transition all four magnitudes are equal. A payload of 0x00 or 0xFF
 bytes codes to a constant carrier (the format has no scrambler), so an average over every symbol
-would decay to zero on such a run and noise would then take it negative and truncate a good
-burst. With the gate, random data updates the average on half of its symbols, and a constant run
-only where noise flips a Q decision. Those updates still average above zero, because the matched
-filter correlates the noise on Q(tau) with the noise on the flipped decision. A carrier parked on
-the wrong rails still drives the surplus negative, since its Q decisions then change at random,
-but with half the updates it gets there more slowly than an ungated average would.
+would decay to zero on such a run, and noise would then take it negative and truncate a good
+burst. The surplus therefore moves only while the payload is modulated. A decision activity of
+5 bits counts it. It restarts full (31) at the UW, and on every symbol it gains 2 for each rail
+whose decision differs from that rail's decision on the symbol before and loses 1, limited to 0
+and 31. A symbol updates the surplus only if the activity stood at 16 or more before it. The
+restart symbol updates it and counts no change, because its previous decisions were taken before
+frame sync turned the NCO.
+
+Random data adds 1 to the activity per symbol on average, so it stays full. A constant run at
+4 dB loses about 0.6 per symbol and closes the gate some 28 symbols into the run, and the surplus
+then holds until data comes back. We read the gate from the earlier symbols only. A first version
+moved the surplus on the symbols whose own Q decision had changed, and that selection is correlated
+with the surplus terms, so a carrier parked 90 degrees off read as locked at 4 dB. With the
+activity gate a 90-degree carrier step in random data truncates as before, 43 to 113 symbols after
+the step at 4 dB in the floating-point receiver. The activity lives in the bits of the data score,
+which is dead once the UW is found (Context).
 
 Es/N0 uses a1, the average of \|I(tau)\| + \|Q(tau+2)\|, and a2, the average of I(tau)\ :sup:`2` +
 Q(tau+2)\ :sup:`2`, from the first symbol with ``uw_found`` set. The averages start as means whose
@@ -573,8 +581,10 @@ Context
    * - ``carrier.previous_half_i``, ``carrier.previous_sign_i``, ``carrier.previous_sign_q``
      - I(tau+2) and the decisions of the last symbol, for the transition detector, the lock
        surplus and the cross-rail moment
-   * - ``carrier.data_score``, ``carrier.data_seen``
-     - Evidence that the preamble has ended before the UW, and the hold it starts
+   * - ``carrier.score``
+     - Before the UW, ``preamble.data_score`` and ``preamble.data_seen``, the evidence that the
+       preamble has ended and the hold it starts. From the UW on, ``lock_activity``, the decision
+       activity that gates the lock surplus
    * - ``carrier.loaded``
      - The preamble estimate was loaded, which selects the gains after the UW
 
