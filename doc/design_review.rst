@@ -8,7 +8,8 @@ carrier recovery, frame sync and memories added those from 16 on. A review of th
 the window hand-over and the late-detection hold added those from 21 on, and a review of the
 hold-off to a known last sample, of a rule that follows failed bursts and of the UW frequency
 estimate added those from 29 on. A review of the detection rule after a failed burst, the chain of
-peak tests, added those from 34 on, and the work on that rule added 39 and 40. Each row gives the failing case, its
+peak tests, added those from 34 on, and the work on that rule added 39 and 40. A review of the
+early UW miss and of the lock detector's gate for carrier payloads added those from 41 on. Each row gives the failing case, its
 severity, the fix that the specification and RTL now carry, and the test or run that covers it.
 Where that test is not yet in the suite, the row says so.
 
@@ -361,11 +362,12 @@ Where that test is not yet in the suite, the row says so.
        links 200 to 286 symbols before the next preamble pass and search for a UW past the next
        preamble, about 64 % of good bursts lost.
      - High
-     - Not fixed. An early end of the UW search on a run of data symbols, read from the carrier
-       loop's data score, was built and withdrawn, because it ended the search of real bursts
-       (row 39). The Interface page states the payload runs as a residual limit of the rule.
+     - Partly fixed. The early UW miss ends a search after six blocks of 16 symbols in a row whose
+       soft-decision sums read as data (rows 39 and 41), so a link that passed on a run gives way
+       once enough data follows the run. Behind the case above too little data follows, and the
+       Interface page states that as a residual limit of the rule (row 42).
      - ``chain_runs`` and ``chain_runs_end`` (runs of 8 and 16 bytes at the start, middle and end
-       of the payload) and ``chain_carrier``, all listed known issues.
+       of the payload) and ``chain_carrier``. The model side is in Verification (Chain tests).
    * - 36
      - A slot window from p - 64 to p + 64 around a preamble at p, the previous slot's burst 20 dB
        stronger, failed and on air until p - 8. The link at p - 64 fails, and the next link at
@@ -398,7 +400,7 @@ Where that test is not yet in the suite, the row says so.
        score then reads the preamble as data, and the search ends before the UW: 285 of 2,000
        real bursts at 2 dB and 21 of 1,000 at 4 dB in the floating-point receiver.
      - High
-     - The early end was withdrawn before it landed (row 35).
+     - The data score was dropped as the early end's test (rows 35 and 41).
      - ``dv/model/early_end.py`` (Verification, Early UW miss on real bursts).
    * - 40
      - A link whose FFT window ends fewer than 7.5 symbols into the next preamble can still pass on
@@ -407,3 +409,60 @@ Where that test is not yet in the suite, the row says so.
      - Low
      - None. The Interface page states it as a residual limit with the chain's peak-test table.
      - ``dv/model/chain_sweep.py``. No top-level test lands a link there.
+   * - 41
+     - An early UW miss on counts of hard-decision changes (12 or more in a block of 16 symbols,
+       six blocks in a row). A carrier that the loop holds about 45 degrees off the preamble point
+       makes one rail change on every second symbol, so about 6 % of preamble blocks at 2 dB read
+       as data. Two such blocks ahead of the UW complete the run, and 5 of 3,000 real bursts at
+       2 dB at the edge of the range lost their search (11 of 2,000 in ``early_end.py``).
+     - High
+     - The blocks are judged on soft-decision sums, 2 (\|S\ :sub:`I`\| + \|S\ :sub:`Q`\|) < M,
+       which read a carrier alike at every phase. No real search ended early in 9,500 searches
+       at 2 and 3 dB, from search, from slot windows opening 30 to 88 symbols into the preamble
+       and from early links.
+     - ``dv/model/early_end.py`` (Verification, Early UW miss on real bursts) and the frame sync
+       unit test (carriers held 45 degrees off at 2 and 4 dB run to the limit).
+   * - 42
+     - A link that passes on a run of 0x00 bytes less than about 96 symbols of data before the
+       next preamble cannot complete six data blocks, and a block of random data reads as a
+       carrier about 3 times in 100, which restarts the run. In the case of row 35 at 10 dB, 33
+       and 38 of 90 link positions still lose the good burst for two of six seeds, none for the
+       other four (54 to 71 without the early miss).
+     - Medium
+     - None. The Interface page states it as a residual limit. Firmware that avoids long runs of
+       0x00 and 0xFF avoids it.
+     - ``chain_runs_end``, a listed known issue.
+   * - 43
+     - A valid burst whose data bytes are all 0x00 codes to a carrier from the header on. The lock
+       surplus gets nothing from a stretch without transitions, decays to zero and turns negative
+       on noise, so every such burst with a full-length payload ends ``truncated`` (60 of 60 at
+       10 dB in ``constant_payload``), and so do long runs of 0x00 or 0xFF inside a payload.
+     - High
+     - The surplus moves only while a decision activity over the earlier symbols stands at its
+       gate (row 44).
+     - ``constant_payload`` (every byte 0x00 or 0xFF, runs of 64 and 200 bytes), ``chain_carrier``
+       and the demodulator unit test's carrier payloads.
+   * - 44
+     - A gate that moves the surplus only on symbols whose own Q decision changed selects symbols
+       whose surplus terms it is correlated with. A carrier parked 90 degrees off then reads as
+       locked at 4 dB (0 of 8 carrier steps truncated, 8 of 8 without the gate), and the burst
+       runs on to ``rs_fail``.
+     - High
+     - The gate reads a 5-bit activity of the earlier symbols' decision changes (gain 2 per
+       changed rail, loss 1 per symbol, gate at 16). A 90-degree step in data truncates 43 to 113
+       symbols after the step at 4 dB, as without a gate.
+     - The demodulator unit test (carrier drop, wrong rails and carrier payloads) and
+       ``truncated``, ``holdoff_truncated``.
+   * - 45
+     - Payloads of 0x00 bytes at 4 dB fail in 11 to 15 % of bursts in the floating-point receiver,
+       and about 1 % at 6 dB. The carrier loop's transition detector gets no error from a constant
+       carrier, so the phase walks on the residual frequency and slips a quadrant.
+     - Medium
+     - None. The Interface page states it under Tracking.
+     - The floating-point receiver. ``constant_payload`` at 6 dB passes at seed 11.
+   * - 46
+     - A payload of 0xFF bytes is not a carrier to its end, because the RS parity of 0xFF bytes is
+       not constant.
+     - Low
+     - Wording. Only 0x00 bytes give a carrier payload to its end.
+     - ``chain_carrier`` uses 0x00 bytes.
