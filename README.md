@@ -38,11 +38,14 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   the demodulator and both decoders are built once and shared by every channel.
 - Energy detection that, after a failed burst of unknown length, goes on as a chain of peak
   tests and finds the next preamble without waiting for the energy to fall, and holds off to the
-  burst's own last sample where its header gave the length. A 128-point FFT over the preamble
+  burst's own last sample where its header gave the length. A UW search that tracks six blocks
+  of modulated data in a row with no UW ends early, so a chain link that passed on a constant
+  run inside a failed payload gives way. A 128-point FFT over the preamble
   with parabolic interpolation for the coarse frequency, cubic Farrow timing recovery with an
   early-late gate on staggered rails, a CORDIC derotator with an OQPSK Costas loop, a data-aided
-  frequency estimate over two blocks of the preamble loaded before the UW, lock detector and
-  Es/N0 estimator. A burst whose window opens late in its preamble (up to 119 symbols in) is
+  frequency estimate over two blocks of the preamble loaded before the UW, a lock detector that
+  judges only modulated stretches, so payloads of constant bytes decode, and an Es/N0
+  estimator. A burst whose window opens late in its preamble (up to 119 symbols in) is
   demodulated with the loop held over the UW, and frame sync measures its frequency from the two
   halves of the UW.
 - Unique-word correlation at four timing phases and all four carrier rotations, the residual
