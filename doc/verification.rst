@@ -624,120 +624,73 @@ floating-point receiver.
        and 7
      - ``CH_WIN_DISCARD`` 0
 
-All four are in the known-issues list. On the final RTL, which has no early UW miss, ``make test``
-(``.ci/run``) gave the following. ``chain_runs`` loses 4 of 16 good bursts, each behind a run at
-the end of the data, and fails also on the ``hdr_fail`` report of burst 22 (11.75 dB for
-10.00 dB sent). ``chain_runs_end`` loses all 8. ``chain_carrier`` loses 2 and truncates the valid
-carrier bursts on channels 3 and 7. ``chain_windows`` decodes all 8 and fails only on the Es/N0
-of burst 6. The model comparison of each passes, so the floating-point receiver loses the same
-bursts. The full runs of ``chain_runs``, ``chain_runs_end`` and ``chain_carrier`` were repeated on
-the final RTL (``make run-top-<test> BUILD=small SEED=11``, 188, 168 and 141 s of CPU time).
-``chain_runs`` loses 7 of 32 good bursts and fails also on the Es/N0 of one ``hdr_fail`` report
-(11.75 dB for 10.00 dB sent). ``chain_runs_end`` loses 31 of 32, and one failed burst (burst 36,
-channel 4) gets no ``hdr_fail`` report. The link stamped at sample 12,943, in the tail of the lost
-good burst before it, searched to the limit although burst 36's UW ends near tracked symbol 296 of
-that search. The floating-point receiver, run on the dumps of bursts 35 and 37 joined, takes the
-same link at sample 12,935, finds that UW and reports ``hdr_fail``. The cause has not been traced
-in the block. ``chain_carrier`` loses 5 of 16 good bursts behind the ``hdr_fail`` carrier, as
-allowed, truncates two valid carrier bursts on channel 3 and fails on one ``hdr_fail`` report's
-Es/N0. The full ``chain_windows`` has not been repeated.
-
-The tests dump every good burst with all samples from the start of its search, so ``per.py
-counts`` shows what the early UW miss changes on the same stimulus. We ran ``chain_runs``,
-``chain_runs_end`` and ``chain_carrier`` with ``make run-top-<test> BUILD=small SEED=11``, with
-and without ``SHORT=1``, on RTL without the early miss, then ``per.py counts`` on each folder
-with ``EARLY_UW_MISS`` on and off.
-The block's own losses are those without the rule, apart from burst 45 of the full
-``chain_runs``, which the block decodes and the receiver loses either way. Every tracked link in
-these runs ended its search at the limit, and every link check passed.
+On the final RTL, with the early UW miss on soft sums and the lock activity gate, ``make test``
+gave the following (``SHORT=1``, seed 11). ``chain_runs`` decodes all 16 good bursts and fails only
+on the ``hdr_fail`` report of burst 22 (11.75 dB for 10.00 dB sent). ``chain_runs_end`` loses 3 of
+8, bursts 7, 9 and 13 at rates 5/6 and 7/8, where only about 75 to 91 symbols of parity follow
+the run before the good preamble. ``chain_carrier`` passes, with the valid carrier bursts ``ok``
+and 2 good bursts lost behind the ``hdr_fail`` carrier, as allowed. ``chain_windows`` decodes all 8
+and fails only on the Es/N0 of burst 6. ``chain_carrier`` is in ``make test``, the other three are
+in the known-issues list. The full runs (``make run-top-<test> BUILD=small SEED=11``) on the same
+RTL gave the second table, and the model comparison passes on every run.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Good bursts
-     - Lost by the receiver without the early miss
-     - Lost with it
+     - Lost by the block
+     - Lost by the receiver
+     - Other errors
    * - ``chain_runs``, 2 rounds
      - 16
-     - 4
-     - 2
-   * - ``chain_runs``, 4 rounds
-     - 32
-     - 8
-     - 5
+     - 0
+     - 0
+     - Es/N0 of one ``hdr_fail`` report
    * - ``chain_runs_end``, 1 round
      - 8
-     - 8
-     - 6
-   * - ``chain_runs_end``, 4 rounds
-     - 32
-     - 31
-     - 25
+     - 3
+     - 3
+     - none
    * - ``chain_carrier``, 1 round
      - 8
+     - 2, behind the ``hdr_fail`` carrier
      - 2
-     - 2
-   * - ``chain_carrier``, 4 rounds
-     - 32
-     - 5
-     - 5
-
-The early miss saves a good burst only when the link that passed on the run tracks six whole
-blocks of data before the good preamble and none of them falls below 12 changes. A block of
-random symbols has fewer than 12 of its 32 changes about one time in 18, and in burst 3 of
-``chain_runs`` (channel 0) blocks 1 and 6 of the link's search had 10 each, so it searched to the
-limit. Behind the case of k' = 40 with its last 8 data bytes 0x00 (bursts 15 and 35 of the full
-``chain_runs``) the link that passes tracks from only about 55 symbols before the good preamble,
-so both are still lost. In the full ``chain_runs_end`` the rule saves 3 of the 6 bursts lost
-behind a failed burst at rate 1/2 and 3 of 7 at rate 2/3. At rates 3/4 to 7/8 the parity after
-the run is about 90 symbols or fewer, less than six blocks, and all 18 are still lost. A carrier
-payload has no changes, so ``chain_carrier`` is the same with and without the rule.
-
-The runs below used ``BUILD=small SEED=11`` on an earlier revision, whose RTL and receiver ended a
-UW search early once 96 data symbols had been scored (Early UW miss on real bursts), and whose
-``chain_runs`` checked that early end. The short runs took 91, 56, 47 and 55 s of CPU time in the
-order of the table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-   * - ``chain_runs``, 2 rounds
-     - 16 of 16 good bursts ``ok``, as in the floating-point receiver, and ``CH_UW_MISS`` 1 or 2
-       per channel. Fails on the ``hdr_fail`` report of burst 22, which reads 11.75 dB for
-       10.00 dB sent
-   * - ``chain_runs``, 4 rounds
-     - 31 of 32 good bursts ``ok``, and the floating-point receiver loses the same one. It is
-       behind the case with k' = 40 (channel 4, noise-free). The link after sample 10,851 passed on the run, which ends at 11,036, and
-       tracked from after that end, so only about 40 scored parity symbols came before the guard.
-       Its early UW miss came after sample 12,131, 132 symbols into the good preamble, too late for
-       the late-detection path
-   * - ``chain_runs_end``, 1 round
-     - 6 of 8 good bursts ``ok``. At rates 3/4 and 5/6 the link that passed on the run searched
-       to the UW limit (D + 1,796) and the good burst got no report. The floating-point receiver
-       loses the same two
-   * - ``chain_runs_end``, 4 rounds
-     - 18 of 32 good bursts ``ok``. The 14 lost are spread over every rate (1 of 7 at rate 1/2,
-       3 of 7 at 2/3, 5 of 6 at 3/4, 3 of 6 at 5/6, 2 of 6 at 7/8), and the floating-point
-       receiver loses the same 14 and 4 more. On channel 4 the search of a link over a lost good
-       burst also runs through the next failed burst's UW, which then gets no report. 209 s of CPU
-       time
-   * - ``chain_carrier``, 1 round
-     - behind the ``hdr_fail`` carrier 3 of 4 good bursts ``ok`` and one lost, as in the
-       floating-point receiver. The carrier bursts with a valid header at 10 dB end ``truncated``
-       on channels 3 and 7. The floating-point receiver decodes the one on channel 3 and also
-       truncates the one on channel 7
-   * - ``chain_carrier``, 4 rounds
-     - 12 of 16 good bursts behind the ``hdr_fail`` carrier ``ok`` and 4 lost, all 16 behind the
-       valid carrier ``ok``. Two of the 8 valid carrier bursts at 10 dB end ``truncated``
-       (channel 3), and one ``hdr_fail`` report reads 11.75 dB for 10.00 dB sent
+     - none
    * - ``chain_windows``, 1 round
-     - 8 of 8 good bursts ``ok``, as in the floating-point receiver. Fails on the ``hdr_fail``
-       report of burst 6 in a slot window, which reads 18.25 dB for 20.00 dB sent
+     - 8
+     - 0
+     - not counted, the comparison passes
+     - Es/N0 of one ``hdr_fail`` report
+   * - ``chain_runs``, 4 rounds
+     - 32
+     - 2 (bursts 35 and 39, behind the case of k' = 40)
+     - 1
+     - Es/N0 of one ``hdr_fail`` report
+   * - ``chain_runs_end``, 4 rounds
+     - 32
+     - 21, of them 11 at rate 7/8
+     - 21
+     - none
+   * - ``chain_carrier``, 4 rounds
+     - 32
+     - 5, behind the ``hdr_fail`` carrier
+     - 5
+     - Es/N0 of one ``hdr_fail`` report
    * - ``chain_windows``, 4 rounds
-     - passes, 32 of 32 good bursts ``ok``, 233 s of CPU time
+     - 32
+     - 0
+     - 0
+     - none, passes
+
+Before the early miss the block lost 4 of 16 good bursts in the short ``chain_runs``, 7 of 32 in
+the full one, all 8 and 31 of 32 in ``chain_runs_end``, and it truncated the valid carrier bursts
+of ``chain_carrier`` on channels 3 and 7. The early miss saves a good burst only when the link that
+passed on the run tracks six whole blocks of data before the good preamble. Behind the case of
+k' = 40 with its last 8 data bytes 0x00 the link that passes tracks from only about 55 symbols
+before the good preamble, and at rates 3/4 and above the parity after a run at the end of the data
+is about 90 symbols or fewer, less than six blocks. Both are the residual limit that the Interface
+page states.
 
 Constant payloads
 ~~~~~~~~~~~~~~~~~

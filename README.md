@@ -140,20 +140,17 @@ and check, as the rows above show (Synthesis and timing, Layout).
 
 ## Known issues
 
-- After `hdr_fail` or a UW miss the chain of peak tests finds the next burst, with two residual
-  limits that the Interface page states (Detection after a failed burst). A run of 0x00 or 0xFF
-  bytes in a failed payload codes to a constant carrier, so a link can pass its peak test on it and
-  search for a UW through the next burst's preamble, and a burst whose payload is a carrier to its
-  end does the same. With an early UW miss `chain_runs` lost 1 of 32 good bursts in full (the review's case of k' = 40
-  with its last 8 data bytes 0x00), `chain_runs_end` 2 of 8 in `make test` and 14 of 32 in full,
-  and `chain_carrier` 1 of 4 behind a carrier payload, as the floating-point receiver does, all
-  on the revision that had an early UW miss. Without it `make test` loses 4 of 16 good bursts in
-  `chain_runs` (each behind a run at the end of the data), all 8 in `chain_runs_end` and 2 in
-  `chain_carrier`, and the model comparison of each passes (seed 11). An
-  early end of the UW search on a run of data symbols was built for this and withdrawn, because at
-  2 dB it ended 285 of 2,000 real bursts' searches in the floating-point receiver (Verification,
-  Early UW miss on real bursts). Rarely (3 of 4,000 draws of `dv/model/chain_sweep.py`) a link whose
-  FFT window ends fewer than 7.5 symbols into the next preamble passes, and that burst is lost too.
+- After `hdr_fail` or a UW miss the chain of peak tests finds the next burst, with residual limits
+  that the Interface page states (Detection after a failed burst). A run of 0x00 or 0xFF bytes in
+  a failed payload codes to a constant carrier, so a link can pass its peak test on it. The early
+  UW miss ends that link's search once six blocks of data follow the run, but when fewer than
+  about 96 data symbols lie between the run and the next preamble, or a block of the data reads as
+  a carrier, the search runs through the next preamble and that burst is lost. `chain_runs_end`
+  loses 3 of its 8 good bursts in `make test` (rates 5/6 and 7/8, where about 75 to 91 symbols of
+  parity follow the run), as the floating-point receiver does. A burst whose payload is a carrier
+  to its end has the same effect, which `chain_carrier` allows behind its `hdr_fail` carrier
+  bursts. Rarely (3 of 4,000 draws of `dv/model/chain_sweep.py`) a link whose FFT window ends fewer
+  than 7.5 symbols into the next preamble passes, and that burst is lost too.
 - A `hdr_fail` report's Es/N0 comes from the 46 header symbols alone and can miss the 1.5 dB
   tolerance. It reads 12.00 dB for 10 dB at 0.125 of the symbol rate in `holdoff_hdr_fail`, 8.00 dB
   for 6 dB in `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 11.75 dB for 10 dB in
@@ -166,10 +163,12 @@ and check, as the rows above show (Synthesis and timing, Layout).
   example a data-aided estimate over the UW from frame sync. `holdoff_payload` passed before its
   `hdr_fail` runs were checked against the chain rule, which changed the bursts its random draws
   give.
-- `chain_carrier`: a good burst at 10 dB whose every data byte is 0x00 ends `truncated` instead of
-  `ok` on two channels (rate 2/3 with k' = 79, rate 1/2 with k' = 87, seed 11). The floating-point
-  receiver decodes the first and truncates the second. The lock detector drops on the constant
-  carrier, which has not been traced further.
+- A payload of 0x00 bytes is a constant carrier, and the carrier loop's transition detector gets no
+  phase error from it, so the phase walks on the residual frequency. In the floating-point
+  receiver about 1 % of such payloads at 6 dB and 11 to 15 % at 4 dB slip a quadrant and end
+  `rs_fail`. The timing loop likewise coasts through a long constant stretch, by up to about one
+  sample after 7,000 symbols in the demodulator unit test, and needs about 500 symbols to pull back.
+  `constant_payload` decodes every burst at seed 11 (10 and 6 dB).
 - `recover_alone` fails. A good burst after a `hdr_fail` burst at minimum guard decodes exactly,
   but a link of the chain detects it at another point than after silence, so its TOA differs by
   1/64 symbol and its frequency by 13 Hz at seed 11. The specification allows this. The burst
