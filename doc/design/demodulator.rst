@@ -432,7 +432,7 @@ channel and not a fault of the test bursts, and no phase or timing adjustment re
 We take the predicted ISI of both rails, 7.2 f\ :sup:`2` (a1/2)\ :sup:`2` with f the total
 offset, off a2 before the noise moment is formed. a1 is used rather than the preamble amplitude
 because the offset costs the data symbols 0.4 dB more than the constant preamble. The term is
-formed in the back end (one multiply for |f| a1, sqrt(7.2) as 2 + 1/2 + 1/8 + 1/16, and one for
+formed in the back end (one multiply for \|f\| a1, sqrt(7.2) as 2 + 1/2 + 1/8 + 1/16, and one for
 the square) and kept in the context for the next symbol.
 
 The correction only applies where the ISI is really there. A third moment, the running average
