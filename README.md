@@ -107,7 +107,7 @@ the row says so.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 46 pass; the 8 listed known issues fail (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_carrier`, `chain_windows`); every model comparison passes | `make test BUILD=small SEED=11`, in `.ci/run` on the final RTL |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 48 pass; the 7 listed known issues fail (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`); every model comparison passes | `make test BUILD=small SEED=11` on the final RTL |
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64), on the final RTL | `make top-toa_rms BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
@@ -131,8 +131,8 @@ the row says so.
 | Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | pass on `sw_ingest` and `sw_viterbi` synthesized alone: every output known after reset and for 64 idle cycles, and all 1,075 and 1,482 flops that the RTL reset sets leave reset with the RTL's value; the whole block has not been run on this method | `make gls-reset BUILD=small SYN_TOP=sw_ingest` and `SYN_TOP=sw_viterbi` |
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
 | Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC: third attempt, on the RTL with the UW estimate's first-half sums, -10.6 ps (TNS -17.6 ps) after global routing on a first-half adder tree, 43,994 cells, 9,408 um2, 40 % utilization, detailed routing stopped at 20 % by memory (12.6 GB); the best attempt, without those sums, met setup after global routing by 1 ps and did not finish routing; the first failed by -56 ps | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4` |
-| Layout of `sw_esn0` alone (the demodulator's worst path, `flush` into the Es/N0 square) | passes: routed, 0 DRC violations, setup +20 ps at WC, hold +16 ps at BC; 6,011 cells, 723 um2, 47 % utilization, 2.51 GB, 42 min from clock tree synthesis (without the 20 ps hold margin it failed hold by 2 ps) | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
-| Layout of `sw_ingest` alone, small build, with 22 RAM macros | with the port delays against a flop's clock arrival, macro clock clusters of two and hold repaired to zero margin: hold met after clock tree synthesis (1,165 endpoints, 3,453 buffers) and after global routing (no overflow, setup +90 ps and hold +0.2 ps on estimated parasitics); 26,625 cells, 9,220 um2, 43 % utilization; detailed routing (10.4 GB) ran out of memory once beside another layout and, restarted from global routing, had 6,333 violations after its first pass; it and the routed check had not finished when this was written. The first run, against the ideal edge, stopped in clock tree synthesis at -410 ps of hold | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=2 JOBS=2` |
+| Layout of `sw_esn0` alone (the demodulator's worst path, `flush` into the Es/N0 square) | fails setup at WC by -102 ps (TNS -777 ps) with the port delays against a flop's clock arrival, on a path from the `abs_i` port through the first stage of the square, which takes 1,242 ps after the 30 % input budget; routed, 0 DRC violations, hold +16 ps at BC; 5,934 cells, 719 um2, 47 % utilization, 2.2 GB, 26 min, on the final RTL. The first attempt, with the port delays against the ideal edge, passed with setup +20 ps and hold +16 ps | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
+| Layout of `sw_ingest` alone, small build, with 22 RAM macros | fails hold at BC by -4 ps (TNS -19 ps) on one register-to-register path with no logic between, against the 50 ps clock uncertainty; routed, 0 DRC violations, setup +117 ps at WC; 26,625 cells, 9,220 um2, 43 % utilization, 12.4 GB peak in detailed routing, about 1 h 40 min with four cores, on an earlier revision whose ingest RTL and context width are those of the final RTL (second attempt, with the port delays against a flop's clock arrival, macro clock clusters of two and hold repaired to zero margin). The first attempt stopped in clock tree synthesis at -410 ps of hold | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
 24 GB and has not been run. Three blocks were laid out alone instead, with the block's constraints
@@ -201,14 +201,18 @@ and check, as the rows above show (Synthesis and timing, Layout).
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
-- Of the three blocks laid out alone only `sw_esn0` has passed its check, and the whole small
-  build has not been laid out. `sw_uw_correlator` misses setup at WC after three attempts: its
-  best, before the UW estimate's first-half sums, met setup after global routing by 1 ps, and the
-  third, with them, is -10.6 ps after global routing on a first-half adder tree (Synthesis and
-  timing, Layout). Splitting those adder trees over two stages would remove the path. The `sw_ingest` layout with port delays against a flop's clock
-  arrival has met hold after global routing, but its routed check had not finished when this was
-  written. It repairs hold to zero margin instead of 20 ps, because its macro inputs need more hold
-  buffers than the resizer allows otherwise (Synthesis and timing, Layout).
+- None of the three blocks laid out alone passes its check with the final port constraints, each
+  after two or more attempts, and the whole small build has not been laid out (Synthesis and
+  timing, Layout). `sw_uw_correlator` misses setup at WC by -10.6 ps after global routing on a
+  first-half adder tree, and splitting those adder trees over two stages would remove the path.
+  `sw_esn0` misses setup at WC by -102 ps on the path from its `abs_i` port through the first
+  stage of the square. With the port delays now taken against a flop's clock arrival that port
+  keeps only 70 % of the period, and registering the moments at the unit's input would fix it.
+  The same layout passed against the ideal clock edge. `sw_ingest` is routed with no DRC
+  violation and meets setup, but misses hold at BC by -4 ps on one register-to-register path,
+  because it repairs hold to zero margin (its macro inputs need more hold buffers than the resizer
+  allows otherwise) and the routed parasitics moved that path. A hold repair after routing would
+  remove it.
 - `make gls-reset BUILD=small` has not been run on the whole block since its flop check was
   replaced. The check now takes the flops that the RTL's reset sets from a Yosys simulation of the
   RTL and has passed on `sw_ingest` and `sw_viterbi` synthesized alone. The earlier check failed on
