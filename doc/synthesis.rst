@@ -498,10 +498,9 @@ Cells exclude fill and tap cells and include the macros, and area is the placed 
 area. Peak memory and run time were taken with ``/usr/bin/time -v`` around the command, except for
 the first UW correlator run and the second ingest run, whose figures come from the flow's own
 step logs. The machine was shared with other jobs at a load of 30 to 45 on 8 cores, so the run
-times are several times what an idle machine needs. ``sw_esn0`` passes the check, and the other
-two blocks have not yet passed it. Only the second ingest run has the port delays against a flop's
-clock and the macro clock clusters of two. The ``sw_esn0`` and UW correlator runs were made before
-and have not been repeated with them.
+times are several times what an idle machine needs. No block passes the check with the port
+delays against a flop's clock. ``sw_esn0`` passed it against the ideal edge. The UW correlator runs
+were made before the port change and have not been repeated with it.
 
 .. list-table::
    :header-rows: 1
@@ -548,6 +547,17 @@ and have not been repeated with them.
      - 0
      - 2.51 GB
      - 42 min from clock tree synthesis
+   * - ``sw_esn0``, port delays against a flop's clock, final RTL, ``make pnr BUILD=large
+       SYN_TOP=sw_esn0 NUM_CORES=2``
+     - Routed, setup fails
+     - 5,934
+     - 719
+     - 47%
+     - -102 / -777
+     - 16 / 0
+     - 0
+     - 2.2 GB
+     - 26 min
    * - ``sw_esn0`` without the hold margin, ``make pnr BUILD=large SYN_TOP=sw_esn0
        NUM_CORES=1``
      - Routed, hold fails
@@ -572,17 +582,16 @@ and have not been repeated with them.
      - 1 h 16 min
    * - ``sw_ingest``, port delays against a flop's clock, ``make pnr BUILD=small SYN_TOP=sw_ingest
        NUM_CORES=2 JOBS=2``
-     - Global routing done. Detailed routing ran out of memory once beside another layout and,
-       restarted from global routing, had 6,333 violations after its first pass and had not
-       finished when these figures were taken
+     - Routed, hold fails. This run went from synthesis to the check in one go. An earlier one
+       ran out of memory in detailed routing beside another layout
      - 26,625 (22 macros)
      - 9,220
      - 43%
-     - 90 / 0 after global routing
-     - 0 / 0 after global routing, all corners
-     - not routed
-     - 10.4 GB in detailed routing
-     - 1 h 8 min to detailed routing, 32 min for its first pass
+     - 117 / 0
+     - -4 / -19
+     - 0
+     - 12.4 GB in detailed routing
+     - 1 h 40 min with ``NUM_CORES=4``, 1 h 2 min of it in detailed routing
 
 UW correlator
 ~~~~~~~~~~~~~
@@ -616,8 +625,8 @@ first-half sums). Splitting the first-half adder trees over two stages would rem
 Es/N0 path
 ~~~~~~~~~~
 
-``sw_esn0`` routed with no DRC violation and meets setup at WC by 20 ps, on the path from the
-``abs_i`` port into the first stage of the square. Its first layout failed hold at BC by 2 ps on
+With the port delays against the ideal edge ``sw_esn0`` routed with no DRC violation and met
+setup at WC by 20 ps, on the path from the ``abs_i`` port into the first stage of the square. Its first layout failed hold at BC by 2 ps on
 short register-to-register paths behind the square, the worst from its product register into
 ``signal_power``. The flow repairs hold on estimated parasitics, and the routed extraction moved
 those paths past the limit. ``config.mk`` now asks for a 20 ps hold margin (``HOLD_SLACK_MARGIN``)
@@ -625,6 +634,15 @@ in every layout, and with it the block passes with 16 ps of hold slack at BC and
 setup slack at WC. That run started from the placed design of the first one, because synthesis,
 floorplan and placement do not read the margin, so its run time covers clock tree synthesis to the
 check.
+
+With the port delays against a flop's clock arrival the same path fails by 102 ps. The input delay
+of 522 ps now starts at the far-side flop's clock arrival of 136 ps instead of the ideal edge, and
+the 1,242 ps from ``abs_i`` through the square's first stage no longer fit the rest of the period.
+In the whole block that path starts at the moment registers in the demodulator's context, and
+synthesis of the large build passes it. Registering ``abs_i`` and the other moments at the unit's
+input would give the unit alone a full cycle for it, at one more cycle of Es/N0 latency, which the
+record's free-running Es/N0 stages would have to absorb. This is the second attempt at this block,
+so the miss is listed among the known issues.
 
 Ingest unit
 ~~~~~~~~~~~
@@ -659,6 +677,14 @@ hold slack and each takes a buffer before the macro inputs are reached. The inge
 therefore repairs hold to zero margin. Its clock tree synthesis then fixed all 1,165 hold
 endpoints with 3,453 buffers, with 122 ps of setup slack left at WC, and global routing left no
 overflow and needed 3 more hold buffers.
+
+Detailed routing then finished with no DRC violation, and the routed check met setup at WC by
+117 ps but failed hold at BC by 4 ps (TNS -19 ps). The worst path is a plain register-to-register
+transfer in the input stage (``input_sample_q`` to ``port_wdata_q``), 51 ps of flop and wire
+against the 50 ps of uncertainty and 9 ps of hold time, which the repair on estimated parasitics
+had left at zero. A hold repair after routing, or a small margin only for register-to-register
+paths, would remove it. This is the second attempt with the current constraints, so the miss is
+listed among the known issues.
 
 Not run
 ~~~~~~~
