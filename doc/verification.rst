@@ -1499,6 +1499,11 @@ holds them at. For example, in the search of the first of those bursts the six p
 give \|S\ :sub:`I`\| + \|S\ :sub:`Q`\| of 113, 130, 94, 105, 103 and 60 against M of 129, 144, 112,
 133, 119 and 92, and only the three blocks of the UW read as data.
 
+On the block, ``make run-per-0_8 BUILD=small SEED=11 PER_BURSTS=200`` (rate 1/2 at 2 dB, the
+lowest point of ``make per``) counted no UW miss on any channel (``CH_UW_MISS`` 0), so the early
+miss ended no search there. The block failed 33 of the 200 bursts and the receiver 32, and
+``per.py counts`` on the run passes.
+
 Two earlier forms of the rule failed this condition and were not kept. One ended the search once
 the carrier loop's data score had stayed at 8 or more for 96 symbols. It ended 285 of the 2,000
 searches at 2 dB, because a loop locked a quadrant off keeps the score up on the preamble itself.
