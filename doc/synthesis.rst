@@ -145,9 +145,9 @@ Results
 -------
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
-separate modules, on the final RTL (the chain rule after a failed burst and the late Es/N0
-restart). The run took 1 h 10 min with ``NUM_CORES=2`` and 2.8 GB on a machine shared with a
-layout and simulations, most of it in ABC. Area is the sum of cell and macro areas. Slack is the
+separate modules, on the final RTL (with the early UW miss and the lock activity gate). The run took 1 h 7 min
+with ``NUM_CORES=4`` and 1.8 GB on a machine shared with layouts, synthesis of the small build and
+simulations, most of it in ABC. Area is the sum of cell and macro areas. Slack is the
 worst setup slack at the slow corner over the paths that end in the unit, and depth counts the
 cells between the launching register or port and the capturing one. The control row adds the
 control unit's blocks and the top level's glue.
@@ -163,8 +163,8 @@ control unit's blocks and the top level's glue.
      - Depth
      - Worst path
    * - ``sw_ingest``
-     - 65,185
-     - 24,677
+     - 65,182
+     - 24,680
      - 25
      - 220
      - 15
@@ -177,29 +177,29 @@ control unit's blocks and the top level's glue.
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 103,075
-     - 13,921
+     - 103,040
+     - 13,920
      - 0
      - 41
      - 34
      - ``flush`` to the first stage of the Es/N0 square
    * - ``sw_frame_sync``
-     - 98,014
-     - 17,027
+     - 98,573
+     - 17,107
      - 12
      - 102
      - 33
      - A pipeline register to the first stage of an in-phase product of the UW peak fit
    * - ``sw_viterbi``
-     - 85,275
-     - 23,346
+     - 85,510
+     - 23,384
      - 44
      - 303
      - 31
      - Channel write pointer to the scheduler's grant register
    * - ``sw_rs_decoder``
-     - 68,538
-     - 30,307
+     - 68,448
+     - 30,326
      - 76
      - 313
      - 5
@@ -212,8 +212,8 @@ control unit's blocks and the top level's glue.
      - 20
      - Acquisition's state write channel to the window-set macro
    * - Whole block
-     - 589,621
-     - 139,194
+     - 590,287
+     - 139,333
      - 194
      - 41
      -

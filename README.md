@@ -116,13 +116,13 @@ the row says so.
 | Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 24 reports, worst latency 1,003 cycles, TOA RMS 0.839/64 symbol at 12 dB (limit 1.136/64), small build | `make top-full_load BUILD=small SEED=11` |
 | Full load, every channel at 512 ksym/s, minimum guard | passes: no sample dropped, 96 reports, worst latency 1,164 cycles, TOA RMS 1.046/64 symbol at 12 dB (limit 1.136/64), large build, on the final RTL | `make top-full_load BUILD=large SEED=11` |
 | Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build, on the final RTL | `make top-latency_worst BUILD=large SEED=11` |
-| PER 1 % crossing, block against the floating-point receiver on the same bursts, 40 bursts per point | within 0.19 dB at every inner rate (1/2: 2.16 dB both, 2/3: 4.07 against 3.88, 3/4: 4.87 against 4.91, 5/6: 6.44 against 6.40, 7/8: 6.88 against 6.85), target 0.5 dB | `make per BUILD=small SEED=11 PER_BURSTS=40` |
+| PER 1 % crossing, block against the floating-point receiver on the same bursts, 40 bursts per point | within 0.19 dB at every inner rate (1/2: 2.16 dB both, 2/3: 4.07 against 3.88, 3/4: 4.87 against 4.91, 5/6: 6.44 against 6.40, 7/8: 6.88 against 6.85), target 0.5 dB, on an earlier revision, before the early UW miss and the lock activity gate | `make per BUILD=small SEED=11 PER_BURSTS=40` |
 | Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.6 % branches, every unit above 99 %, every test-plan cover point seen, small build, from the data of `make test` | `make coverage BUILD=small SEED=11`, in `.ci/run` on the final RTL |
 | Line and branch coverage, large build | 99.8 % lines, 99.5 % branches, every test-plan cover point seen; the target failed on `per_short`, whose idle channels got a threshold the firmware layer refuses (fixed since, not rerun) | `make coverage BUILD=large SEED=11`, on an earlier revision, before the late-detection, hold-off and window changes |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), on the final RTL | `make mutants`, in `.ci/run` |
 | CI on a clean clone with an empty `HOME` | pass in 38 min 31 s with the lanes side by side (`make test` 1,434 s, mutants 2,285 s at the lowest priority), on a machine also running synthesis of the large build, a layout and two long simulations; not yet timed on an idle machine | `.ci/run` on a2cf60e, the final RTL and tests |
-| Large build before placement | 589,621 cells, 139,194 um2, 194 macros; worst setup slack +41 ps at the slow corner at 575 MHz (the demodulator's `flush` into the Es/N0 square), hold -52 ps with ideal clocks; 1 h 10 min, 2.8 GB on a shared machine | `make synth BUILD=large`, on the final RTL |
+| Large build before placement | 590,287 cells, 139,333 um2, 194 macros; worst setup slack +41 ps at the slow corner at 575 MHz (the demodulator's `flush` into the Es/N0 square), hold -52 ps with ideal clocks; 1 h 7 min, 1.8 GB on a shared machine, on the final RTL | `make synth BUILD=large` |
 | Small build before placement | 427,421 cells, 74,523 um2, 81 macros; worst setup slack +32 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=small`, on the same earlier revision |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
