@@ -168,7 +168,10 @@ and check, as the rows above show (Synthesis and timing, Layout).
   receiver about 1 % of such payloads at 6 dB and 11 to 15 % at 4 dB slip a quadrant and end
   `rs_fail`. The timing loop likewise coasts through a long constant stretch, by up to about one
   sample after 7,000 symbols in the demodulator unit test, and needs about 500 symbols to pull back.
-  `constant_payload` decodes every burst at seed 11 (10 and 6 dB).
+  `constant_payload` decodes every burst at seed 11 in the small build (10 and 6 dB). In the large
+  build it ends one of its 16 bursts `rs_fail` with all 8 codewords failed (every byte 0xFF, 6 dB,
+  I = 8, k' = 223, at the upper edge of the range), which the floating-point receiver decodes, so
+  the block slips on such a payload more often than the receiver. This has not been traced.
 - `recover_alone` fails. A good burst after a `hdr_fail` burst at minimum guard decodes exactly,
   but a link of the chain detects it at another point than after silence, so its TOA differs by
   1/64 symbol and its frequency by 13 Hz at seed 11. The specification allows this. The burst
