@@ -123,12 +123,12 @@ the row says so.
 | Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), on the final RTL | `make mutants`, in `.ci/run` |
 | CI on a clean clone with an empty `HOME` | pass in 38 min 31 s with the lanes side by side (`make test` 1,434 s, mutants 2,285 s at the lowest priority), on a machine also running synthesis of the large build, a layout and two long simulations; not yet timed on an idle machine | `.ci/run` on a2cf60e, the final RTL and tests |
 | Large build before placement | 590,287 cells, 139,333 um2, 194 macros; worst setup slack +41 ps at the slow corner at 575 MHz (the demodulator's `flush` into the Es/N0 square), hold -52 ps with ideal clocks; 1 h 7 min, 1.8 GB on a shared machine, on the final RTL | `make synth BUILD=large` |
-| Small build before placement | 427,421 cells, 74,523 um2, 81 macros; worst setup slack +32 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks | `make synth BUILD=small`, on the same earlier revision |
+| Small build before placement | 449,414 cells, 77,248 um2, 82 macros; worst setup slack +41 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks; 55 min in Yosys and ABC on a shared machine, on the final RTL | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
 | Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, netlist of the earlier revision above |
 | Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11`, netlist of the earlier revision above |
-| Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | pass on `sw_ingest` and `sw_viterbi` synthesized alone: every output known after reset and for 64 idle cycles, and all 1,075 and 1,482 flops that the RTL reset sets leave reset with the RTL's value; the whole block has not been run on this method | `make gls-reset BUILD=small SYN_TOP=sw_ingest` and `SYN_TOP=sw_viterbi` |
+| Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | whole small build on the final RTL: every output known at the end of reset and for 64 idle cycles (pass); the flop check fails on 5,302 of the 5,195 + 7,329 flops it tries to match, all but one because it cannot match the names of flops behind interface ports (for example `u_demod/symbol.symbol`, `u_ingest/u_issue/issue.ctx`) to the RTL's, and one report formatter state bit that leaves reset as 1 against 0 in the RTL, most likely a state re-encoded by synthesis (not checked). Earlier, `sw_ingest` and `sw_viterbi` synthesized alone passed both checks | `make gls-reset BUILD=small`, and `SYN_TOP=sw_ingest`, `SYN_TOP=sw_viterbi` |
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
 | Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC: third attempt, on the RTL with the UW estimate's first-half sums, -10.6 ps (TNS -17.6 ps) after global routing on a first-half adder tree, 43,994 cells, 9,408 um2, 40 % utilization, detailed routing stopped at 20 % by memory (12.6 GB); the best attempt, without those sums, met setup after global routing by 1 ps and did not finish routing; the first failed by -56 ps | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4` |
 | Layout of `sw_esn0` alone (the demodulator's worst path, `flush` into the Es/N0 square) | fails setup at WC by -102 ps (TNS -777 ps) with the port delays against a flop's clock arrival, on a path from the `abs_i` port through the first stage of the square, which takes 1,242 ps after the 30 % input budget; routed, 0 DRC violations, hold +16 ps at BC; 5,934 cells, 719 um2, 47 % utilization, 2.2 GB, 26 min, on the final RTL. The first attempt, with the port delays against the ideal edge, passed with setup +20 ps and hold +16 ps | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
