@@ -128,7 +128,7 @@ the row says so.
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
 | Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, netlist of the earlier revision above |
 | Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11`, netlist of the earlier revision above |
-| Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | whole small build on the final RTL: every output known at the end of reset and for 64 idle cycles (pass); the flop check fails on 5,302 of the 5,195 + 7,329 flops it tries to match, all but one because it cannot match the names of flops behind interface ports (for example `u_demod/symbol.symbol`, `u_ingest/u_issue/issue.ctx`) to the RTL's, and one report formatter state bit that leaves reset as 1 against 0 in the RTL, most likely a state re-encoded by synthesis (not checked). Earlier, `sw_ingest` and `sw_viterbi` synthesized alone passed both checks | `make gls-reset BUILD=small`, and `SYN_TOP=sw_ingest`, `SYN_TOP=sw_viterbi` |
+| Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | whole small build on the final RTL: every output known at the end of reset and for 64 idle cycles (pass); the flop check fails with 5,302 flops reported among 58,959 (5,195 set by the RTL reset, 7,329 named differently from the RTL), all but one because it cannot match the names of flops behind interface ports (for example `u_demod/symbol.symbol`, `u_ingest/u_issue/issue.ctx`) to the RTL's, and one report formatter state bit that leaves reset as 1 against 0 in the RTL, most likely a state re-encoded by synthesis (not checked). Earlier, `sw_ingest` and `sw_viterbi` synthesized alone passed both checks | `make gls-reset BUILD=small`, and `SYN_TOP=sw_ingest`, `SYN_TOP=sw_viterbi` |
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
 | Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC: third attempt, on the RTL with the UW estimate's first-half sums, -10.6 ps (TNS -17.6 ps) after global routing on a first-half adder tree, 43,994 cells, 9,408 um2, 40 % utilization, detailed routing stopped at 20 % by memory (12.6 GB); the best attempt, without those sums, met setup after global routing by 1 ps and did not finish routing; the first failed by -56 ps | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4` |
 | Layout of `sw_esn0` alone (the demodulator's worst path, `flush` into the Es/N0 square) | fails setup at WC by -102 ps (TNS -777 ps) with the port delays against a flop's clock arrival, on a path from the `abs_i` port through the first stage of the square, which takes 1,242 ps after the 30 % input budget; routed, 0 DRC violations, hold +16 ps at BC; 5,934 cells, 719 um2, 47 % utilization, 2.2 GB, 26 min, on the final RTL. The first attempt, with the port delays against the ideal edge, passed with setup +20 ps and hold +16 ps | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
@@ -216,7 +216,9 @@ and check, as the rows above show (Synthesis and timing, Layout).
   because it repairs hold to zero margin (its macro inputs need more hold buffers than the resizer
   allows otherwise) and the routed parasitics moved that path. A hold repair after routing would
   remove it.
-- `make gls-reset BUILD=small` has not been run on the whole block since its flop check was
-  replaced. The check now takes the flops that the RTL's reset sets from a Yosys simulation of the
-  RTL and has passed on `sw_ingest` and `sw_viterbi` synthesized alone. The earlier check failed on
-  its method.
+- `make gls-reset BUILD=small` on the whole block leaves every output known after reset, but its
+  flop check fails on its method. It cannot match the netlist names of flops behind interface ports
+  to the RTL's, and synthesis appears to re-encode the report formatter's state, whose bit 0 leaves
+  reset as 1. The check passed on `sw_ingest` and `sw_viterbi` synthesized alone. The whole netlist
+  has not been run under a top-level test, because its Verilator build did not fit in memory beside
+  the other jobs of a shared 24 GB machine (one attempt).
