@@ -388,10 +388,9 @@ reset flops and the test failed on its own method.
 Results
 ~~~~~~~
 
-The unit runs used the small build's netlist from ``make synth BUILD=small`` on the revision of
-the synthesis results above, with seed 11. The reset test in its present form ran on the netlists
-of ``sw_ingest`` and ``sw_viterbi`` synthesized alone, because no netlist of the whole block was
-at hand and ``make synth BUILD=small`` takes an hour and much of the machine's memory. The ingest
+The unit runs used the small build's netlist from ``make synth BUILD=small`` on an earlier
+revision, with seed 11. The reset test ran on the netlists of ``sw_ingest`` and ``sw_viterbi``
+synthesized alone and then on the whole small build of the final RTL. The ingest
 netlist is the synthesis step of its layout below, and ``make synth BUILD=small
 SYN_TOP=sw_viterbi NUM_CORES=1`` took 12 minutes and 0.53 GB.
 
@@ -424,9 +423,16 @@ SYN_TOP=sw_viterbi NUM_CORES=1`` took 12 minutes and 0.53 GB.
        are set by the RTL reset and leave reset with the RTL's value, 3,099 are unknown from X,
        and 1 was made by synthesis in the ACS unit and leaves reset known
      - under a minute
-   * - ``make gls-reset BUILD=small``
-     - Not run on the present method (no netlist of the whole block)
-     -
+   * - ``make gls-reset BUILD=small``, whole block, final RTL
+     - Fails. Every output is known at the end of reset and for 64 idle cycles. Of 58,959 flops,
+       51,352 are unknown from X, 5,195 are set by the RTL reset and 7,329 are named differently
+       from the RTL. The flop check reports 5,302 flops. All but one are flops behind the interface
+       ports between units whose netlist names the script does not follow to the RTL's (1,330 in
+       ``u_demod/symbol.symbol``, 940 each in ``u_ingest/u_issue/issue.ctx`` and
+       ``u_frame_sync/writeback.ctx``, 774 in the FFT stages and so on). The last is bit 0 of the
+       report formatter's state, which leaves reset as 1 against 0 in the RTL, most likely a state
+       that synthesis re-encoded (not checked)
+     - netlist from ``make synth BUILD=small`` (55 min), then about 10 min
 
 The 33 registers without reset in the ingest netlist are the sample, issue and event payloads, the
 input and write-back pipeline registers, the acquisition results and the issue unit's collect
