@@ -1386,10 +1386,10 @@ copy. The second and third lanes write to ``build/ci/checks.log`` and ``build/ci
 which are printed when the run ends.
 
 The times below come from ``.ci/run`` on a clean clone of the final RTL and tests with an empty
-``HOME``, on the shared eight-core machine while synthesis of the large build, a layout and two
-long simulations ran beside it. The lanes ran side by side, so the steps overlap and the whole run
-is the longest lane. Verilator splits long generated functions (``--output-split-cfuncs 2000``),
-which halved the compile time of the top-level testbench against the run before it.
+``HOME``, on the shared eight-core machine while coverage of the large build, four 200-burst PER
+simulations at a time, synthesis of both builds and the full chain sweep ran beside it. The lanes
+ran side by side, so the steps overlap and the whole run is the longest lane. Under that load the
+run took 46 min 37 s, over the 45-minute aim. It has not been timed on an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -1397,26 +1397,27 @@ which halved the compile time of the top-level testbench against the run before 
    * - Step
      - Time
    * - ``make lint BUILD=small``
-     - 61 s
+     - 64 s
    * - ``make lint BUILD=large``
-     - 49 s
+     - 57 s
    * - ``make elab BUILD=small``
-     - 50 s
+     - 48 s
    * - ``make elab BUILD=large``
-     - 68 s
+     - 67 s
    * - ``make formal``
-     - 166 s
+     - 151 s
    * - ``make test BUILD=small SEED=11``
-     - 1,434 s
+     - 1,714 s
    * - ``make coverage BUILD=small SEED=11``
      - 4 s
    * - ``make mutants``, at the lowest priority
-     - 2,285 s
+     - 2,761 s
    * - Whole run
-     - 2,311 s
+     - 2,797 s
 
 Every step passed, with 29 faults killed and M03 waived. The mutant lane ended last, because its
 copies waited for cores until the tests ended and then shared the machine with the other runs.
+The slowest copy finished 2,739 s after it was made, close to the 2,700 s time-out of its make.
 
 Testbench checks
 ----------------
