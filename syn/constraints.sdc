@@ -23,6 +23,11 @@ set_input_delay -clock core_clock -reference_pin $far_side -min [expr {0.05 * $c
 set_output_delay -clock core_clock -reference_pin $far_side -max [expr {0.30 * $clk_period}] $outputs
 set_output_delay -clock core_clock -reference_pin $far_side -min [expr {0.05 * $clk_period}] $outputs
 
+# Those far-side registers also drive our inputs and load our outputs (DFFHQNx1, whose D pin is
+# 0.52 fF at the slow corner)
+set_driving_cell -lib_cell DFFHQNx1_ASAP7_75t_R -pin QN $inputs
+set_load 0.52 $outputs
+
 # pps_i is asynchronous and enters through the two-flop synchronizer, so its timing to the first
 # flop is not checked. Units synthesized alone have no such port.
 set pps [get_ports -quiet pps_i]
