@@ -243,12 +243,14 @@ module sw_demod
     end
   end
 
+  // The first symbol of a burst starts with empty moments, as ctx does
   sw_esn0 u_esn0 (
       .clk_i   (clk_i),
-      .count_i (ctx.carrier.moment_count),
-      .abs_i   (ctx.carrier.moment_abs),
-      .square_i(ctx.carrier.moment_square),
-      .isi_i   (ctx.carrier.isi_power),
+      .load_i  (issue.valid),
+      .count_i ((issue.first && !issue.flush) ? '0 : issue.ctx.carrier.moment_count),
+      .abs_i   (issue.ctx.carrier.moment_abs),
+      .square_i(issue.ctx.carrier.moment_square),
+      .isi_i   (issue.ctx.carrier.isi_power),
       .esn0_o  (esn0)
   );
 

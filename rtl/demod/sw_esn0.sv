@@ -1,14 +1,15 @@
 // Es/N0 from the decision-directed moments, in 0.25 dB steps. With a1 the mean of
 // |I| + |Q| and a2 the mean of I^2 + Q^2, Es/N0 = a1^2 / (2 a2 - a1^2). Both terms go to
 // log2 through a leading-one detector and a 32-entry mantissa table, and the difference is
-// scaled by 4 x 10 log10(2) as 193/1024. The predicted ISI power comes off a2 first. The stages
-// run freely on inputs held for the symbol.
+// scaled by 4 x 10 log10(2) as 193/1024. The predicted ISI power comes off a2 first. The
+// moments are taken from the issue itself and held, and the stages after them run freely.
 
 module sw_esn0
   import sw_pkg::*;
   import sw_demod_pkg::*;
 (
     input  logic                                clk_i,
+    input  logic                                load_i,
     input  logic        [ MomentCountWidth-1:0] count_i,
     input  logic        [   MomentAbsWidth-1:0] abs_i,
     input  logic        [MomentSquareWidth-1:0] square_i,
@@ -59,6 +60,10 @@ module sw_esn0
   };
 
   logic [MeanWidth-1:0] mean;
+  logic [MeanWidth-1:0] mean_held;
+  logic [MomentSquareWidth-1:0] square_held;
+  logic [MomentSquareWidth-1:0] isi_held;
+  logic count_empty;
   logic signed [PowerWidth:0] signal_product;
   logic [MomentSquareWidth-1:0] square[2];
   logic [5:0] empty;
@@ -72,8 +77,19 @@ module sw_esn0
   logic [TableIndexWidth-1:0] noise_index;
   logic signed [LogWidth-1:0] ratio_log;
 
-  // a1 with four fraction bits, squared over two stages
+  // a1 with four fraction bits, squared over two stages. The moments are registered here on
+  // the issue, a cycle before the demodulator's own context register has them, so the square
+  // starts from a flop and the result still comes seven cycles after that register.
   assign mean = MeanWidth'(abs_i >> (MomentAbsWidth - MeanWidth));
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      mean_held <= mean;
+      square_held <= square_i;
+      isi_held <= isi_i;
+      count_empty <= count_i == '0;
+    end
+  end
 
   sw_multiplier #(
       .AWidth(MeanWidth + 1),
@@ -81,15 +97,15 @@ module sw_esn0
       .BSigned(1'b0)
   ) u_square (
       .clk_i    (clk_i),
-      .a_i      ($signed({1'b0, mean})),
-      .b_i      (mean),
+      .a_i      ($signed({1'b0, mean_held})),
+      .b_i      (mean_held),
       .product_o(signal_product)
   );
 
   always_ff @(posedge clk_i) begin
-    square[0] <= (square_i > isi_i) ? square_i - isi_i : '0;
+    square[0] <= (square_held > isi_held) ? square_held - isi_held : '0;
     square[1] <= square[0];
-    empty <= {empty[4:0], count_i == '0};
+    empty <= {empty[4:0], count_empty};
   end
 
   // Noise moment 2 a2 - a1^2, both with eight fraction bits
