@@ -485,6 +485,9 @@ detection. Above 4 dB Es/N0 a report's fields stay within these limits.
    * - Es/N0
      - within 1.5 dB between 4 and 20 dB, and at least 18 dB above 20 dB
 
+For a ``truncated`` report the limits hold for the TOA, and for the frequency offset only if the
+header was checked. Its Es/N0 is free.
+
 With ``m_axis_tready_i`` held high, a burst's first report beat is valid within 23,000 cycles of
 the cycle its last sample was accepted.
 
