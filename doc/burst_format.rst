@@ -205,9 +205,10 @@ Operating range
    * - Symbol rate
      - 64 to 512 ksym/s per channel
    * - Es/N0
-     - 4 dB to 30 dB, and noise-free
+     - 4 dB to 30 dB, and noise-free, taken on the burst ahead of the matched filter
    * - Frequency offset
-     - within ``CFG.ACQ_RANGE``, at most 0.25 of the symbol rate
+     - within ``CFG.ACQ_RANGE``, at most 0.25 of the symbol rate, applied ahead of the
+       channelizer's matched filter as on air
    * - Amplitude
      - 128 to 1024 LSB per rail at the symbol instants
    * - Timing offset

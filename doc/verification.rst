@@ -69,6 +69,13 @@ rail is A\ :sup:`2` / (Es/N0) and its correlation is the raised cosine. Samples 
 saturated to 12 bits, and the unused lane bits carry random values. The model also gives the true
 TOA (16 times the I-rail instant of UW symbol 63, in samples) and the burst's last sample.
 
+Note that this model differs from the channel of the Burst format page, where the offset acts
+ahead of the matched filter. There the offset leaves ISI between the rails and costs some signal,
+which grows with the offset (Demodulator page, Amplitude, lock and Es/N0). The model leaves both
+out, so the Es/N0 and frequency checks of the top-level tests at large offsets are taken without
+them. The test ``esn0_offset`` and the Es/N0 sweep of the demodulator's unit bench put the offset
+ahead of the filter.
+
 Every channel's samples are one stream of bursts with their lead and guard, and the noise level
 of each stretch is that of its burst. The detection threshold written to ``CH_THRESHOLD`` lies
 halfway between the largest noise power and the smallest preamble power of the channel's bursts.
