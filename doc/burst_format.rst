@@ -210,9 +210,13 @@ Operating range
      - within ``CFG.ACQ_RANGE``, at most 0.25 of the symbol rate, applied ahead of the
        channelizer's matched filter as on air
    * - Amplitude
-     - 128 to 1024 LSB per rail at the symbol instants
+     - 128 to 1024 LSB per rail at the symbol instants, with the amplitude plus four standard
+       deviations of the noise per rail below 2,048 LSB
    * - Timing offset
      - any
+
+For example, the amplitude can be up to about 580 LSB at 4 dB, and 1024 LSB needs an Es/N0 of
+about 12 dB or more.
 
 Time of arrival
 ---------------
