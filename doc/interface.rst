@@ -394,6 +394,7 @@ Disabling a channel
 Clearing ``CH_CFG.ENABLE`` raises a disable request, shown in ``CH_STATUS.DISABLE_PENDING``. It is
 applied at the channel's next processing step even if no sample arrives. A burst past its UW ends
 with a ``truncated`` report, an earlier one ends without a report, and the channel becomes idle.
+A disable leaves the window sets, the configuration and the counters as they are.
 Reports of the channel's earlier bursts still queued in the decoders are delivered normally.
 Writing ``ENABLE`` as 1 has an effect only while the channel reads idle.
 
@@ -710,9 +711,9 @@ Requests that meet
 Reset
 -----
 
-While ``rst_ni`` is low, ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``irq_o`` and every AXI4-Lite
-ready and valid output are low, so no port accepts a transfer. Reset clears every register to its
-reset value, every channel to idle with both window sets empty, every sample count, counter and
-queue. Reports not yet sent are lost. The first cycle after ``rst_ni`` rises can carry a sample, a
-register access or a PPS edge. Disabling a channel acts as a reset of that channel alone, as
-described above.
+One cycle of ``rst_ni`` low resets the block. While ``rst_ni`` is low, ``s_axis_tready_o``,
+``m_axis_tvalid_o``, ``irq_o`` and every AXI4-Lite ready and valid output are low, so no port
+accepts a transfer. Reset clears every register to its reset value, every channel to idle with both
+window sets empty, every sample count, counter and queue. Reports not yet sent are lost. The first
+cycle after ``rst_ni`` rises can carry a sample, a register access or a PPS edge. Disabling a
+channel is not a reset of it and ends only its burst (Disabling a channel).
