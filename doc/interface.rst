@@ -383,8 +383,9 @@ Dropped samples
 Each channel's ring holds 256 samples. A sample that arrives while its channel's ring is full is
 dropped and counted in ``CH_DROPPED``. From the first drop on, every further sample of the channel
 is dropped too, until the burst in progress has been abandoned. A burst past its UW ends as
-``truncated``, an earlier one ends without a report. The ring is then emptied, the cursor
-restarts at the next sample to arrive, and the channel searches. Detection is held off to the
+``truncated``. An earlier one ends without a report and is counted in ``CH_DETECT`` only. The
+ring is then emptied, the cursor restarts at the next sample to arrive, and the channel searches.
+Detection is held off to the
 burst's last sample if its header had been checked. Otherwise the detector goes on with the state
 it had before the drop (Detection after a failed burst). Sample numbering is never disturbed, so later TOAs and windows stay exact.
 
@@ -393,7 +394,8 @@ Disabling a channel
 
 Clearing ``CH_CFG.ENABLE`` raises a disable request, shown in ``CH_STATUS.DISABLE_PENDING``. It is
 applied at the channel's next processing step even if no sample arrives. A burst past its UW ends
-with a ``truncated`` report, an earlier one ends without a report, and the channel becomes idle.
+with a ``truncated`` report. An earlier one ends without a report and is counted in
+``CH_DETECT`` only. The channel then becomes idle.
 A disable leaves the window sets, the configuration and the counters as they are.
 Reports of the channel's earlier bursts still queued in the decoders are delivered normally.
 Writing ``ENABLE`` as 1 has an effect only while the channel reads idle.
@@ -552,7 +554,8 @@ OKAY. Reads of ``CH_WIN_CMD`` return 0.
      - ``CH_CFG``
      - RW
      - 0
-     - Bit 0 ``ENABLE``, bits 5:4 ``UW_SELECT``, bits 13:8 ``ACQ_RANGE`` in FFT bins (1 to 32)
+     - Bit 0 ``ENABLE``, bits 5:4 ``UW_SELECT``, bits 13:8 ``ACQ_RANGE`` in FFT bins,
+       which must be 1 to 32 while ``ENABLE`` is set
    * - 0x04
      - ``CH_SYM_RATE``
      - RW
@@ -632,7 +635,7 @@ OKAY. Reads of ``CH_WIN_CMD`` return 0.
      - ``CH_UW_MISS``
      - RO
      - 0
-     - Detections whose UW was not found
+     - UW searches that ended without a UW, at the limit or early
    * - 0x44
      - ``CH_PEAK_FAIL``
      - RO
@@ -678,8 +681,10 @@ Requests that meet
 
    * - Case
      - Outcome
-   * - AXI4-Lite read and write accepted in the same cycle, same address
-     - The read returns the value before the write
+   * - AXI4-Lite read and write on the same address
+     - The read returns the value before the write if its address is accepted no later than the
+       later of the write's AW and W, and the written value once the write's BVALID has risen.
+       In between it can return either
    * - Counter read in the cycle it increments
      - The read returns the value before the increment
    * - ``ARM`` with both window sets full
