@@ -47,7 +47,9 @@ Constraints
 The clock ``core_clock`` on ``clk_i`` has a period of 1,739 ps and 50 ps of uncertainty. Every
 input and output port has a maximum delay of 30% and a minimum delay of 5% of the period, because
 the far side is assumed to be registered on the same clock. ``pps_i`` is the one exception. It is
-asynchronous and passes the two-flop synchronizer, so paths from it are false.
+asynchronous and passes the two-flop synchronizer, so paths from it are false. The far-side
+register also drives every input but the clock (a ``DFFHQNx1`` from its QN pin), and every output
+carries 0.52 fF, the D pin of the same flop at the slow corner.
 
 The port delays are measured from the clock's arrival at one of our own flops, the first that
 the netlist lists (``-reference_pin``). In the chip the register on the far side of a port hangs on
@@ -152,6 +154,10 @@ worst setup slack at the slow corner over the paths that end in the unit, and de
 cells between the launching register or port and the capturing one. The control row adds the
 control unit's blocks and the top level's glue.
 
+The figures on this page were taken before ``sw_esn0`` registered the Es/N0 moments at the
+symbol's issue and before the ports had their driving cell and load (Constraints). Neither build
+has been synthesized since.
+
 .. list-table::
    :header-rows: 1
 
@@ -232,10 +238,33 @@ cells). The largest blocks inside the other units are the FFT (51,453 cells, mos
 twenty twiddle multipliers), the Viterbi job scheduler (49,880 cells), the UW correlator (44,723
 cells), the Farrow filter (26,390 cells) and the demodulator's record FIFO (24,654 cells).
 
-The small build (``make synth BUILD=small``) has the same structure with 8 channels and depth 4.
-It took 61 minutes with ``NUM_CORES=2`` on a loaded machine, 56 of them in Yosys and ABC. Fewer
-arrays pass 4,096 bits at 8 channels, so the control unit has no macro and the other units have
-fewer. The worst paths of acquisition and the demodulator are those of the large build.
+The small build has the same structure with 8 channels and depth 4. Fewer arrays pass 4,096 bits
+at 8 channels, so the control unit has no macro and the other units have fewer. On the final RTL
+the whole block gives these figures, with 55 minutes in Yosys and ABC on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+     - Setup slack (ps)
+     - Hold slack (ps)
+   * - ``make synth BUILD=small``
+     - 449,414
+     - 77,248
+     - 82
+     - 41
+     - -52
+
+Every path of the small build meets 575 MHz at the slow corner. Hold slack is taken with ideal
+clocks, as for the large build.
+
+The split by unit below comes from an earlier revision, before the early UW miss and the lock
+activity gate. Its whole block had 427,421 cells, 74,523 um\ :sup:`2`, 81 macros and 32 ps of
+setup slack, and the run took 61 minutes with ``NUM_CORES=2`` on a loaded machine, 56 of them in
+Yosys and ABC. The worst paths of acquisition and the demodulator are those of the large build.
 
 .. list-table::
    :header-rows: 1
@@ -296,16 +325,6 @@ fewer. The worst paths of acquisition and the demodulator are those of the large
      - 621
      - 26
      - Window slot valid to the window-set read register
-   * - Whole block
-     - 427,421
-     - 74,523
-     - 81
-     - 32
-     -
-     -
-
-Every path of the small build meets 575 MHz at the slow corner with 32 ps to spare, and hold slack
-with ideal clocks is -52 ps, as in the large build.
 
 Netlist simulation
 ------------------
