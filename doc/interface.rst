@@ -683,8 +683,8 @@ Requests that meet
      - Outcome
    * - AXI4-Lite read and write on the same address
      - The read returns the value before the write if its address is accepted no later than the
-       later of the write's AW and W, and the written value once the write's BVALID has risen.
-       In between it can return either
+       later of the write's AW and W, and the value after the write once the write's BVALID has
+       risen. In between it can return either
    * - Counter read in the cycle it increments
      - The read returns the value before the increment
    * - ``ARM`` with both window sets full
