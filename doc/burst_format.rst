@@ -222,8 +222,8 @@ Time of arrival
 ---------------
 
 The time of arrival (TOA) is the optimum sampling instant of the I chip of the UW's last symbol
-(symbol 63 of the UW) as sent, whatever the UW rotation, counted in the channel's samples. With
-the UW turned by 90 or 270 degrees the received I rail carries the Q chips, half a symbol later,
-and the TOA still names the I chip. The first sample of a channel accepted
-after reset is sample 0. The TOA is reported as 16 times that instant, rounded to an integer, so
-its four fraction bits count 1/64 symbol.
+(symbol 63 of the UW) as sent, whatever the UW rotation, counted in the channel's samples. With the
+UW turned by 90 or 270 degrees the received I rail carries the Q chips, half a symbol later, and the
+TOA still names the I chip. The first sample of a channel accepted after reset is sample 0. The TOA
+is reported as 16 times that instant, rounded to an integer, so its four fraction bits count 1/64
+symbol.

@@ -383,20 +383,19 @@ Dropped samples
 Each channel's ring holds 256 samples. A sample that arrives while its channel's ring is full is
 dropped and counted in ``CH_DROPPED``. From the first drop on, every further sample of the channel
 is dropped too, until the burst in progress has been abandoned. A burst past its UW ends as
-``truncated``. An earlier one ends without a report and is counted in ``CH_DETECT`` only. The
-ring is then emptied, the cursor restarts at the next sample to arrive, and the channel searches.
-Detection is held off to the
-burst's last sample if its header had been checked. Otherwise the detector goes on with the state
-it had before the drop (Detection after a failed burst). Sample numbering is never disturbed, so later TOAs and windows stay exact.
+``truncated``. An earlier one ends without a report and is counted in ``CH_DETECT`` only. The ring
+is then emptied, the cursor restarts at the next sample to arrive, and the channel searches.
+Detection is held off to the burst's last sample if its header had been checked. Otherwise the
+detector goes on with the state it had before the drop (Detection after a failed burst). Sample numbering is never disturbed, so later TOAs and windows stay exact.
 
 Disabling a channel
 ~~~~~~~~~~~~~~~~~~~
 
 Clearing ``CH_CFG.ENABLE`` raises a disable request, shown in ``CH_STATUS.DISABLE_PENDING``. It is
 applied at the channel's next processing step even if no sample arrives. A burst past its UW ends
-with a ``truncated`` report. An earlier one ends without a report and is counted in
-``CH_DETECT`` only. The channel then becomes idle.
-A disable leaves the window sets, the configuration and the counters as they are.
+with a ``truncated`` report. An earlier one ends without a report and is counted in ``CH_DETECT``
+only. The channel then becomes idle. A disable leaves the window sets, the configuration and the
+counters as they are.
 Reports of the channel's earlier bursts still queued in the decoders are delivered normally.
 Writing ``ENABLE`` as 1 has an effect only while the channel reads idle.
 
