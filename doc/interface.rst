@@ -491,7 +491,9 @@ For a ``truncated`` report the limits hold for the TOA, and for the frequency of
 header was checked. Its Es/N0 is free.
 
 With ``m_axis_tready_i`` held high, a burst's first report beat is valid within 23,000 cycles of
-the cycle its last sample was accepted.
+the cycle its last sample was accepted. For a ``hdr_fail`` report, and for a ``truncated`` report
+that ended on lost lock, the bound counts from the cycle in which the last sample that the burst
+used was accepted. The latency of a report truncated by a disable or by dropped samples is free.
 
 Registers
 ---------
