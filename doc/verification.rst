@@ -33,7 +33,9 @@ check that could not run, or the watchdog gives a line starting with ``FAIL`` an
 Stimulus
 --------
 
-Each burst is randomized once. The fields and their ranges follow the Burst format page.
+Each burst is randomized once. The fields and their ranges follow the Burst format page, except
+that the amplitude is drawn without regard to the Es/N0, so a low-Es/N0 burst can drive samples
+past 12 bits and be clipped.
 
 .. list-table::
    :header-rows: 1
