@@ -13,9 +13,13 @@ class tb_log;
     return longint'($time / 10);
   endfunction
 
-  static function void error(string message);
+  // The key names the check and the burst or channel it failed on, and known_issues.txt lists
+  // keys. Without one, the whole message is the key.
+  static function void error(string message, string key = "");
     errors++;
-    if (errors <= max_errors) $display("ERROR @%0d: %s", cycle(), message);
+    if (errors > max_errors) return;
+    if (key == "") $display("ERROR @%0d: %s", cycle(), message);
+    else $display("ERROR @%0d [%s]: %s", cycle(), key, message);
   endfunction
 
   static function void note(string message);

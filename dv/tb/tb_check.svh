@@ -119,9 +119,9 @@ class tb_scoreboard;
     for (int c = 0; c < 32; c++) outstanding += pending[c].size();
   endfunction
 
-  function void mismatch(tb_expect e, string what, longint seen, longint wanted);
+  function void mismatch(tb_expect e, string check, string what, longint seen, longint wanted);
     tb_log::error($sformatf("burst %0d ch %0d: %s is %0d, expected %0d", e.burst.id, e.burst.channel, what, seen,
-                            wanted));
+                            wanted), $sformatf("%s burst %0d", check, e.burst.id));
   endfunction
 
   virtual function void check(tb_report r);
@@ -136,7 +136,7 @@ class tb_scoreboard;
 
     history.push_back(r);
     if (pending[r.channel()].size() == 0) begin
-      tb_log::error($sformatf("unexpected report: %s", r.describe()));
+      tb_log::error($sformatf("unexpected report: %s", r.describe()), $sformatf("unexpected ch %0d", r.channel()));
       return;
     end
     e = pending[r.channel()].pop_front();
@@ -151,46 +151,46 @@ class tb_scoreboard;
           real'(r.toa()) - pending[r.channel()][k].burst.toa_true > -16.0 &&
           (real'(r.toa()) - b.toa_true >= 16.0 || real'(r.toa()) - b.toa_true <= -16.0)) begin
         tb_log::error($sformatf("ch %0d: report of burst %0d arrived before that of burst %0d", r.channel(),
-                                pending[r.channel()][k].burst.id, b.id));
+                                pending[r.channel()][k].burst.id, b.id), $sformatf("order burst %0d", b.id));
       end
     end
 
     // Fields known exactly
-    if (r.status() != int'(e.status)) mismatch(e, "status", r.status(), e.status);
+    if (r.status() != int'(e.status)) mismatch(e, "status", "status", r.status(), e.status);
     header = e.header;
-    if (r.rate() != header[31:29]) mismatch(e, "inner rate", r.rate(), header[31:29]);
-    if (r.rs_code() != header[28]) mismatch(e, "RS code", r.rs_code(), header[28]);
-    if (r.kprime() != header[27:20]) mismatch(e, "k'", r.kprime(), header[27:20]);
+    if (r.rate() != header[31:29]) mismatch(e, "header", "inner rate", r.rate(), header[31:29]);
+    if (r.rs_code() != header[28]) mismatch(e, "header", "RS code", r.rs_code(), header[28]);
+    if (r.kprime() != header[27:20]) mismatch(e, "header", "k'", r.kprime(), header[27:20]);
     if (r.depth() != header[19:17] + 1 && !(e.status == StatusTruncated && header == 0)) begin
-      mismatch(e, "depth", r.depth(), header[19:17] + 1);
+      mismatch(e, "header", "depth", r.depth(), header[19:17] + 1);
     end
-    if (e.status == StatusTruncated && header == 0 && r.depth() != 0) mismatch(e, "depth", r.depth(), 0);
-    if (r.spare() != header[16:0]) mismatch(e, "spare", r.spare(), header[16:0]);
-    if (r.byte_count() != e.byte_count) mismatch(e, "byte count", r.byte_count(), e.byte_count);
+    if (e.status == StatusTruncated && header == 0 && r.depth() != 0) mismatch(e, "header", "depth", r.depth(), 0);
+    if (r.spare() != header[16:0]) mismatch(e, "header", "spare", r.spare(), header[16:0]);
+    if (r.byte_count() != e.byte_count) mismatch(e, "payload", "byte count", r.byte_count(), e.byte_count);
     if (r.beat[0][7:5] != 0 || r.beat[0][47:45] != 0 || r.beat[1][63:52] != 0 || r.beat[2][63:48] != 0) begin
-      tb_log::error($sformatf("burst %0d: unlisted report bits set", b.id));
+      tb_log::error($sformatf("burst %0d: unlisted report bits set", b.id), $sformatf("bits burst %0d", b.id));
     end
-    if (e.rotation >= 0 && r.rotation() != e.rotation) mismatch(e, "rotation", r.rotation(), e.rotation);
+    if (e.rotation >= 0 && r.rotation() != e.rotation) mismatch(e, "rotation", "rotation", r.rotation(), e.rotation);
     rotations_seen[r.rotation()]++;
 
     // Codeword outcomes
     for (int c = 0; c < 8; c++) begin
       if (c >= b.depth || e.status inside {StatusHdrFail, StatusTruncated}) begin
-        if (r.corrected(c) != 0) mismatch(e, $sformatf("corrected count %0d", c), r.corrected(c), 0);
+        if (r.corrected(c) != 0) mismatch(e, "corrected", $sformatf("corrected count %0d", c), r.corrected(c), 0);
       end else if (e.exact_corrections) begin
-        if (r.corrected(c) != e.corrected[c]) mismatch(e, $sformatf("corrected count %0d", c), r.corrected(c), e.corrected[c]);
+        if (r.corrected(c) != e.corrected[c]) mismatch(e, "corrected", $sformatf("corrected count %0d", c), r.corrected(c), e.corrected[c]);
       end else if (r.corrected(c) > b.t() && r.corrected(c) != 8'hFF) begin
-        mismatch(e, $sformatf("corrected count %0d above t", c), r.corrected(c), b.t());
+        mismatch(e, "corrected", $sformatf("corrected count %0d above t", c), r.corrected(c), b.t());
       end
     end
 
     // Payload bytes
     if (r.bytes.size() != e.bytes.size()) begin
-      mismatch(e, "payload length", r.bytes.size(), e.bytes.size());
+      mismatch(e, "payload", "payload length", r.bytes.size(), e.bytes.size());
     end else begin
       foreach (e.bytes[j]) begin
         if (r.bytes[j] != e.bytes[j]) begin
-          mismatch(e, $sformatf("payload byte %0d", j), r.bytes[j], e.bytes[j]);
+          mismatch(e, "payload", $sformatf("payload byte %0d", j), r.bytes[j], e.bytes[j]);
           break;
         end
       end
@@ -202,7 +202,7 @@ class tb_scoreboard;
       toa_error = real'(r.toa()) - b.toa_true;
       if (toa_error > 16.0 || toa_error < -16.0) begin
         tb_log::error($sformatf("burst %0d: TOA %0d is %0.2f/64 symbol from the true %0.2f", b.id, r.toa(),
-                                toa_error, b.toa_true));
+                                toa_error, b.toa_true), $sformatf("toa burst %0d", b.id));
       end
       if (!b.noise_free) begin
         toa_error_sum[b.esn0_qdb] += toa_error;
@@ -213,15 +213,19 @@ class tb_scoreboard;
         freq_error = real'(r.freq_hz()) - b.freq_micro * 1e-6 * b.sym_rate;
         if (freq_error > 0.005 * b.sym_rate || freq_error < -0.005 * b.sym_rate) begin
           tb_log::error($sformatf("burst %0d: frequency %0d Hz, expected %0.1f Hz", b.id, r.freq_hz(),
-                                  b.freq_micro * 1e-6 * b.sym_rate));
+                                  b.freq_micro * 1e-6 * b.sym_rate), $sformatf("frequency burst %0d", b.id));
         end
       end
       if (e.check_esn0) begin
         esn0 = r.esn0_qdb() / 4.0;
         if (b.noise_free || b.esn0_db() > 20.0) begin
-          if (esn0 < 18.0) tb_log::error($sformatf("burst %0d: Es/N0 %0.2f dB, expected at least 18 dB", b.id, esn0));
+          if (esn0 < 18.0) begin
+            tb_log::error($sformatf("burst %0d: Es/N0 %0.2f dB, expected at least 18 dB", b.id, esn0),
+                          $sformatf("esn0 burst %0d", b.id));
+          end
         end else if (esn0 > b.esn0_db() + 1.5 || esn0 < b.esn0_db() - 1.5) begin
-          tb_log::error($sformatf("burst %0d: Es/N0 %0.2f dB, sent %0.2f dB", b.id, esn0, b.esn0_db()));
+          tb_log::error($sformatf("burst %0d: Es/N0 %0.2f dB, sent %0.2f dB", b.id, esn0, b.esn0_db()),
+                        $sformatf("esn0 burst %0d", b.id));
         end
       end
       measurement_checked++;
@@ -230,11 +234,15 @@ class tb_scoreboard;
     // Latency from the last sample with tready held high
     if (check_latency && e.check_latency) begin
       if (b.last_sample_cycle < 0) begin
-        tb_log::error($sformatf("burst %0d: report arrived before its last sample was sent", b.id));
+        tb_log::error($sformatf("burst %0d: report arrived before its last sample was sent", b.id),
+                      $sformatf("latency burst %0d", b.id));
       end else begin
         latency = r.first_valid_cycle - b.last_sample_cycle;
         if (latency > worst_latency) worst_latency = latency;
-        if (latency > 23000) tb_log::error($sformatf("burst %0d: report latency %0d cycles", b.id, latency));
+        if (latency > 23000) begin
+          tb_log::error($sformatf("burst %0d: report latency %0d cycles", b.id, latency),
+                        $sformatf("latency burst %0d", b.id));
+        end
         latency_checked++;
       end
     end

@@ -228,7 +228,8 @@ class tb_env;
     if (scoreboard.outstanding() != 0) begin
       for (int c = 0; c < 32; c++) begin
         foreach (scoreboard.pending[c][k]) begin
-          tb_log::error($sformatf("no report for %s", scoreboard.pending[c][k].burst.describe()));
+          tb_log::error($sformatf("no report for %s", scoreboard.pending[c][k].burst.describe()),
+                        $sformatf("lost burst %0d", scoreboard.pending[c][k].burst.id));
         end
       end
     end

@@ -31,7 +31,7 @@ class tb_chain_scoreboard extends tb_scoreboard;
       lost_optional++;
       tb_log::note($sformatf("no report for burst %0d, which the specification lets go", e.burst.id));
     end else begin
-      tb_log::error($sformatf("no report for %s", e.burst.describe()));
+      tb_log::error($sformatf("no report for %s", e.burst.describe()), $sformatf("lost burst %0d", e.burst.id));
     end
   endfunction
 
@@ -43,7 +43,7 @@ class tb_chain_scoreboard extends tb_scoreboard;
     end
     if (pending[channel].size() == 0 || pending[channel][0].burst.toa_true - real'(r.toa()) > ToaWindow) begin
       history.push_back(r);
-      tb_log::error($sformatf("report matches no burst: %s", r.describe()));
+      tb_log::error($sformatf("report matches no burst: %s", r.describe()), $sformatf("unexpected ch %0d", channel));
       return;
     end
     super.check(r);
@@ -426,7 +426,7 @@ class tb_chain_tests;
 
     // Lost and unreported bursts are errors of the scoreboard already
     if (verdict != "" && verdict != ", good burst lost as allowed") failed_pairs++;
-    if (links != "") tb_log::error($sformatf("ch %0d pair %0d%s", s, k, links));
+    if (links != "") tb_log::error($sformatf("ch %0d pair %0d%s", s, k, links), $sformatf("chain ch %0d pair %0d", s, k));
   endfunction
 
   task check_channel(int s);

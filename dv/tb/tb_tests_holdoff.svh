@@ -222,7 +222,7 @@
     verdict = tb_review_holdoff::chain_verdict(load.detections, 0, failed, good, good_point, links);
     tb_log::note($sformatf("%s: %0d failed links, good burst detected %0d samples from its preamble", what, links,
                            good_point - good.preamble_start()));
-    if (verdict != "") tb_log::error({what, verdict});
+    if (verdict != "") tb_log::error({what, verdict}, {"chain ", what});
 
     // Every detection but the two bursts' own fails its peak test
     env.regs.read_channel(channel, tb_register_bfm::ChDetect, detects);

@@ -317,7 +317,7 @@ class tb_holdoff_sweep extends tb_review_holdoff;
     verdict_of[f.id] = verdict;
     if (verdict != "") begin
       failed_pairs++;
-      tb_log::error($sformatf("ch %0d pair %0d%s", s, k, verdict));
+      tb_log::error($sformatf("ch %0d pair %0d%s", s, k, verdict), $sformatf("chain ch %0d pair %0d", s, k));
     end
   endfunction
 

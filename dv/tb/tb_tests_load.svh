@@ -253,7 +253,9 @@ class tb_tests_load;
   // Report comparison
 
   function void same_field(string what, string field, longint first, longint second);
-    if (first != second) tb_log::error($sformatf("%s: %s is %0d, against %0d", what, field, second, first));
+    if (first != second) begin
+      tb_log::error($sformatf("%s: %s is %0d, against %0d", what, field, second, first), {what, ": ", field});
+    end
   endfunction
 
   // Every field of two reports of one burst, or the decoded ones with or without the TOA
@@ -276,20 +278,28 @@ class tb_tests_load;
     same_field(what, "spare", a.spare(), b.spare());
     same_field(what, "byte count", a.byte_count(), b.byte_count());
     for (int c = 0; c < 8; c++) same_field(what, $sformatf("corrected count %0d", c), a.corrected(c), b.corrected(c));
-    if (a.beat[0] != b.beat[0]) tb_log::error($sformatf("%s: beat 0 %016h against %016h", what, b.beat[0], a.beat[0]));
+    if (a.beat[0] != b.beat[0]) begin
+      tb_log::error($sformatf("%s: beat 0 %016h against %016h", what, b.beat[0], a.beat[0]), {what, ": beat 0"});
+    end
     if (scope != CompareDecoded) begin
       same_field(what, "TOA", a.toa(), b.toa());
-      if (a.beat[1] != b.beat[1]) tb_log::error($sformatf("%s: beat 1 %016h against %016h", what, b.beat[1], a.beat[1]));
+      if (a.beat[1] != b.beat[1]) begin
+        tb_log::error($sformatf("%s: beat 1 %016h against %016h", what, b.beat[1], a.beat[1]), {what, ": beat 1"});
+      end
     end
     if (scope == CompareAll) begin
       same_field(what, "frequency", a.freq_hz(), b.freq_hz());
       same_field(what, "Es/N0", a.esn0_qdb(), b.esn0_qdb());
-      if (a.beat[2] != b.beat[2]) tb_log::error($sformatf("%s: beat 2 %016h against %016h", what, b.beat[2], a.beat[2]));
+      if (a.beat[2] != b.beat[2]) begin
+        tb_log::error($sformatf("%s: beat 2 %016h against %016h", what, b.beat[2], a.beat[2]), {what, ": beat 2"});
+      end
     end else begin
       tb_log::note($sformatf("%s: TOA %0d against %0d, frequency %0d against %0d, Es/N0 %0d against %0d", what, b.toa(),
                              a.toa(), b.freq_hz(), a.freq_hz(), b.esn0_qdb(), a.esn0_qdb()));
     end
-    if (a.beat[3] != b.beat[3]) tb_log::error($sformatf("%s: beat 3 %016h against %016h", what, b.beat[3], a.beat[3]));
+    if (a.beat[3] != b.beat[3]) begin
+      tb_log::error($sformatf("%s: beat 3 %016h against %016h", what, b.beat[3], a.beat[3]), {what, ": beat 3"});
+    end
     if (a.bytes.size() != b.bytes.size()) begin
       same_field(what, "payload length", a.bytes.size(), b.bytes.size());
     end else begin

@@ -48,7 +48,8 @@ class tb_outcome_scoreboard extends tb_scoreboard;
 
     // Clean and 10 dB bursts must always decode
     if (outcome != OutcomeOk && (b.noise_free || int'(b.esn0_qdb) >= strict_level) && strict_level >= 0) begin
-      tb_log::error($sformatf("burst %0d ended as %s: %s", b.id, outcome.name(), b.describe()));
+      tb_log::error($sformatf("burst %0d ended as %s: %s", b.id, outcome.name(), b.describe()),
+                    $sformatf("outcome burst %0d", b.id));
     end
   endfunction
 

@@ -202,7 +202,9 @@ class tb_review_holdoff;
       verdict = check_chain(channel, start, sent[channel][j], sent[channel][j+1], good_point, links);
       tb_log::note($sformatf("ch %0d pair %0d: %0d failed links, good burst detected %0d samples from its preamble",
                              channel, j / 2, links, good_point - sent[channel][j+1].preamble_start()));
-      if (verdict != "") tb_log::error($sformatf("ch %0d pair %0d%s", channel, j / 2, verdict));
+      if (verdict != "") begin
+        tb_log::error($sformatf("ch %0d pair %0d%s", channel, j / 2, verdict), $sformatf("chain ch %0d pair %0d", channel, j / 2));
+      end
       start = sent[channel][j+1].last_sample_index + 1;
     end
   endfunction
