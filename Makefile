@@ -41,8 +41,8 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
-# Known issues run with the others and report their verdict, but do not decide make test
-KNOWN_TESTS := $(shell grep -v '^\#' dv/tests/known_issues.txt 2>/dev/null | cut -d' ' -f1)
+# Tests on the known-issue list run with the others and must fail with exactly their listed errors
+KNOWN_TESTS := $(sort $(shell grep -v '^\#' dv/tests/known_issues.txt 2>/dev/null | cut -d' ' -f1))
 # The longest tests start first, so that none of them is left running alone at the end
 FIRST_TESTS := $(shell grep -v '^\#' dv/tests/first_tests.txt 2>/dev/null)
 TOP_ORDER := $(filter $(TOP_TESTS) $(KNOWN_TESTS),$(FIRST_TESTS)) \
@@ -144,18 +144,11 @@ late-sweep-run:
 	  grep -h -E "^(PASS|FAIL)" sim.log || echo "FAIL demod late sweep $(BUILD): no verdict"
 	grep -q "^PASS" $(LATE_DIR)/sim.log
 
-# Top tests run side by side, then the RS cross-check reads every test's codewords
+# Top tests run side by side and are judged against the known-issue list, then the RS cross-check
+# reads every test's codewords
 top: tbcheck $(OUT)/tb/obj/tb_top
 	printf '%s\n' $(TOP_ORDER) | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory run-top-{} SHORT=1 > /dev/null; \
-	  status=0; \
-	  for test in $(TOP_TESTS); do \
-	    grep -h -E "^(PASS|FAIL)" $(OUT)/tests/$$test/sim.log || echo "FAIL $$test: no verdict"; \
-	    grep -q "^PASS" $(OUT)/tests/$$test/sim.log || status=1; \
-	  done; \
-	  for test in $(KNOWN_TESTS); do \
-	    echo "KNOWN ISSUE $$test: $$(grep -h -E '^(PASS|FAIL)' $(OUT)/tests/$$test/sim.log || echo 'no verdict')"; \
-	  done; \
-	  test $$status -eq 0
+	  $(PYTHON) dv/verdict.py top $(OUT)/tests $(TOP_TESTS) $(KNOWN_TESTS)
 	$(MAKE) --no-print-directory top-rs
 
 # The firmware layer goes into the testbench through DPI-C. Verilator builds it as C++, so it is
@@ -208,7 +201,8 @@ tbcheck: $(OUT)/tbcheck/obj/tb_model_check
 
 # Every codeword the testbench encoded, checked once because galois takes long to load
 top-rs:
-	cat $(OUT)/tbcheck/codewords.txt $(addsuffix /codewords.txt,$(addprefix $(OUT)/tests/,$(TOP_TESTS))) > $(OUT)/codewords.txt
+	cat $(OUT)/tbcheck/codewords.txt $(addsuffix /codewords.txt,$(addprefix $(OUT)/tests/,$(TOP_TESTS) $(KNOWN_TESTS))) \
+	  > $(OUT)/codewords.txt
 	$(PYTHON) dv/model/check_rs.py $(OUT)/codewords.txt --decodes $(OUT)/tbcheck/decodes.txt | tee $(OUT)/rs.log
 	grep -q "^PASS" $(OUT)/rs.log
 
@@ -245,27 +239,18 @@ run-per-%:
 	grep -q "^PASS" $(PER_OUT)/$*/sim.log
 
 # The block against the floating-point receiver on the noisy bursts these tests dumped. The hold-off
-# tests dump only good bursts, each behind a failed one, and compare all of them. A test in the
-# known-issue list prints its verdict without deciding make test.
+# tests dump only good bursts, each behind a failed one, and compare all of them.
 MODEL_TESTS := per_short sweep late_window late_4db
 MODEL_ALL_TESTS := holdoff_hdr_fail holdoff_uw_miss holdoff_truncated holdoff_6db \
   holdoff_edge chain_sweep holdoff_spacing
 
 model-compare:
-	status=0; \
-	  for test in $(MODEL_TESTS) $(MODEL_ALL_TESTS); do \
-	    scope=--noisy-only; \
-	    case " $(MODEL_ALL_TESTS) " in *" $$test "*) scope= ;; esac; \
-	    $(PYTHON) dv/model/per.py counts $$scope $(OUT)/tests/$$test > $(OUT)/tests/$$test/model.log 2>&1; \
-	    verdict=$$(grep -h -E "^(PASS|FAIL)" $(OUT)/tests/$$test/model.log || echo "FAIL no verdict"); \
-	    if echo " $(KNOWN_TESTS) " | grep -q " $$test "; then \
-	      echo "KNOWN ISSUE $$test against the model: $$verdict"; \
-	    else \
-	      echo "$$test against the model: $$verdict"; \
-	      echo "$$verdict" | grep -q "^PASS" || status=1; \
-	    fi; \
-	  done; \
-	  test $$status -eq 0
+	for test in $(MODEL_TESTS) $(MODEL_ALL_TESTS); do \
+	  scope=--noisy-only; \
+	  case " $(MODEL_ALL_TESTS) " in *" $$test "*) scope= ;; esac; \
+	  $(PYTHON) dv/model/per.py counts $$scope $(OUT)/tests/$$test > $(OUT)/tests/$$test/model.log 2>&1; \
+	done
+	$(PYTHON) dv/verdict.py model $(OUT)/tests $(MODEL_TESTS) $(MODEL_ALL_TESTS)
 
 # The chain tests dump their good bursts for model-compare like the hold-off tests, and
 # constant_payload dumps every burst
