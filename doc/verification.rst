@@ -19,7 +19,7 @@ waits on the clock.
 
 ``make test BUILD=small SEED=11`` runs the unit tests, the demodulator's late sweep in both builds
 (``make late-sweep``), the testbench model check, every test named in ``dv/tests/top_tests.txt``
-and finally the RS cross-check. The late sweep of the build under test reuses the unit test's
+or ``dv/tests/known_issues.txt`` and finally the RS cross-check. The late sweep of the build under test reuses the unit test's
 binary and vectors, and the other build gets its own binary with the late sweep vectors alone.
 ``BUILD=large`` runs the same tests on the large build. The unit benches and the late sweep build
 and run one after another beside the top-level build and tests, which run ``JOBS`` at a time. The
@@ -306,9 +306,9 @@ and ``false_detect`` only the decoded fields.
 ``recover_alone`` sends a ``hdr_fail`` burst and a burst whose carrier drops 400 symbols into the
 payload, each followed at minimum guard by a good burst, then the same good bursts with silence in
 place of the failed ones, and holds the whole report to the silent run. It runs in ``make test``
-from the known-issues list, because the burst after the ``hdr_fail`` burst reports 3 Hz off its
-silent run at seed 11. The burst after the carrier drop matches its silent run, because the
-truncated burst is held off to its last sample.
+from the known-issues list, because the burst after the ``hdr_fail`` burst reports its TOA 1/64
+symbol and its frequency 13 Hz off its silent run at seed 11. The burst after the carrier drop
+matches its silent run, because the truncated burst is held off to its last sample.
 
 ``drop_holdoff`` repeats the first run of ``drop_toa`` and requires that nothing is detected
 between the first drop and the end of the overflowing burst. The drop comes in the payload, so
@@ -1365,6 +1365,60 @@ entry is a fault even when no output shows it.
 
 The widest ``ACQ_RANGE`` is 32 bins, and the parabola can move the estimate up to half a bin
 further out, so frame sync must handle coarse frequencies up to 32.5/128 of the symbol rate.
+
+Known issues
+------------
+
+A top-level test that fails on the current design stays in ``make test`` and goes to
+``dv/tests/known_issues.txt`` with the errors it is expected to give. Every error line of the
+testbench carries a key that names the check and the burst or channel it failed on, in brackets
+after the cycle:
+
+.. code-block:: text
+
+   ERROR @624135 [esn0 burst 18]: burst 18: Es/N0 12.00 dB, sent 10.00 dB
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Error
+   * - ``status``, ``header``, ``payload``, ``corrected``, ``rotation``, ``bits``, ``order``,
+       ``toa``, ``frequency``, ``esn0`` or ``latency``, then ``burst <id>``
+     - A scoreboard check of one report against the reference model
+   * - ``lost burst <id>``
+     - A burst without a report
+   * - ``unexpected ch <n>``
+     - A report that matches no burst
+   * - ``chain ch <n> pair <k>``, or ``chain`` and the run's name in ``holdoff_payload``
+     - The chain check of a pair of a failed and a good burst
+   * - The comparison and the field (``burst after hdr_fail, against alone: TOA``)
+     - Two reports of one burst that should agree
+   * - ``outcome burst <id>``
+     - A burst at 10 dB or noise-free that did not decode in a PER test
+
+An error line without a key in brackets, such as a register count, is keyed by its whole message.
+A reason on the ``FAIL`` line other than the error count (``report count``) is a key too, and so is
+a simulator ``%Error`` line. The testbench prints only the first 20 errors, and any beyond them
+count as errors that no list names.
+
+Each line of the list holds one issue: the test, the keys of the errors that the issue gives in
+brackets, and the reason. A key is listed as often as it occurs, and a test may have several
+lines. ``make top`` hands every test's ``sim.log`` to ``dv/verdict.py`` after the runs. A test that
+is not listed must pass. A listed test must fail with exactly its listed keys and then prints
+``KNOWN ISSUE <test>: waived`` and the keys. Any other error fails ``make test``, and so do a
+listed error that no longer occurs and a log without a verdict. A listed test that passes fails
+too, with ``passes, so its keys must leave the known-issue list``. We made that strict because a
+test that passed as a known issue would guard nothing, so the change that fixes or moves an
+issue also corrects its line. For example, ``chain_runs_end`` lists ``[lost burst 7] [lost burst 9]
+[lost burst 13]``. A fourth lost burst adds a key that is not listed, and a fix that brings back
+burst 9 leaves ``lost burst 9`` unseen. Both fail ``make test`` until the line is corrected.
+
+The model comparison and the RS cross-check take the listed tests like any other. A listed test's
+model comparison must pass unless its line names the bursts on which the block and the
+floating-point receiver disagree (``[model burst 7]``), and the comparison must then fail on
+exactly those bursts, by the same rule. Every codeword of a listed test goes to the RS
+cross-check.
 
 Continuous integration
 ----------------------

@@ -85,6 +85,12 @@ environment and runs lint and elab on both builds, the small build's tests, the 
 from those tests, the proofs and the mutants, in three lanes side by side. The tests are built with coverage, so `make
 coverage` after `make test` only merges and reports.
 
+Top-level tests that fail on the current design stay in `make test` and are listed in
+`dv/tests/known_issues.txt`, each with the keys of the errors it is expected to give and the
+reason. `make test` holds each of them to exactly those errors and prints `KNOWN ISSUE <test>`
+with what was waived. Their model comparisons and RS codewords are checked like any other test's
+(Verification, Known issues).
+
 Some runs are too long for CI and run by name only: `make top-full_load`, `make top-latency_worst`,
 the full `make top-toa_rms` (`make test` runs it with 16 bursts per Es/N0), the full `make
 top-late_4db` (`make test` runs 3 of its 8 rounds), the full `make top-chain_sweep` (756 pairs,
