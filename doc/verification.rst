@@ -69,6 +69,18 @@ rail is A\ :sup:`2` / (Es/N0) and its correlation is the raised cosine. Samples 
 saturated to 12 bits, and the unused lane bits carry random values. The model also gives the true
 TOA (16 times the I-rail instant of UW symbol 63, in samples) and the burst's last sample.
 
+A burst can instead be sent with its carrier ahead of the matched filter (``carrier_before_filter``
+in ``tb_burst``). The transmitter then shapes both rails with root-raised-cosine pulses, the carrier
+offset and phase rotate them, white Gaussian noise of variance A\ :sup:`2` / (Es/N0) per rail is
+added to every sample, and the receive root-raised-cosine filter gives the samples. Both filters
+have unit energy on the 4-sample grid and are cut at 12 symbols, so Es/N0 is that of the burst ahead
+of the filter, and at zero offset the samples equal those of the default model within 0.4 % of the
+amplitude. Away from zero the receive filter cuts into the burst's band and leaks each rail into the
+other, as the station's channelizer does. Random data loses about 0.25 dB of power in the filter at
+0.125 of the symbol rate and 0.85 dB at 0.25. Only ``esn0_offset`` uses this channel. Every other
+test keeps the default model, in which the carrier rotates the signal after the pulse shaping, so an
+offset adds no intersymbol interference there.
+
 Every channel's samples are one stream of bursts with their lead and guard, and the noise level
 of each stretch is that of its burst. The detection threshold written to ``CH_THRESHOLD`` lies
 halfway between the largest noise power and the smallest preamble power of the channel's bursts.
@@ -1425,7 +1437,8 @@ Testbench checks
 ``make tbcheck`` runs the testbench's transmitter, RS coder and channelizer without the RTL and
 compares them with the NumPy model (``dv/model/check_tb.py``). Burst symbols must agree bit for
 bit, noise-free samples within 1 LSB, and the measured noise correlation at lags 0 to 4 samples
-within 0.04 of the raised cosine. Every codeword the testbench encodes in any test, and 400
+within 0.04 of the raised cosine, for the default channel and for the carrier ahead of the matched
+filter (``render`` with ``before_filter`` in ``bdm_model.py``). Every codeword the testbench encodes in any test, and 400
 random decodes with up to t + 3 errors, are checked against ``reedsolo`` and ``galois``
 (``dv/model/check_rs.py``).
 

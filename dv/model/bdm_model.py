@@ -118,8 +118,9 @@ def raised_cosine(t):
     return np.where(singular, edge, value)
 
 
-def root_raised_cosine_taps(sps=4, span=NOISE_SPAN):
-    t = np.arange(-sps * span, sps * span + 1) / sps
+def root_raised_cosine(t):
+    """Unnormalized root raised cosine, t in symbols."""
+    t = np.atleast_1d(np.asarray(t, dtype=float))
     b = ROLLOFF
     taps = np.empty_like(t)
     for index, value in enumerate(t):
@@ -131,14 +132,23 @@ def root_raised_cosine_taps(sps=4, span=NOISE_SPAN):
         else:
             taps[index] = ((np.sin(np.pi * value * (1 - b)) + 4 * b * value * np.cos(np.pi * value * (1 + b)))
                            / (np.pi * value * (1 - (4 * b * value) ** 2)))
+    return taps
+
+
+def root_raised_cosine_taps(sps=4, span=NOISE_SPAN):
+    taps = root_raised_cosine(np.arange(-sps * span, sps * span + 1) / sps)
     return taps / np.sqrt(np.sum(taps ** 2))
 
 
-def render(symbols, lead, guard, freq, phase, offset, amplitude, sigma=0.0, rng=None, drop=None):
+def render(symbols, lead, guard, freq, phase, offset, amplitude, sigma=0.0, rng=None, drop=None,
+           before_filter=False):
     """Matched-filter output at 4 samples per symbol before quantization.
 
     offset is the I-rail instant of symbol 0 within its first sample period, in samples.
-    freq is in cycles per symbol and phase in radians."""
+    freq is in cycles per symbol and phase in radians. With before_filter the carrier and the
+    white noise go in ahead of the receive filter (render_before_filter)."""
+    if before_filter:
+        return render_before_filter(symbols, lead, guard, freq, phase, offset, amplitude, sigma, rng, drop)
     symbols = np.asarray(symbols, dtype=float)
     count = len(symbols) if drop is None else drop
     total = 4 * (lead + len(symbols) + guard)
@@ -160,6 +170,36 @@ def render(symbols, lead, guard, freq, phase, offset, amplitude, sigma=0.0, rng=
         white = sigma * (rng.standard_normal(total + len(taps)) + 1j * rng.standard_normal(total + len(taps)))
         signal = signal + np.convolve(white, taps, mode="valid")[:total]
     return signal, t0
+
+
+def render_before_filter(symbols, lead, guard, freq, phase, offset, amplitude, sigma=0.0, rng=None, drop=None):
+    """Root-raised-cosine transmit pulses, then the carrier and white noise, then the receive filter.
+
+    Both filters have unit energy on the sample grid and span PULSE_SPAN symbols, so at zero
+    offset the pulse is the raised cosine of render and the noise has the same variance."""
+    symbols = np.asarray(symbols, dtype=float)
+    count = len(symbols) if drop is None else drop
+    total = 4 * (lead + len(symbols) + guard)
+    t0 = 4.0 * lead + offset
+    span = 4 * PULSE_SPAN
+    grid = np.arange(-span, span + 1)
+    scale = np.sqrt(np.sum(root_raised_cosine(grid / 4.0) ** 2))
+    receive = root_raised_cosine(grid / 4.0) / scale
+    length = total + 2 * span
+    impulses_i = np.zeros(length)
+    impulses_q = np.zeros(length)
+    impulses_i[span + 4 * lead + 4 * np.arange(count)] = 1.0 - 2.0 * symbols[:count, 0]
+    impulses_q[span + 4 * lead + 4 * np.arange(count)] = 1.0 - 2.0 * symbols[:count, 1]
+    pulse_i = root_raised_cosine((grid - offset) / 4.0) / scale
+    pulse_q = root_raised_cosine((grid - offset - 2.0) / 4.0) / scale
+    rail_i = np.convolve(impulses_i, pulse_i)[span:span + length]
+    rail_q = np.convolve(impulses_q, pulse_q)[span:span + length]
+    n = np.arange(length) - span
+    theta = 2.0 * np.pi * freq * (n - t0) / 4.0 + phase
+    sent = amplitude * (rail_i + 1j * rail_q) * np.exp(1j * theta)
+    if sigma > 0.0:
+        sent = sent + sigma * (rng.standard_normal(length) + 1j * rng.standard_normal(length))
+    return np.convolve(sent, receive, mode="valid"), t0
 
 
 def quantize(signal):

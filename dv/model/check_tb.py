@@ -57,7 +57,7 @@ def parse_header(line):
                 toa=float(fields[8]), last=int(fields[9]), symbols=bits_to_pairs(fields[10]))
 
 
-def check_samples(path):
+def check_samples(path, before_filter=False):
     failures = 0
     count = 0
     with open(path) as handle:
@@ -66,7 +66,7 @@ def check_samples(path):
         burst = parse_header(lines[index])
         rail_i, rail_q = read_samples(lines[index + 1].strip())
         signal, t0 = model.render(burst["symbols"], burst["lead"], burst["guard"], burst["freq"], burst["phase"],
-                                  burst["offset"], burst["amplitude"])
+                                  burst["offset"], burst["amplitude"], before_filter=before_filter)
         model_i, model_q = model.quantize(signal)
         worst = max(np.max(np.abs(model_i - rail_i)), np.max(np.abs(model_q - rail_q)))
         first = 1000 * (index // 2)
@@ -99,7 +99,8 @@ def check_noise(path):
             samples += len(rail)
     measured = pooled / samples
     error = np.max(np.abs(measured - wanted))
-    print(f"noise autocorrelation at lags 0..4 samples: {np.round(measured, 3)}, raised cosine {np.round(wanted, 3)}")
+    print(f"{os.path.basename(path)}: noise autocorrelation at lags 0..4 samples: {np.round(measured, 3)}, "
+          f"raised cosine {np.round(wanted, 3)}")
     return samples, int(error > 0.04)
 
 
@@ -111,6 +112,8 @@ def main():
         ("bursts", check_bursts(os.path.join(args.directory, "bursts.txt"))),
         ("samples", check_samples(os.path.join(args.directory, "samples.txt"))),
         ("noise", check_noise(os.path.join(args.directory, "noise.txt"))),
+        ("filtered samples", check_samples(os.path.join(args.directory, "filtered_samples.txt"), True)),
+        ("filtered noise", check_noise(os.path.join(args.directory, "filtered_noise.txt"))),
     ]
     failures = [f"{name} {bad}/{count}" for name, (count, bad) in results if bad or count == 0]
     summary = ", ".join(f"{count} {name}" for name, (count, _) in results)

@@ -75,6 +75,9 @@ class tb_burst;
   int carrier_drop_symbol = -1;
   int uw_rotation = 0;
 
+  // Carrier and noise ahead of the receive filter instead of after the pulse shaping
+  bit carrier_before_filter = 0;
+
   // Transmitter output
   bit [31:0] header_word;
   bit [7:0] header_crc;

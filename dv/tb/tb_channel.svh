@@ -105,6 +105,11 @@ class tb_channel;
     bit [3:0] junk_i;
     bit [3:0] junk_q;
 
+    if (b.carrier_before_filter) begin
+      render_before_filter(b, first_index, words);
+      return;
+    end
+
     total = 4 * (b.lead_symbols + symbols + b.guard_symbols);
     offset = (b.timing_step + 0.5) / 1024.0;
     t0 = 4.0 * b.lead_symbols + offset;
@@ -181,6 +186,98 @@ class tb_channel;
       junk_i = 4'(random.next());
       junk_q = 4'(random.next());
       words.push_back({junk_q, 12'(sample_q), junk_i, 12'(sample_i)});
+    end
+
+    b.first_index = first_index;
+    b.segment_samples = total;
+    b.toa_true = 16.0 * (first_index + t0 + 4.0 * UwLastSymbol);
+    b.last_sample_index = first_index + longint'($floor(t0 + 4.0 * (symbols - 1) + 2.0 + 0.5));
+  endfunction
+
+  // Root-raised-cosine pulses, then the carrier and white noise, then the receive filter. Both
+  // filters have unit energy on the sample grid and span PulseSpan symbols, so at zero offset the
+  // samples match render and the noise has the same variance. Away from zero the filter cuts
+  // into the band and leaks each rail into the other.
+  static function void render_before_filter(tb_burst b, longint first_index, ref bit [31:0] words[$]);
+    tb_random random = new(longint'(b.noise_seed) ^ (longint'(b.id) << 32));
+    int span = 4 * PulseSpan;
+    int symbols = b.num_symbols();
+    int total = 4 * (b.lead_symbols + symbols + b.guard_symbols);
+    int length = total + 2 * span;
+    int count = symbols;
+    real offset = (b.timing_step + 0.5) / 1024.0;
+    real t0 = 4.0 * b.lead_symbols + offset;
+    real frequency = b.freq_micro * 1e-6;
+    real phase = 2.0 * Pi * b.phase_mdeg / 360000.0;
+    real sigma = b.noise_free ? 0.0 : b.amplitude / $sqrt(10.0 ** (b.esn0_db() / 10.0));
+    real scale = 0.0;
+    real receive[];
+    real pulse_i[];
+    real pulse_q[];
+    real sent_i[];
+    real sent_q[];
+    real part_i;
+    real part_q;
+    real swap;
+    real theta;
+    real value_i;
+    real value_q;
+    int j;
+
+    // Filter tables, indexed by sample distance plus the span
+    receive = new[2*span+1];
+    pulse_i = new[2*span+1];
+    pulse_q = new[2*span+1];
+    foreach (receive[m]) begin
+      receive[m] = root_raised_cosine((m - span) / 4.0);
+      scale += receive[m] ** 2;
+    end
+    scale = $sqrt(scale);
+    foreach (receive[m]) begin
+      receive[m] /= scale;
+      pulse_i[m] = root_raised_cosine((m - span - offset) / 4.0) / scale;
+      pulse_q[m] = root_raised_cosine((m - span - offset - 2.0) / 4.0) / scale;
+    end
+
+    // Transmitted pulses. Entry j holds segment sample j - span.
+    if (b.carrier_drop_symbol >= 0 && b.carrier_drop_symbol < count) count = b.carrier_drop_symbol;
+    sent_i = new[length];
+    sent_q = new[length];
+    for (int k = 0; k < count; k++) begin
+      foreach (pulse_i[m]) begin
+        part_i = (b.sym_i[k] ? -1.0 : 1.0) * pulse_i[m];
+        part_q = (b.sym_q[k] ? -1.0 : 1.0) * pulse_q[m];
+        if (k >= PreambleSymbols) begin
+          for (int quarter = 0; quarter < b.uw_rotation % 4; quarter++) begin
+            swap = part_i;
+            part_i = -part_q;
+            part_q = swap;
+          end
+        end
+        j = 4 * b.lead_symbols + 4 * k + m;
+        sent_i[j] += part_i;
+        sent_q[j] += part_q;
+      end
+    end
+
+    // Carrier and white noise
+    foreach (sent_i[n]) begin
+      theta = 2.0 * Pi * frequency * (n - span - t0) / 4.0 + phase;
+      value_i = b.amplitude * (sent_i[n] * $cos(theta) - sent_q[n] * $sin(theta));
+      value_q = b.amplitude * (sent_i[n] * $sin(theta) + sent_q[n] * $cos(theta));
+      sent_i[n] = value_i + sigma * random.gaussian();
+      sent_q[n] = value_q + sigma * random.gaussian();
+    end
+
+    // Receive filter, with junk in the unused lane bits as in render
+    for (int n = 0; n < total; n++) begin
+      value_i = 0.0;
+      value_q = 0.0;
+      foreach (receive[m]) begin
+        value_i += receive[m] * sent_i[n+m];
+        value_q += receive[m] * sent_q[n+m];
+      end
+      words.push_back({4'(random.next()), 12'(saturate(value_q)), 4'(random.next()), 12'(saturate(value_i))});
     end
 
     b.first_index = first_index;

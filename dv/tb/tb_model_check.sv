@@ -74,8 +74,9 @@ module tb_model_check;
     $fclose(file);
   endtask
 
-  task automatic dump_samples(int count, bit noisy);
-    int file = $fopen(noisy ? "noise.txt" : "samples.txt", "w");
+  task automatic dump_samples(int count, bit noisy, bit before_filter = 0);
+    string name = {before_filter ? "filtered_" : "", noisy ? "noise.txt" : "samples.txt"};
+    int file = $fopen(name, "w");
     tb_burst b;
     bit [31:0] words[$];
     bit [31:0] quiet[$];
@@ -93,6 +94,7 @@ module tb_model_check;
         $fatal(1, "randomize");
       end
       if (noisy) b.amplitude = 200;
+      b.carrier_before_filter = before_filter;
       b.transmit();
       words.delete();
       tb_channel::render(b, 1000 * n, words);
@@ -120,6 +122,8 @@ module tb_model_check;
     dump_decodes(400);
     dump_samples(6, 0);
     dump_samples(6, 1);
+    dump_samples(6, 0, 1);
+    dump_samples(6, 1, 1);
     $display("dumped");
     $finish;
   end
