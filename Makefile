@@ -40,9 +40,10 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
   +verilator+coverage+file+coverage.dat
 
 UNITS := $(notdir $(wildcard dv/unit/*))
-TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
-# Known issues run with the others and report their verdict, but do not decide make test
+# Known issues run with the others and report their verdict, but do not decide make test. A test
+# in both lists counts as a known issue until its line leaves known_issues.txt.
 KNOWN_TESTS := $(shell grep -v '^\#' dv/tests/known_issues.txt 2>/dev/null | cut -d' ' -f1)
+TOP_TESTS := $(filter-out $(KNOWN_TESTS),$(shell cat dv/tests/top_tests.txt 2>/dev/null))
 # The longest tests start first, so that none of them is left running alone at the end
 FIRST_TESTS := $(shell grep -v '^\#' dv/tests/first_tests.txt 2>/dev/null)
 TOP_ORDER := $(filter $(TOP_TESTS) $(KNOWN_TESTS),$(FIRST_TESTS)) \
@@ -188,6 +189,9 @@ SHORT_ARGS_late_4db := +rounds=3
 SHORT_ARGS_chain_sweep := +short
 SHORT_ARGS_holdoff_spacing := +pairs=2
 SHORT_ARGS_constant_payload := +short
+SHORT_ARGS_esn0_offset := +rounds=1 +drawn=4
+SHORT_ARGS_late_esn0_short := +bursts=64
+SHORT_ARGS_late_rotation := +bursts=48
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it
 run-top-%:

@@ -29,6 +29,8 @@ last and run alone at the end. The order comes from the CPU time that the last l
 takes longer than about a minute should be added there. A test passes only when its log has a line
 starting with ``PASS``. Any error, a
 check that could not run, or the watchdog gives a line starting with ``FAIL`` and the reason.
+The tests of ``dv/tests/known_issues.txt`` run as well and print their verdict, but they do not
+decide ``make test``, even when ``top_tests.txt`` names them too.
 
 Stimulus
 --------
@@ -796,6 +798,129 @@ bursts in the same way.
 On both runs the floating-point receiver with the surplus moving on every symbol truncates exactly
 the bursts the block truncated, and with the gate it decodes every burst. The short run takes about 190 s and the
 full run 1,150 s of simulation CPU time.
+
+Report estimates
+~~~~~~~~~~~~~~~~
+
+Three tests hold the Es/N0 and the UW rotation of the report to the Interface page where the other
+tests seldom go: far from zero offset with the carrier ahead of the matched filter, and after a
+detection late in the preamble. Every report also gets every check of the common table, so every
+payload must decode with every byte right. ``make test`` runs the short form given in the Makefile
+(``SHORT_ARGS_<test>``), and ``make top-<test>`` the full one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Beyond the common checks
+   * - ``esn0_offset``
+     - rate 1/2, RS(255,239), k' = 20, I = 1, amplitude 400 LSB, on eight channels at 256 ksym/s
+       with ``ACQ_RANGE`` at 32 bins and a free-running window, each burst after 200 to 300
+       symbols of its own noise and with the carrier ahead of the matched filter. A round sends
+       offsets of 0, 0.05, 0.10, 0.15, 0.20 and 0.24 of the symbol rate with both signs, at 10 dB,
+       20 dB and noise-free. Then bursts drawn at 14 to 20 dB and 0.06 to 0.25 of the symbol rate,
+       alternately positive and negative. Two rounds and 24 drawn bursts by name, one round and 4
+       in ``make test`` (``+rounds=``, ``+drawn=``)
+     - none, the log has one ``ESN0 OFFSET`` line per burst with its reading
+   * - ``late_esn0_short``
+     - k' = 1 and I = 1 with a random inner rate and RS code, 10 dB, offsets of 0.05 to 0.08 of the
+       symbol rate with either sign, ``ACQ_RANGE`` at 16 bins, on eight channels at 64, 512, 128 and
+       256 ksym/s. Each burst is alone in a scheduled window of 32 symbols that opens 50 to 100
+       symbols into its preamble, with the timing placed as in ``late_window``. 192 bursts by name,
+       64 in ``make test`` (``+bursts=``)
+     - Es/N0 from 8.5 to 11.5 dB, the mean and range in the log
+   * - ``late_rotation``
+     - noise-free, random inner rate and RS code, k' from 1 to 16, I = 1, offsets up to 0.12 of the
+       symbol rate with either sign, ``ACQ_RANGE`` at 16 bins, channels and windows as in
+       ``late_esn0_short`` but opening 105 to 119 symbols into the preamble. Three bursts in four
+       are sent with r = 0, and every fourth with r = 1, 2 and 3 in turn. 128 bursts by name, 48
+       in ``make test`` (``+bursts=``)
+     - reported rotation equal to the r sent, ``CH_WIN_DISCARD`` 0
+
+All three fail on the current RTL and are in the known-issues list. The table gives the runs with
+``SEED=11``. Every payload of every run decoded with every byte right, and every TOA and frequency
+was within its limit, so the errors are the readings listed. The CPU times were taken on the shared
+machine under a load of about twice its cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Reports outside the limit
+     - Simulation CPU time
+   * - ``make run-top-esn0_offset BUILD=small SEED=11 SHORT=1``
+     - 7 of 40. At 20 dB 15.00 and 40.00 dB at 0.20 of the symbol rate and 40.00 dB at 0.24, a
+       noise-free burst 16.75 dB at 0.20, and drawn bursts 14.75 dB for 16.75 dB, 17.50 dB for
+       15.75 dB and 15.00 dB for 18.50 dB, all three at 0.19 to 0.24
+     - 114 s
+   * - ``make top-esn0_offset BUILD=small SEED=11``
+     - 28 of 96, 15 of the 72 in the rounds (next table) and 13 of the 24 drawn, for example
+       40.00 dB for 17.50 dB at +0.138, 12.50 dB for 16.50 dB at -0.181 and 27.75 dB for
+       16.50 dB at +0.214
+     - 284 s
+   * - ``make run-top-late_esn0_short BUILD=small SEED=11 SHORT=1``
+     - 1 of 64. Burst 55 (rate 7/8, RS(255,239), window 59 symbols into the preamble, +0.071 of
+       the symbol rate) reads 8.25 dB. The mean is 9.79 dB and the others read 8.75 to 10.75 dB
+     - 112 s
+   * - ``make top-late_esn0_short BUILD=small SEED=11``
+     - 1 of 192. Burst 163 (rate 7/8, RS(255,239), window 52 symbols in, -0.061) reads
+       11.75 dB. The mean is 9.87 dB and the others read 8.50 to 11.25 dB
+     - 362 s
+   * - ``make run-top-late_rotation BUILD=small SEED=11 SHORT=1``
+     - 6 of 48. Five bursts sent with r = 0 report r = 1 or 3 and one sent with r = 2 reports 3,
+       with windows 109 to 119 symbols in and offsets of 0.046 to 0.081
+     - 90 s
+   * - ``make top-late_rotation BUILD=small SEED=11``
+     - 14 of 128. 11 of the 96 bursts sent with r = 0 report r = 1 or 3, 2 of 11 with r = 2 and 1
+       of 10 with r = 3 report another, with windows 107 to 119 symbols in and offsets of 0.010
+       to 0.119
+     - 266 s
+   * - ``make run-top-late_rotation BUILD=large SEED=11 SHORT=1``
+     - the same 6 of 48 bursts with the same readings, on channels 0 to 28
+     - 146 s
+   * - ``make top-late_rotation BUILD=large SEED=11``
+     - the same 14 of 128 bursts with the same readings
+     - 439 s
+
+The readings of the rounds of the full ``esn0_offset`` run are below in dB, by offset as a fraction
+of the symbol rate, four bursts per cell with two of each sign.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sent
+     - 0
+     - 0.05
+     - 0.10
+     - 0.15
+     - 0.20
+     - 0.24
+   * - 10 dB
+     - 9.75 to 10.00
+     - 9.25 to 10.00
+     - 9.00 to 10.50
+     - 9.50 to 9.75
+     - 9.50 to 10.75
+     - 9.50, 11.50, 12.75, 13.25
+   * - 20 dB
+     - 19.50 to 20.00
+     - 19.50 to 20.00
+     - 17.75, 18.50, 18.75, 21.75
+     - 19.50, 20.50, 21.25, 25.25
+     - 15.00, 16.25, 16.25, 40.00
+     - 13.50, 20.75, 40.00, 40.00
+   * - noise-free
+     - 30.75 to 33.75
+     - 23.75 to 40.00
+     - 27.00 to 40.00
+     - 25.50 to 40.00
+     - 16.75, 17.75, 20.00, 40.00
+     - 12.25, 31.00, 40.00, 40.00
+
+The TOA of every ``esn0_offset`` report is within its limit, but the RMS error of the 24 bursts
+at 10 dB in the full run is 1.59/64 symbol (2.83/64 over the four at 0.24), above 1.5 times the
+bound of 0.954/64. The test does not check the RMS, and ``toa_rms`` keeps the default channel.
 
 Tests against the floating-point receiver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

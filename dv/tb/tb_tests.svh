@@ -7,6 +7,7 @@
 `include "tb_tests_holdoff_sweep.svh"
 `include "tb_tests_chain_sweep.svh"
 `include "tb_tests_constant.svh"
+`include "tb_tests_estimates.svh"
 
 class tb_tests;
 
@@ -72,6 +73,8 @@ class tb_tests;
       end
       "chain_sweep": tb_chain_sweep::start(env, name);
       "constant_payload": tb_constant_tests::start(env);
+      "esn0_offset": tb_esn0_offset::start(env);
+      "late_esn0_short", "late_rotation": tb_late_estimates::start(env, name);
       "per", "per_short", "sweep": begin
         tb_per_tests extra = new(env);
         extra.run(name);

@@ -8,6 +8,7 @@ class tb_late_scoreboard extends tb_outcome_scoreboard;
   tb_expect expect_of[int];
   outcome_e outcome_of[int];
   bit header_of[int];
+  bit check_rotation;
 
   function new();
     super.new();
@@ -16,6 +17,7 @@ class tb_late_scoreboard extends tb_outcome_scoreboard;
 
   function void expect_late(tb_burst b);
     expect_of[b.id] = tb_model::predict(b);
+    if (check_rotation) expect_of[b.id].rotation = b.uw_rotation;
     expect_burst(b);
   endfunction
 

@@ -1,0 +1,288 @@
+// Es/N0 and UW rotation of reports at wide offsets and after a late detection
+
+// Single bursts in a free-running window with the carrier ahead of the receive filter, so the
+// cross-rail leakage of an offset burst reaches the Es/N0 estimator as on air
+class tb_esn0_offset;
+
+  localparam int Bins = 32;
+  localparam int Amplitude = 400;
+  localparam int SymbolRate = 256000;
+
+  // Offsets in 1e-6 of the symbol rate, levels in 0.25 dB with -1 for noise-free
+  int offsets[6] = '{0, 50000, 100000, 150000, 200000, 240000};
+  int levels[3] = '{40, 80, -1};
+  int rounds = 2;
+  int drawn = 24;
+
+  tb_env env;
+  int active;
+  int channel_of[8];
+  tb_expect expects[$];
+
+  function new(tb_env env);
+    this.env = env;
+  endfunction
+
+  static task start(tb_env env);
+    tb_esn0_offset test = new(env);
+    test.esn0_offset();
+  endtask
+
+  // Rate 1/2, RS(255,239), k' = 20, I = 1, after a gap of several hundred symbols
+  function void add_burst(int slot, int level_qdb, int freq_micro);
+    tb_burst b = env.new_burst(channel_of[slot]);
+    if (!b.randomize() with {
+          rate == 0;
+          rs_code == 1;
+          depth == 1;
+          kprime == 20;
+          noise_free == (level_qdb < 0);
+          amplitude == Amplitude;
+        }) begin
+      env.fail_now("burst randomize failed");
+    end
+    if (level_qdb >= 0) b.esn0_qdb = level_qdb;
+    b.freq_micro = freq_micro;
+    b.lead_symbols = $urandom_range(300, 200);
+    b.carrier_before_filter = 1;
+    env.plan_burst(b, channel_of[slot]);
+  endfunction
+
+  // Every offset with both signs at each level, then offsets and levels drawn between 14 and 20 dB
+  function void plan();
+    int slot = 0;
+    int sign;
+    for (int s = 0; s < active; s++) begin
+      channel_of[s] = s * env.channels / active;
+      env.set_channel(channel_of[s], SymbolRate, $urandom_range(3, 0), Bins);
+    end
+    for (int round = 0; round < rounds; round++) begin
+      foreach (levels[l]) begin
+        foreach (offsets[o]) begin
+          for (int side = 0; side < 2; side++) begin
+            sign = (side + round) % 2 == 0 ? 1 : -1;
+            add_burst(slot, levels[l], sign * offsets[o]);
+            slot = (slot + 1) % active;
+          end
+        end
+      end
+    end
+    for (int k = 0; k < drawn; k++) begin
+      sign = k % 2 == 0 ? 1 : -1;
+      add_burst(slot, $urandom_range(80, 56), sign * $urandom_range(250000, 60000));
+      slot = (slot + 1) % active;
+    end
+  endfunction
+
+  function string level_name(tb_burst b);
+    return b.noise_free ? "noise-free" : $sformatf("%0.2f dB", b.esn0_db());
+  endfunction
+
+  function bit esn0_within(tb_burst b, real esn0);
+    if (b.noise_free || b.esn0_db() > 20.0) return esn0 >= 18.0;
+    return esn0 <= b.esn0_db() + 1.5 && esn0 >= b.esn0_db() - 1.5;
+  endfunction
+
+  // One line per burst, so the readings can be tabulated by offset and level
+  function void summarize();
+    tb_burst b;
+    tb_report r;
+    string verdict;
+    int misses = 0;
+    foreach (expects[k]) begin
+      b = expects[k].burst;
+      r = expects[k].received;
+      if (r == null) begin
+        $display("ESN0 OFFSET burst %0d ch %0d f %0d ppm %s: no report", b.id, b.channel, b.freq_micro, level_name(b));
+        continue;
+      end
+      verdict = "within the limit";
+      if (!esn0_within(b, r.esn0_qdb() / 4.0)) begin
+        verdict = "outside the limit";
+        misses++;
+      end
+      $display("ESN0 OFFSET burst %0d ch %0d f %0d ppm %s: status %0d, read %0.2f dB, %s", b.id, b.channel,
+               b.freq_micro, level_name(b), r.status(), r.esn0_qdb() / 4.0, verdict);
+    end
+    $display("ESN0 OFFSET: %0d of %0d readings outside the limit", misses, expects.size());
+  endfunction
+
+  task esn0_offset();
+    real sigma;
+    tb_burst b;
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("drawn=%d", drawn));
+    active = env.channels < 8 ? env.channels : 8;
+    plan();
+    for (int s = 0; s < active; s++) env.configure(channel_of[s]);
+    env.driver.min_gap = 9 * active;
+    env.driver.max_gap = 12 * active;
+    for (int s = 0; s < active; s++) begin
+      sigma = 0.0;
+      while (env.plan[channel_of[s]].size() != 0) begin
+        b = env.plan[channel_of[s]].pop_front();
+        expects.push_back(env.send(b));
+        sigma = b.noise_free ? 0.0 : b.amplitude / $sqrt(10.0 ** (b.esn0_db() / 10.0));
+      end
+      env.send_gap(channel_of[s], 48, sigma);
+    end
+    env.wait_done();
+    summarize();
+  endtask
+
+endclass
+
+// Late windows over short bursts or over the first UW chips, held to every report check
+class tb_late_estimates extends tb_late_tests;
+
+  int count;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  static task start(tb_env env, string name);
+    tb_late_estimates test = new(env);
+    if (name == "late_rotation") test.late_rotation();
+    else test.late_esn0_short();
+  endtask
+
+  function void setup_channels();
+    int rates[4] = '{64000, 512000, 128000, 256000};
+    for (int s = 0; s < active; s++) begin
+      channel_of[s] = s * env.channels / active;
+      env.set_channel(channel_of[s], rates[s%4], $urandom_range(3, 0), 16);
+      amplitude_low[s] = $urandom_range(850, 160);
+    end
+  endfunction
+
+  function tb_burst draw_short(int slot);
+    tb_burst b = env.new_burst(channel_of[slot]);
+    if (!b.randomize() with {
+          depth == 1;
+          kprime == 1;
+          noise_free == 0;
+          amplitude inside {[amplitude_low[slot] : amplitude_low[slot] + amplitude_low[slot] / 8]};
+        }) begin
+      env.fail_now("burst randomize failed");
+    end
+    b.esn0_qdb = 40;
+    b.freq_micro = ($urandom_range(1, 0) ? 1 : -1) * $urandom_range(80000, 50000);
+    return b;
+  endfunction
+
+  // Three bursts in four are sent with r = 0, the fourth with r = 1, 2 and 3 in turn
+  function tb_burst draw_turned(int slot, int index);
+    tb_burst b = env.new_burst(channel_of[slot]);
+    if (!b.randomize() with {
+          depth == 1;
+          kprime inside {[1 : 16]};
+          noise_free == 1;
+          amplitude inside {[amplitude_low[slot] : amplitude_low[slot] + amplitude_low[slot] / 8]};
+        }) begin
+      env.fail_now("burst randomize failed");
+    end
+    b.freq_micro = ($urandom_range(1, 0) ? 1 : -1) * $urandom_range(120000, 0);
+    b.uw_rotation = index % 4 == 3 ? 1 + (index / 4) % 3 : 0;
+    return b;
+  endfunction
+
+  function void plan_late(bit turned, int first, int last);
+    tb_burst b;
+    setup_channels();
+    for (int k = 0; k < count; k++) begin
+      b = turned ? draw_turned(k % active, k) : draw_short(k % active);
+      quarter_of[b.id] = (k + k / active) % 4;
+      offset_of[b.id] = $urandom_range(last, first);
+      slot_of[b.id] = k % active;
+      env.plan_burst(b, channel_of[k%active]);
+      bursts[k%active].push_back(b);
+    end
+  endfunction
+
+  task run_late(bit turned, int first, int last);
+    active = env.channels < 8 ? env.channels : 8;
+    outcomes.check_rotation = turned;
+    plan_late(turned, first, last);
+    for (int s = 0; s < active; s++) begin
+      thresholds[s] = env.threshold(channel_of[s]);
+      env.regs.sw_threshold(channel_of[s], thresholds[s]);
+      env.regs.sw_chan_cfg(channel_of[s], env.sym_rate[channel_of[s]], env.uw_select[channel_of[s]], 0.125);
+    end
+    env.driver.min_gap = 9 * active;
+    env.driver.max_gap = 12 * active;
+    send_all();
+    arm_rest();
+    drain();
+    print_cases();
+    check_discards();
+    outcomes.payload_checked = outcomes.strict.payload_checked;
+    outcomes.latency_checked = outcomes.strict.latency_checked;
+    outcomes.worst_latency = outcomes.strict.worst_latency;
+    env.require(outcomes.bursts == count, "burst count");
+  endtask
+
+  function string stimulus(tb_burst b);
+    return $sformatf("burst %0d ch %0d window %0d symbols f %0d ppm timing %0d/1024 quarter %0d rate %0d rs %0d k' %0d",
+                     b.id, b.channel, offset_of[b.id], b.freq_micro, b.timing_step, quarter_of[b.id], b.rate,
+                     b.rs_code, b.kprime);
+  endfunction
+
+  // k' = 1 and I = 1 at 10 dB, windows opening 50 to 100 symbols into the preamble
+  task late_esn0_short();
+    tb_burst b;
+    tb_report r;
+    real esn0;
+    real sum = 0.0;
+    real lowest = 1e9;
+    real highest = -1e9;
+    int reports = 0;
+    int misses = 0;
+    count = 192;
+    void'($value$plusargs("bursts=%d", count));
+    run_late(0, 50, 100);
+    for (int s = 0; s < active; s++) begin
+      foreach (bursts[s][k]) begin
+        b = bursts[s][k];
+        r = outcomes.expect_of[b.id].received;
+        if (r == null) continue;
+        esn0 = r.esn0_qdb() / 4.0;
+        sum += esn0;
+        reports++;
+        if (esn0 < lowest) lowest = esn0;
+        if (esn0 > highest) highest = esn0;
+        if (esn0 < 8.5 || esn0 > 11.5) begin
+          misses++;
+          $display("LATE ESN0 CASE %s: read %0.2f dB", stimulus(b), esn0);
+        end
+      end
+    end
+    $display("LATE ESN0 SHORT 10.00 dB: %0d reports, mean %0.2f dB, from %0.2f to %0.2f dB, %0d outside 8.5 to 11.5 dB",
+             reports, reports == 0 ? 0.0 : sum / reports, lowest, highest, misses);
+  endtask
+
+  // Noise-free bursts with windows opening 105 to 119 symbols into the preamble
+  task late_rotation();
+    tb_burst b;
+    tb_report r;
+    int misses[4];
+    int sent[4];
+    count = 128;
+    void'($value$plusargs("bursts=%d", count));
+    run_late(1, 105, 119);
+    for (int s = 0; s < active; s++) begin
+      foreach (bursts[s][k]) begin
+        b = bursts[s][k];
+        sent[b.uw_rotation]++;
+        r = outcomes.expect_of[b.id].received;
+        if (r == null || r.rotation() == b.uw_rotation) continue;
+        misses[b.uw_rotation]++;
+        $display("LATE ROTATION CASE %s: sent r = %0d, read r = %0d", stimulus(b), b.uw_rotation, r.rotation());
+      end
+    end
+    for (int q = 0; q < 4; q++) begin
+      $display("LATE ROTATION r = %0d: %0d of %0d bursts read another rotation", q, misses[q], sent[q]);
+    end
+  endtask
+
+endclass
