@@ -6,6 +6,7 @@
 `include "tb_tests_review.svh"
 `include "tb_tests_holdoff_sweep.svh"
 `include "tb_tests_chain_sweep.svh"
+`include "tb_tests_chain_coarse.svh"
 `include "tb_tests_constant.svh"
 
 class tb_tests;
@@ -71,6 +72,7 @@ class tb_tests;
         tb_holdoff_sweep::start(env, name);
       end
       "chain_sweep": tb_chain_sweep::start(env, name);
+      "chain_coarse": tb_chain_coarse::start(env, name);
       "constant_payload": tb_constant_tests::start(env);
       "per", "per_short", "sweep": begin
         tb_per_tests extra = new(env);
