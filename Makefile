@@ -40,9 +40,10 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
   +verilator+coverage+file+coverage.dat
 
 UNITS := $(notdir $(wildcard dv/unit/*))
-TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
-# Known issues run with the others and report their verdict, but do not decide make test
+# Known issues run with the others and report their verdict, but do not decide make test. A test
+# listed in both files counts as a known issue until its line leaves the known-issue list.
 KNOWN_TESTS := $(shell grep -v '^\#' dv/tests/known_issues.txt 2>/dev/null | cut -d' ' -f1)
+TOP_TESTS := $(filter-out $(KNOWN_TESTS),$(shell cat dv/tests/top_tests.txt 2>/dev/null))
 # The longest tests start first, so that none of them is left running alone at the end
 FIRST_TESTS := $(shell grep -v '^\#' dv/tests/first_tests.txt 2>/dev/null)
 TOP_ORDER := $(filter $(TOP_TESTS) $(KNOWN_TESTS),$(FIRST_TESTS)) \
@@ -176,7 +177,7 @@ LONG_TESTS := $(shell grep -v '^\#' dv/tests/long_tests.txt 2>/dev/null)
 $(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/obj/tb_top
 	$(MAKE) --no-print-directory run-top-$*
 
-# The chain tests run one or two rounds per channel in make test and four by name
+# The chain tests run one or two rounds per channel in make test and four by name (chain_coarse eight)
 SHORT_ARGS_chain_runs := +rounds=2
 SHORT_ARGS_chain_runs_end := +rounds=1
 SHORT_ARGS_chain_carrier := +rounds=1

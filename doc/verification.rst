@@ -705,6 +705,106 @@ before the good preamble, and at rates 3/4 and above the parity after a run at t
 is about 90 symbols or fewer, less than six blocks. Both are the residual limit that the Interface
 page states.
 
+Links that hold part of a preamble
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``chain_coarse`` checks a good burst that is found by a link whose FFT window holds only the first
+20 to 50 symbols of its preamble. The rest of that window holds the end of a failed payload, whose
+power moves the peak of the parabola. A window full of preamble leaves at most about 0.3 of a bin,
+but such a link can leave a coarse frequency more than one bin from the good burst's carrier, and
+the burst must still decode.
+
+Every channel carries pairs of a ``hdr_fail`` burst (bad header CRC, I = 1, k' up to 40) and a good
+burst at the same amplitude. Even channels are noise-free and odd ones at 10 dB, where the failed
+burst shares the good one's noise. ``ACQ_RANGE`` is 8 bins on channels 0, 1, 4 and 5 and 16 on the
+others, and ``CH_THRESHOLD`` is 0.6 of the weakest preamble's power, so the failed payload keeps the
+chain going. The two carrier offsets are drawn independently within 0.04 of the symbol rate.
+
+We place the links with the chain rule of the Interface page. The first link is taken where search
+resumes after the header, which we take as R, one sample after the I-rail instant of the first
+symbol past the header, rounded down. The second link follows at R + 544. For a planned x from 21
+to 50 symbols the test draws an inner rate and RS code whose payload runs from 140 symbols (past the
+first link's window) to 264 - x symbols, and a guard of 272 - x symbols less the payload, so that
+the second link's window ends x symbols into the good preamble, give or take one symbol of timing
+offset. In the fixed case below, where R is sample 1,585, the block's first two links were stamped
+at 1,590 and 2,133, a few samples of polling after R and R + 544. The floating-point receiver
+resumes four samples before R.
+
+Half of the pairs are drawn to provoke a coarse error. For these the testbench applies the
+acquisition rule to the rendered samples itself (sums of four, a 128-point DFT, the peak within
+``ACQ_RANGE``, the parabola and the peak test). It tries the carrier phases of both bursts in
+eighths of a turn, from a random start, and keeps the first pair for which the second link's coarse
+frequency is more than 1.1 bins from the good burst's offset with the link at R + 542, R + 544 and
+R + 546. The peak test must pass there with 8 times the peak at least 1.1 times the total, and it
+must fail with margin at R - 2, R and R + 2. If none of the 64 phase pairs qualifies, x, the code,
+the payload and the offsets are drawn again, up to 64 times. The other pairs keep their first draw.
+
+The first pair on channels 0 and 1 is a fixed case, noise-free and at 10 dB. Its failed burst is at
+rate 2/3 with RS(255,239) and k' = 16 (197 payload symbols), at +0.01275 cycle per symbol, with the
+I-rail instant of preamble symbol 0 at sample 120.0 of the search and its last sample at 2370. The
+good burst follows 29 symbols beyond the minimum guard, at -0.00329 cycle per symbol, with its
+preamble from sample 2520.8. The second link (D = 2129) then ends its window about 38 symbols into
+the good preamble. Only the payload and the two phases are drawn, as above.
+
+Every report is held to the reference model, so each good burst must be ``ok`` with every byte
+right and its TOA, frequency and Es/N0 within the limits of the Interface page. The ``hdr_fail``
+report is checked in every field but its Es/N0, which comes from the 46 header symbols alone
+(Known issues). The detections must follow the chain rule of the hold-off tests, and
+for a pair drawn for a coarse error the link that finds the good burst must hold x within 8
+symbols. At the end ``CH_UW_MISS`` must be 0 on every channel and ``CH_DETECT`` less
+``CH_PEAK_FAIL`` must be twice the pair count. The log has one ``CHAIN`` line per pair with the
+planned x, the coarse error that the testbench predicts at R + 544, both outcomes and the detection
+stamps. ``make test`` runs two pairs per channel (``+rounds=2``), and ``make top-chain_coarse``
+runs eight. Every good burst is dumped for the floating-point receiver.
+
+The test is in the known-issues list, because the block loses every good burst drawn for a coarse
+error. The link passes its peak test, the preamble estimate loaded at tracked symbol 97 lands 1/64
+cycle per symbol from the carrier, and the UW search runs to its limit. ``CH_UW_MISS`` counts it and
+the chain goes on from D + 1,796. The pairs that keep their first draw all decode. A pair that
+follows a lost burst can also fail the chain rule, because the links of the lost burst run on into
+it. The floating-point receiver unwraps its estimate around the loop's own frequency. It decodes
+every noise-free burst of these runs, but at 10 dB its loop often has not followed the offset by
+the load and it loses the burst in the same way. In the fixed case at 10 dB of the full small run,
+for example, its link gives +0.00689 cycle per symbol, its loop has moved only -0.00108 by the
+load, and the estimate sets the total to +0.01252. The receiver loses no burst that the block
+decodes. The model comparison (``per.py counts``) fails on every run, because the block loses more
+than twice the receiver's count plus two. The large build gives the same outcome for every pair as
+the small one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Good bursts
+     - Drawn for a coarse error
+     - Lost by the block
+     - Lost by the receiver
+     - Simulation CPU time
+   * - ``make run-top-chain_coarse BUILD=small SEED=11 SHORT=1``
+     - 16
+     - 9
+     - 9, every one drawn
+     - 2, both drawn, at 10 dB
+     - 79 s
+   * - ``make run-top-chain_coarse BUILD=large SEED=11 SHORT=1``
+     - 16
+     - 9
+     - 9, every one drawn
+     - 2, both drawn, at 10 dB
+     - 108 s
+   * - ``make run-top-chain_coarse BUILD=small SEED=11``
+     - 64
+     - 33
+     - 33, every one drawn
+     - 8, all drawn, at 10 dB
+     - 294 s
+   * - ``make run-top-chain_coarse BUILD=large SEED=11``
+     - 64
+     - 33
+     - 33, every one drawn
+     - 8, all drawn, at 10 dB
+     - 472 s
+
 Constant payloads
 ~~~~~~~~~~~~~~~~~
 

@@ -37,6 +37,8 @@ class tb_chain_coarse extends tb_chain_tests;
   real error_of[int];
   int resume_of[int];
   int selected_pairs;
+  int lost_good;
+  int lost_selected;
 
   // Window spectra of the failed burst's signal, the good burst's signal and the noise of both,
   // each at carrier phase zero
@@ -393,8 +395,13 @@ class tb_chain_coarse extends tb_chain_tests;
     if (selected.exists(g.id) && (held < held_of[g.id] - 8.0 || held > held_of[g.id] + 8.0)) begin
       verdict = {verdict, ", good burst not found by the planned link"};
     end
-    if (board.lost.exists(g.id)) verdict = {", good burst lost", verdict};
+    if (board.lost.exists(g.id)) begin
+      verdict = {", good burst lost", verdict};
+      lost_good++;
+      if (selected.exists(g.id)) lost_selected++;
+    end
     if (board.lost.exists(f.id)) verdict = {verdict, ", failed burst not reported"};
+    if (verdict != "" && k > 0 && board.lost.exists(good[s][k-1].id)) verdict = {verdict, ", behind a lost good burst"};
     $display("CHAIN %s ch %0d pair %0d, %s: failed %0d (rate %0d RS %0d k' %0d, %0d payload symbols, guard %0d, %s, amp %0d, f %0d ppm, phase %0d mdeg, samples %0d to %0d) %s, good %0d (rate %0d, f %0d ppm, phase %0d mdeg, preamble at %0d) %s, second link planned %0.1f symbols into the preamble with coarse error %0.2f bins%s, found by a link %0.1f symbols in, detections after%s%s",
              name, s, k, label_of[g.id], f.id, f.rate, f.rs_code, f.kprime, payload_symbols(f), f.guard_symbols,
              f.noise_free ? "noise-free" : $sformatf("%0.2f dB", f.esn0_db()), f.amplitude, f.freq_micro, f.phase_mdeg,
@@ -464,8 +471,8 @@ class tb_chain_coarse extends tb_chain_tests;
       check_channel(s);
       check_links(s);
     end
-    $display("CHAIN %s: %0d of %0d pairs failed, %0d drawn with a coarse error above %0.2f bins", name,
-             failed_pairs, active * rounds, selected_pairs, WantedBins);
+    $display("CHAIN %s: %0d of %0d good bursts lost, %0d of them among the %0d drawn with a coarse error above %0.2f bins, %0d of %0d pairs failed",
+             name, lost_good, active * rounds, lost_selected, selected_pairs, WantedBins, failed_pairs, active * rounds);
   endtask
 
 endclass
