@@ -6,6 +6,7 @@
 `include "tb_tests_review.svh"
 `include "tb_tests_holdoff_sweep.svh"
 `include "tb_tests_chain_sweep.svh"
+`include "tb_tests_chain_coarse.svh"
 `include "tb_tests_constant.svh"
 `include "tb_tests_estimates.svh"
 
@@ -72,6 +73,7 @@ class tb_tests;
         tb_holdoff_sweep::start(env, name);
       end
       "chain_sweep": tb_chain_sweep::start(env, name);
+      "chain_coarse": tb_chain_coarse::start(env, name);
       "constant_payload": tb_constant_tests::start(env);
       "esn0_offset": tb_esn0_offset::start(env);
       "late_esn0_short", "late_rotation": tb_late_estimates::start(env, name);
