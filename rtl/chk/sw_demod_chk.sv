@@ -3,6 +3,7 @@
 module sw_demod_chk
   import sw_pkg::*;
   import sw_demod_pkg::SymbolCountWidth, sw_demod_pkg::LoadSymbol, sw_demod_pkg::InterpWidth;
+  import sw_demod_pkg::estimate_block_end;
   import sw_demod_pkg::LockActivityWidth, sw_demod_pkg::LockActivityGate, sw_demod_pkg::LockActivityRise;
   import sw_ctx_pkg::*;
 #(
@@ -42,6 +43,9 @@ module sw_demod_chk
 
   logic [GapWidth-1:0] gap;
   logic [NumChannels-1:0] in_flight;
+  logic issue_block_end;
+
+  assign issue_block_end = estimate_block_end(issue_ctx_i.carrier.symbol_count);
 
   // Cycles since the last issue, saturating
   always_ff @(posedge clk_i) begin
@@ -114,6 +118,17 @@ module sw_demod_chk
       issue_ctx_i.carrier.freq, Latency
   ))
   else $error("loop frequency moved after data_seen");
+
+  // The preamble estimate's angle and lag sum move only on the symbol after one of its blocks
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i && !symbol_i.first && !symbol_i.flush && $past(
+      issue_ctx_i.fsync.uw_found || !issue_block_end, Latency
+  ) |-> symbol_i.ctx.carrier.last_angle == $past(
+      issue_ctx_i.carrier.last_angle, Latency
+  ) && symbol_i.ctx.carrier.lag_sum == $past(
+      issue_ctx_i.carrier.lag_sum, Latency
+  ))
+  else $error("estimate block state moved between blocks");
 
   // After the UW the lock surplus holds while the decision activity is low, and the activity
   // follows its own rule

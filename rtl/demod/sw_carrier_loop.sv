@@ -1,9 +1,10 @@
 // Decision-directed OQPSK Costas loop with a proportional-integral filter in power-of-two
-// gears, on the known preamble symbols until the UW. Two preamble blocks and the loop's own
-// corrections give a frequency estimate, which is loaded with a matching phase early in the
-// hold. A late detection holds the loop from the first UW chip instead. After the UW a detector
-// that uses only the rail transitions pulls in large phase errors before the plain one takes
-// over, for longer and with a wider integrator when the load was missed.
+// gears, on the known preamble symbols until the UW. Six preamble blocks and the loop's own
+// corrections give a frequency estimate, unwrapped from block to block, which is loaded with a
+// matching phase early in the hold. A late detection holds the loop from the first UW chip
+// instead. After the UW a detector that uses only the rail transitions pulls in large phase errors
+// before the plain one takes over, for longer and with a wider integrator when the load was
+// missed.
 
 module sw_carrier_loop
   import sw_pkg::*;
@@ -36,11 +37,13 @@ module sw_carrier_loop
     input  cplx_estimate_t                       estimate_sum_i,
     input  logic signed [   CorrectionWidth-1:0] correction_i,
     input  logic signed [CorrectionSumWidth-1:0] correction_sum_i,
-    input  logic        [          NcoWidth-1:0] block_phase_i,
+    input  logic signed [        AngleWidth-1:0] last_angle_i,
+    input  logic signed [          LagWidth-1:0] lag_sum_i,
     output cplx_estimate_t                       estimate_sum_o,
     output logic signed [   CorrectionWidth-1:0] correction_o,
     output logic signed [CorrectionSumWidth-1:0] correction_sum_o,
-    output logic        [          NcoWidth-1:0] block_phase_o,
+    output logic signed [        AngleWidth-1:0] last_angle_o,
+    output logic signed [          LagWidth-1:0] lag_sum_o,
 
     input  logic signed [InterpWidth-1:0] previous_half_i_i,
     input  logic                          previous_sign_i_i,
@@ -79,16 +82,22 @@ module sw_carrier_loop
   logic signed [NcoWidth-1:0] loop_step;
 
   logic in_block;
-  logic block_a_end;
-  logic [NcoWidth-1:0] block_mean;
-  logic [NcoWidth-1:0] block_phase;
+  logic block_end;
+  logic lag_start;
+  logic lag_double;
+  logic signed [CorrectionWidth-1:0] block_mean;
+  logic signed [CorrectionWidth-1:0] last_mean;
+  logic signed [AngleWidth-1:0] angle_step;
+  logic signed [AngleWidth-1:0] mid_angle;
+  logic signed [LagWidth-1:0] block_lag;
+  logic [NcoWidth-1:0] lag_scaled;
+  logic [NcoWidth-1:0] lag_fine;
   logic [NcoWidth-1:0] turn_offset;
-  logic signed [NcoWidth-1:0] lag_phase;
   logic [NcoWidth-1:0] turn_base;
   logic [NcoWidth-1:0] turn_partial;
-  logic [NcoWidth-1:0] turn_half;
   logic [NcoWidth-1:0] turn;
   logic signed [FreqWidth-1:0] estimate;
+  logic signed [CorrectionWidth-1:0] correction_base;
   logic signed [CorrectionWidth-1:0] correction_partial;
   logic [LevelWidth-1:0] clean_level;
   logic block_clean;
@@ -268,79 +277,94 @@ module sw_carrier_loop
     end
   end
 
-  // Block sums
-  assign in_block = (symbol_count_i >= SymbolCountWidth'(EstimateStartSymbol) &&
-                     symbol_count_i < SymbolCountWidth'(BlockEndSymbol)) ||
-      (symbol_count_i >= SymbolCountWidth'(EstimateStartSymbol + EstimateLagSymbols) &&
-       symbol_count_i < SymbolCountWidth'(LoadSymbol));
-  assign block_a_end = (symbol_count_i == SymbolCountWidth'(BlockEndSymbol));
+  // Estimate blocks
+  assign in_block = symbol_count_i >= SymbolCountWidth'(EstimateStartSymbol) &&
+      symbol_count_i < SymbolCountWidth'(LoadSymbol);
+  assign block_end = !uw_found_i && estimate_block_end(symbol_count_i);
+  assign lag_start = symbol_count_i == SymbolCountWidth'(EstimateStartSymbol + EstimateSymbols);
+  assign lag_double =
+      symbol_count_i > SymbolCountWidth'(EstimateStartSymbol + 2 * EstimateSymbols) &&
+      symbol_count_i < SymbolCountWidth'(LoadSymbol);
+  assign block_mean = CorrectionWidth'(correction_sum_i >>> EstimateBlockShift);
 
+  // Every block end takes the block's mean off C, so the next block's mean is the correction
+  // step between the two and C never wraps inside a block
   always_ff @(posedge clk_i) begin
     cplx_t tau;
     tau = measure.interp[1];
     if (measure.valid) begin
-      if (uw_found_i) begin
+      if (uw_found_i || !in_block) begin
         estimate_sum_o   <= estimate_sum_i;
         correction_sum_o <= correction_sum_i;
-      end else if (in_block) begin
+      end else if (block_end) begin
+        estimate_sum_o.i <= EstimateSumWidth'(tau.i);
+        estimate_sum_o.q <= EstimateSumWidth'(tau.q);
+        correction_sum_o <= CorrectionSumWidth'(correction_i - block_mean);
+      end else begin
         estimate_sum_o.i <= estimate_sum_i.i + EstimateSumWidth'(tau.i);
         estimate_sum_o.q <= estimate_sum_i.q + EstimateSumWidth'(tau.q);
         correction_sum_o <= correction_sum_i + CorrectionSumWidth'(correction_i);
-      end else if (block_a_end) begin
-        estimate_sum_o   <= '0;
-        correction_sum_o <= '0;
-      end else begin
-        estimate_sum_o   <= estimate_sum_i;
-        correction_sum_o <= correction_sum_i;
       end
     end
   end
 
-  // Carrier phase of the block just measured against the coarse NCO
-  assign block_mean = NcoWidth'(correction_sum_i >>> EstimateBlockShift);
-
+  // Phase step from the last block, with the angle step wrapped to half a cycle either way
   always_ff @(posedge clk_i) begin
     if (valid[0]) begin
-      block_phase <= (NcoWidth'(block_angle_i) << AngleShift) + block_mean;
-      turn_offset <= block_mean - NcoWidth'(correction_i) - EighthCycle;
+      angle_step  <= block_angle_i - last_angle_i;
+      last_mean   <= block_mean;
+      turn_offset <= NcoWidth'(block_mean >>> 1) - NcoWidth'(correction_i) - EighthCycle;
+      lag_scaled  <= NcoWidth'(lag_sum_i >>> 3) + NcoWidth'(lag_sum_i >>> 8);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid[1]) begin
-      block_phase_o <= (!uw_found_i && block_a_end) ? block_phase : block_phase_i;
-      lag_phase <= block_phase - block_phase_i;
-      turn_base <= (NcoWidth'(block_angle_i) << AngleShift) + turn_offset;
+      block_lag <= (LagWidth'(angle_step) <<< AngleShift) + LagWidth'(last_mean);
+      mid_angle <= last_angle_i + (angle_step >>> 1);
+      turn_base <= turn_offset + lag_scaled;
+      correction_base <= block_end ? correction_i - last_mean : correction_i;
+      last_angle_o <= block_end ? block_angle_i : last_angle_i;
     end
   end
 
-  // Block B is clean preamble when its magnitude is at least 3/4 of the nominal one. Both come
-  // out of the CORDIC with its gain, so the nominal block mean is sqrt(2)/32 x 1.647 times the
-  // amplitude, and 3/4 of that is 1/16 - 1/128 of it. A block that runs into the UW falls far
-  // below and the load is skipped.
-  assign clean_level = (amplitude_i >> 4) - (amplitude_i >> 7);
+  // Steps into blocks 2 to 4 count twice, so the sum ends as the phases of the two last blocks
+  // minus those of the two first, 64 symbols apart
+  always_ff @(posedge clk_i) begin
+    if (valid[2]) begin
+      if (!block_end) begin
+        lag_sum_o <= lag_sum_i;
+      end else if (lag_start) begin
+        lag_sum_o <= '0;
+      end else begin
+        lag_sum_o <= lag_sum_i + (lag_double ? block_lag <<< 1 : block_lag);
+      end
+      turn_partial <= turn_base + (NcoWidth'(mid_angle) << AngleShift);
+      lag_fine <= NcoWidth'(block_lag >>> 3) + NcoWidth'(block_lag >>> 8);
+      correction_partial <= correction_base + CorrectionWidth'(loop_step);
+    end
+  end
+
+  // Estimate, and the turn to the preamble point at this tau from the centre of the last two
+  // blocks, 16.5 symbols back (33/256 of the lag sum)
+  always_ff @(posedge clk_i) begin
+    if (valid[3]) begin
+      estimate <= FreqWidth'(lag_sum_o >>> LagShift);
+      turn <= turn_partial + lag_fine;
+      correction_o <= correction_partial + CorrectionWidth'(freq_o);
+    end
+  end
+
+  // The last block is clean preamble when its magnitude is at least about half the nominal one.
+  // Both come out of the CORDIC with its gain, so the nominal block mean is sqrt(2)/32 x 1.647
+  // times the amplitude, and 0.48 of that is 1/32 + 1/256 of it. A block that runs far into the
+  // UW falls below and the load is skipped.
+  assign clean_level = (amplitude_i >> 5) + (amplitude_i >> 8);
 
   always_ff @(posedge clk_i) begin
     if (valid[0]) begin
       block_clean <= !block_level_i[InterpWidth-1] &&
           (LevelWidth'(block_level_i) >= clean_level);
-    end
-  end
-
-  // Estimate, and the turn to the preamble point at this tau from the centre of block B
-  always_ff @(posedge clk_i) begin
-    if (valid[2]) begin
-      estimate <= FreqWidth'(lag_phase >>> EstimateLagShift);
-      turn_partial <= turn_base + NcoWidth'(lag_phase >>> (EstimateLagShift - 4));
-      turn_half <= NcoWidth'(lag_phase >>> (EstimateLagShift + 1));
-      correction_partial <= correction_i + CorrectionWidth'(loop_step);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid[3]) begin
-      turn <= turn_partial + turn_half;
-      correction_o <= correction_partial + CorrectionWidth'(freq_o);
     end
   end
 

@@ -110,7 +110,8 @@ module sw_demod
   cplx_estimate_t estimate_sum;
   logic signed [CorrectionWidth-1:0] correction;
   logic signed [CorrectionSumWidth-1:0] correction_sum;
-  logic [NcoWidth-1:0] block_phase;
+  logic signed [AngleWidth-1:0] last_angle;
+  logic signed [LagWidth-1:0] lag_sum;
   logic signed [InterpWidth-1:0] previous_half_i;
   logic previous_sign_i;
   logic previous_sign_q;
@@ -191,8 +192,7 @@ module sw_demod
   always_comb begin
     vector_in = '0;
     vector_in.vector = !first && !flush && !issued_ctx.fsync.uw_found &&
-        (ctx.carrier.symbol_count == SymbolCountWidth'(BlockEndSymbol) ||
-         ctx.carrier.symbol_count == SymbolCountWidth'(LoadSymbol));
+        estimate_block_end(ctx.carrier.symbol_count);
     vector_in.sum = ctx.carrier.estimate_sum;
   end
 
@@ -358,11 +358,13 @@ module sw_demod
       .estimate_sum_i  (entry.ctx.carrier.estimate_sum),
       .correction_i    (entry.ctx.carrier.correction),
       .correction_sum_i(entry.ctx.carrier.correction_sum),
-      .block_phase_i   (entry.ctx.carrier.block_phase),
+      .last_angle_i    (entry.ctx.carrier.last_angle),
+      .lag_sum_i       (entry.ctx.carrier.lag_sum),
       .estimate_sum_o  (estimate_sum),
       .correction_o    (correction),
       .correction_sum_o(correction_sum),
-      .block_phase_o   (block_phase),
+      .last_angle_o    (last_angle),
+      .lag_sum_o       (lag_sum),
 
       .previous_half_i_i(entry.ctx.carrier.previous_half_i),
       .previous_sign_i_i(entry.ctx.carrier.previous_sign_i),
@@ -476,7 +478,8 @@ module sw_demod
         record.ctx.carrier.estimate_sum = estimate_sum;
         record.ctx.carrier.correction = correction;
         record.ctx.carrier.correction_sum = correction_sum;
-        record.ctx.carrier.block_phase = block_phase;
+        record.ctx.carrier.last_angle = last_angle;
+        record.ctx.carrier.lag_sum = lag_sum;
         record.ctx.carrier.previous_half_i = previous_half_i;
         record.ctx.carrier.previous_sign_i = previous_sign_i;
         record.ctx.carrier.previous_sign_q = previous_sign_q;

@@ -69,22 +69,24 @@ package sw_demod_pkg;
     logic [LockActivityWidth-1:0] lock_activity;
   } score_t;
 
-  // Preamble frequency estimate. Blocks A and B are summed, their angles are taken on the
-  // symbol after each block, and the estimate is loaded on the symbol after block B. Symbol 0
-  // stays out because the quadrant turn after it breaks the phase average.
+  // Preamble frequency estimate. Symbols 1 to 96 are summed in six blocks of 16, each block's
+  // angle is taken on the symbol after it, and the estimate is loaded on the symbol after the
+  // last block. Symbol 0 stays out because the quadrant turn after it breaks the phase average.
   localparam int unsigned EstimateStartSymbol = 1;
-  localparam int unsigned EstimateSymbols = 32;
-  localparam int unsigned EstimateLagSymbols = 64;
-  localparam int unsigned BlockEndSymbol = EstimateStartSymbol + EstimateSymbols;
-  localparam int unsigned EstimateLagShift = 6;
-  localparam int unsigned EstimateBlockShift = 5;
-  localparam int unsigned LoadSymbol = BlockEndSymbol + EstimateLagSymbols;
+  localparam int unsigned EstimateSymbols = 16;
+  localparam int unsigned EstimateBlocks = 6;
+  localparam int unsigned EstimateBlockShift = 4;
+  localparam int unsigned LoadSymbol = EstimateStartSymbol + EstimateBlocks * EstimateSymbols;
   localparam int unsigned EstimateSumWidth = InterpWidth + EstimateBlockShift;
   localparam int unsigned VectorShift = EstimateSumWidth - FarrowWidth;
   localparam int unsigned AngleWidth = CordicPhaseWidth + 2;
   localparam int unsigned AngleShift = NcoWidth - AngleWidth;
   localparam int unsigned CorrectionWidth = NcoWidth + 2;
   localparam int unsigned CorrectionSumWidth = CorrectionWidth + EstimateBlockShift;
+  // The weighted block steps add up to 128 times the estimate, which they hold to 4 FFT bins
+  // either way
+  localparam int unsigned LagWidth = NcoWidth + 3;
+  localparam int unsigned LagShift = 7;
   localparam int unsigned VectorIndex = NumInterp;
 
   // Loop gains as left shifts of the normalized error, negative for right shifts
@@ -142,7 +144,8 @@ package sw_demod_pkg;
     cplx_estimate_t estimate_sum;
     logic signed [CorrectionWidth-1:0] correction;
     logic signed [CorrectionSumWidth-1:0] correction_sum;
-    logic [NcoWidth-1:0] block_phase;
+    logic signed [AngleWidth-1:0] last_angle;
+    logic signed [LagWidth-1:0] lag_sum;
     logic signed [InterpWidth-1:0] previous_half_i;
     logic previous_sign_i;
     logic previous_sign_q;
@@ -151,6 +154,13 @@ package sw_demod_pkg;
     score_t score;
     logic loaded;
   } carrier_ctx_t;
+
+  // Symbol after a block of the preamble estimate, which takes that block's angle
+  function automatic logic estimate_block_end(input logic [SymbolCountWidth-1:0] count);
+    return count > SymbolCountWidth'(EstimateStartSymbol) &&
+        count <= SymbolCountWidth'(LoadSymbol) &&
+        count[EstimateBlockShift-1:0] == EstimateBlockShift'(EstimateStartSymbol);
+  endfunction
 
   // Position of the leading one, 0 for a zero input
   function automatic logic [5:0] leading_one(input logic [47:0] value);
