@@ -18,14 +18,16 @@ PHASE_GEAR_END = 16
 PULL_IN_END = 48
 HOLD_SYMBOL = 96
 LOAD_SYMBOL = 97
-BLOCK_SYMBOLS = 32
-BLOCK_A_FIRST = 1
-BLOCK_B_FIRST = 65
+BLOCK_SYMBOLS = 16
+BLOCK_FIRST = 1
+# Weight of the phase step into each block, so that the steps add up to the two last blocks'
+# phases minus the two first blocks' phases
+LAG_WEIGHTS = (0, 1, 2, 2, 2, 1)
 ENTRY_SYMBOLS = 32
 DATA_SCORE_FIRST = 16
 DATA_SCORE_LIMIT = 15
 DATA_SCORE_SWITCH = 8
-CLEAN_BLOCK_FRACTION = 0.75
+CLEAN_BLOCK_FRACTION = 0.483
 RECOVER_END = 96
 RECOVER_END_UNLOADED = 192
 GEARS = {
@@ -196,8 +198,10 @@ class Tracker:
         self.after_uw = -1
         self.amplitude_sum = 0.0
         self.amplitude = 0.0
-        self.block_sums = [0j, 0j]
-        self.correction_sums = [0.0, 0.0]
+        self.block_sum = 0j
+        self.correction_sum = 0.0
+        self.block = None
+        self.lag = 0.0
         self.previous = (1.0, 1.0, 0.0)
         self.data_score = 0
         self.data_seen = False
@@ -314,29 +318,36 @@ class Tracker:
         self.carrier_step(error, gear)
 
     def preamble_estimate(self, k, point, correction):
-        block = None
-        if BLOCK_A_FIRST <= k < BLOCK_A_FIRST + BLOCK_SYMBOLS:
-            block = 0
-        elif BLOCK_B_FIRST <= k < BLOCK_B_FIRST + BLOCK_SYMBOLS:
-            block = 1
-        if block is not None:
-            self.block_sums[block] += point
-            self.correction_sums[block] += correction
+        """Blocks of 16 symbols from symbol 1 to 96. Each block's carrier phase against the coarse
+        NCO is its angle plus its mean correction, and the phase steps between neighbouring blocks
+        unwrap the angles as long as the derotated point turns by less than half a cycle from one
+        block to the next."""
+        if BLOCK_FIRST < k <= LOAD_SYMBOL and (k - BLOCK_FIRST) % BLOCK_SYMBOLS == 0:
+            index = (k - BLOCK_FIRST) // BLOCK_SYMBOLS - 1
+            angle = cmath.phase(self.block_sum) / (2.0 * math.pi)
+            mean = self.correction_sum / BLOCK_SYMBOLS
+            step = 0.0
+            if index > 0:
+                step = wrap(angle - self.block[0]) + mean - self.block[1]
+            self.lag = LAG_WEIGHTS[index] * step + (self.lag if index > 0 else 0.0)
+            self.block = (angle, mean, step, abs(self.block_sum) / BLOCK_SYMBOLS)
+            self.block_sum = 0j
+            self.correction_sum = 0.0
+        if BLOCK_FIRST <= k < LOAD_SYMBOL:
+            self.block_sum += point
+            self.correction_sum += correction
         if k != LOAD_SYMBOL:
             return
 
-        # A block B that runs into the UW sums chips at random angles and is not loaded
-        clean = CLEAN_BLOCK_FRACTION * self.amplitude / math.sqrt(2.0)
-        if abs(self.block_sums[1]) / BLOCK_SYMBOLS < clean:
+        # A last block that runs into the UW sums chips at random angles and is not loaded
+        angle, mean, step, level = self.block
+        if level < CLEAN_BLOCK_FRACTION * self.amplitude / math.sqrt(2.0):
             return
 
-        # Frequency over the 64 symbols between the block centres, phase carried 16.5 symbols on
-        angle_a = cmath.phase(self.block_sums[0]) / (2.0 * math.pi)
-        angle_b = cmath.phase(self.block_sums[1]) / (2.0 * math.pi)
-        estimate = (wrap(angle_b - angle_a)
-                    + (self.correction_sums[1] - self.correction_sums[0]) / BLOCK_SYMBOLS) / 64.0
-        mean_b = self.correction_sums[1] / BLOCK_SYMBOLS
-        self.phase += angle_b - 0.125 + mean_b - correction + 16.5 * estimate
+        # Frequency over the 64 symbols between the centres of the two first and two last blocks,
+        # phase carried on 16.5 symbols from the centre of the last two
+        estimate = self.lag / 128.0
+        self.phase += angle - 0.125 + mean - step / 2.0 - correction + 16.5 * estimate
         self.freq = estimate
         self.loaded = True
 
