@@ -194,6 +194,36 @@ def edge_configs(rng, channels):
     return configs
 
 
+def coarse_configs(rng, channels):
+    """Coarse frequency more than one FFT bin off, as a chain link can leave when its FFT window
+    holds only part of the preamble. Tracking starts 20 to 50 symbols into the preamble."""
+    configs = []
+    for _ in range(channels):
+        configs.append(draw_config(
+            rng,
+            data_symbols=lambda: int(rng.integers(400, 600)),
+            freq=lambda: float(rng.uniform(-0.1, 0.1)),
+            esn0=lambda: float(rng.uniform(6, 16)),
+            detect_symbols=lambda: int(rng.integers(-116, -86)),
+            residual=2.5 / 128,
+        ))
+
+    # Offsets in FFT bins of 1/128 cycle per symbol
+    roles = [
+        dict(esn0=None, residual=1.3 / 128),
+        dict(esn0=None, residual=-2.0 / 128),
+        dict(esn0=10.0, residual=-1.3 / 128),
+        dict(esn0=10.0, residual=2.0 / 128),
+        dict(esn0=6.0, residual=1.3 / 128),
+        dict(esn0=6.0, residual=-2.0 / 128),
+        dict(esn0=4.0, residual=2.0 / 128, freq=0.125),
+        dict(esn0=4.0, residual=-1.3 / 128, freq=-0.125),
+    ]
+    for channel, role in enumerate(roles[:channels]):
+        configs[channel].update(role)
+    return configs
+
+
 def late_configs(rng, channels):
     """Third set: detection late in the preamble, at the edge of the range."""
     configs = []
@@ -339,7 +369,11 @@ def main():
         write_set(rng, constant_configs(rng, args.channels, args.depth, 0x00), args.out, 'zeros_')
         write_set(rng, constant_configs(rng, args.channels, args.depth, 0xFF), args.out, 'ones_')
 
-    # A separate generator keeps the vectors of the other sets as they were
+        # The coarse set and the late sweep draw from generators of their own, so the other sets
+        # keep their vectors
+        coarse_rng = np.random.default_rng(args.seed + 2)
+        write_set(coarse_rng, coarse_configs(coarse_rng, args.channels), args.out, 'coarse_')
+
     late_rng = np.random.default_rng(args.seed + 1)
     bursts = late_sweep_bursts()
     for index in range(0, len(bursts), args.channels):

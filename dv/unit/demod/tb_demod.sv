@@ -630,6 +630,13 @@ module tb_demod #(
     $display("edge set");
     for (int channel = 0; channel < NumChannels; channel++) check_channel(channel);
 
+    // Coarse frequency 1.3 to 2.5 FFT bins off, tracking from inside the preamble
+    load_vectors("coarse_");
+    for (int channel = 0; channel < NumChannels; channel++) start_channel(channel);
+    drive(20000000);
+    $display("coarse set");
+    for (int channel = 0; channel < NumChannels; channel++) check_channel(channel);
+
     // Payloads of 0x00 and of 0xFF bytes, a constant carrier after the header
     foreach (ConstantSets[set]) begin
       load_vectors(ConstantSets[set]);
