@@ -251,11 +251,20 @@ A link that holds fewer than the largest failing x can fail, and the next link c
 after it, so the chain detects the next burst at most that many symbols into its preamble. This
 stays inside the 119 symbols for which a late detection decodes (Tracking) up to a failed burst
 20 dB stronger than the next one, with about one symbol to spare at 10 dB. A link that passes
-tracks from before the UW, and the UW then ends 455 - x symbols after D, so the UW search limit of
-448 symbols covers every link that passes with x of 7.5 or more. A pass below that is rare (3 of
-the 4,000 draws) and comes from the failed burst's own payload adding to the peak bin. Such a link
-ends in a UW miss. After a miss at the limit search resumes behind the UW, and the next burst is
-lost.
+tracks from before the UW, and the UW then ends 455 - x symbols after D.
+
+A link's coarse frequency can be further off than the 0.3 of a bin that a window full of preamble
+leaves, because a short stretch of preamble gives a wide peak and the failed payload beside it moves
+the parabola. In the draws of the table, up to 1.4 % of the window positions that passed with x of
+7.5 or more were more than a bin off, and the worst was 3.7 bins off. Such a link tracks all six
+blocks of the preamble estimate on the preamble, and the estimate takes out up to 4 bins (Tracking).
+The UW search limit of 448 symbols therefore covers every link that passes with x of 7.5 or more and
+a coarse frequency less than 4 bins off. Two cases fall outside, and both come from the failed
+burst's own payload adding to the peak bin. A pass with x below 7.5 is rare (3 of the 4,000 draws),
+and so is one more than 4 bins off, which came only behind a failed burst 20 dB stronger (6 of about
+50,000 passing window positions, up to 7.6 bins off). Such a link ends in a UW miss. After a miss at
+the limit search resumes behind the UW, and the next burst is lost. The script prints these coarse
+errors in its last three columns.
 
 A link can also pass on a stretch of a failed payload that is itself a carrier. Bytes 0x00 and
 0xFF code to constant symbols and the format has no scrambler, so a run of such bytes passes the
@@ -288,9 +297,10 @@ Tracked symbols are numbered from 0 at the start of tracking. Until the UW is fo
 steps exactly four samples per symbol, so symbol k is fetched from sample D + 544 + 4k and has its
 I-rail instant at D + 546 + 4k. The carrier loop runs from the start of tracking and stops
 updating at sample D + 928, so the UW search cannot pull it towards a false phase. One symbol later the frequency and phase are
-replaced by an estimate from two 32-symbol blocks of the preamble, the second of which ends at
-D + 928. The estimate is loaded only when the second block is clean preamble (detection up to
-24 symbols into the preamble) and the UW has not been found yet.
+replaced by an estimate from six 16-symbol blocks of the preamble, the last of which ends at
+D + 928. The estimate takes out a coarse frequency error of up to 4 bins. It is loaded only when
+the last block is clean preamble (detection up to 24 symbols into the preamble) and the UW has not
+been found yet.
 
 A burst can be detected anywhere in its preamble, for example when a scheduled window opens in
 the middle of it, and it decodes for any D from the preamble start up to 119 symbols into the
@@ -303,9 +313,10 @@ update the loop on the preamble symbols and can turn the phase by up to about 48
 the hold. The UW correlation is then taken at that fixed frequency, and its residual
 angle is applied to the carrier at the start of the header as for any burst.
 
-A burst that reaches the UW without the preamble estimate can carry the frequency error left by
-the acquisition FFT (up to 0.3 of a bin) through the UW, and the phase then walks across it.
-For such a burst the frequency error is also measured from the UW, as the phase difference
+A burst detected more than 24 symbols into its preamble reaches the UW without the preamble
+estimate. Its FFT window held preamble alone, which leaves a frequency error of up to 0.3 of a
+bin, and it can carry that error through the UW, where the phase then walks across it. For such
+a burst the frequency error is also measured from the UW, as the phase difference
 between its first half and the whole UW, and both the carrier frequency and the phase at the
 first header symbol are corrected by it. The header then starts with the error of that estimate
 only, about 7.6 degrees RMS from noise at 4 dB and 0.125 of the symbol rate and up to about 8
