@@ -9,9 +9,10 @@ the window hand-over and the late-detection hold added those from 21 on, and a r
 hold-off to a known last sample, of a rule that follows failed bursts and of the UW frequency
 estimate added those from 29 on. A review of the detection rule after a failed burst, the chain of
 peak tests, added those from 34 on, and the work on that rule added 39 and 40. A review of the
-early UW miss and of the lock detector's gate for carrier payloads added those from 41 on. Each row gives the failing case, its
-severity, the fix that the specification and RTL now carry, and the test or run that covers it.
-Where that test is not yet in the suite, the row says so.
+early UW miss and of the lock detector's gate for carrier payloads added those from 41 on, and the
+work on the preamble estimate for links left more than a bin off added 47. Each row gives the
+failing case, its severity, the fix that the specification and RTL now carry, and the test or run
+that covers it. Where that test is not yet in the suite, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -184,9 +185,9 @@ Where that test is not yet in the suite, the row says so.
        the reported frequency leaves its tolerance. A load after the UW was found would also
        overwrite the rotation and residual angle.
      - Medium
-     - The estimate is loaded only when block B's magnitude is at least 3/4 of a clean block, and
-       never after the UW was found. A channel whose decisions stop matching the preamble
-       switches its loop to decisions.
+     - The estimate is loaded only when the magnitude of its last block is at least 0.48 of a
+       clean block (row 47), and never after the UW was found. A channel whose decisions stop
+       matching the preamble switches its loop to decisions.
      - The demodulator unit test's late-detection run (detection 0, 30, 60 and 100 symbols into the
        preamble, 6 dB, offsets up to 0.125 of the symbol rate) reaches the UW on every channel
        with the frequency and phase in tolerance. After the UW two channels at +0.125 lost lock
@@ -468,3 +469,17 @@ Where that test is not yet in the suite, the row says so.
      - Low
      - Wording. Only 0x00 bytes give a carrier payload to its end.
      - ``chain_carrier`` uses 0x00 bytes.
+   * - 47
+     - A chain link whose FFT window holds only part of the next preamble can leave its coarse
+       frequency more than a bin off (1.31 bins with 38 preamble symbols in the window, noise-free).
+       The two-block preamble estimate wrapped its 64-symbol lag at one cycle, so it could only
+       express one bin either way. The loop cannot follow more than about 1.4 bins before its data
+       score stops it, so the load put the frequency 1/64 cycle per symbol off, and the good burst
+       behind a failed one missed its UW, noise-free and at 10 dB in both builds.
+     - High
+     - Six 16-symbol blocks whose phase steps are unwrapped one block at a time and summed with the
+       weights 1, 2, 2, 2, 1, which gives the two-block estimate over a range of 4 bins. The clean
+       test reads the last block at 0.48 of a clean one.
+     - The demodulator unit test's set with the coarse frequency 1.3 and 2 bins off (noise-free to
+       4 dB, tracking from 20 to 50 symbols into the preamble) failed on every channel before and
+       passes. A top-level test of such pairs is not yet in the suite.

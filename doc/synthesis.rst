@@ -93,7 +93,7 @@ peak search banks and the RS fix buffer do.
      - 8,192 x 24
      - 4 ``fakeram7_2048x39``
    * - Ingest loop context
-     - 32 x 940
+     - 32 x 960
      - 21 ``fakeregfile_32x46``
    * - Acquisition FFT input buffer
      - 2,048 x 56

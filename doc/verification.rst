@@ -1444,8 +1444,9 @@ It takes a stretch of 12-bit samples and goes through the same steps as the bloc
   peak test, which an FFT frame with no power fails,
 - cubic Farrow interpolation at tau - 1 to tau + 3 and the carrier NCO, with the quadrant, phase,
   pull-in and settle gears, the data score that skips updates and starts the hold early when a
-  late detection runs into the UW, the hold from symbol 96 and the two-block preamble frequency
-  estimate loaded at symbol 97 when block B passes its magnitude test,
+  late detection runs into the UW, the hold from symbol 96 and the six-block preamble frequency
+  estimate, unwrapped from block to block and loaded at symbol 97 when the last block passes its
+  magnitude test,
 - the UW search on four timing phases with the 6-bit window, the in-phase metrics for the
   candidate and its confirmation, the parabola through the complex metrics with its bias table,
   the rotation and the residual angle,

@@ -92,7 +92,7 @@ two rules until the UW is found:
 * A symbol whose context score is 8 or more sets ``carrier.data_seen``, and the loop holds from
   the next symbol until the UW is found.
 
-The load on symbol 97 goes ahead under both rules when block B is clean. On the preamble only
+The load on symbol 97 goes ahead under both rules when the last block is clean. On the preamble only
 noise moves a decision (in about one symbol in nine at 4 dB), so the score stays near zero. From
 that error rate we expect the first rule to skip about a third of the updates at 4 dB and well
 under one percent at 10 dB. That slows the loop a little. The skipped symbols do not bias it,
@@ -132,7 +132,7 @@ settled.
      - none, the phase still advances
      - none
    * - Load
-     - symbol 97, inside the hold, when block B is clean and the UW has not been found
+     - symbol 97, inside the hold, when the last block is clean and the UW has not been found
      - phase set from the preamble estimate
      - frequency set from the preamble estimate
    * - Entry
@@ -160,56 +160,85 @@ Preamble frequency estimate
 ---------------------------
 
 The loop alone does not settle its integrator within the 96 preamble symbols it gets, and the
-frequency it holds at D + 928 can be a quarter of an FFT bin off. We therefore measure the
-frequency over the preamble with a data-aided two-block estimator and load it at the hold. The
-loop keeps running while we measure, so the preamble point stays near 45 degrees for the level
-that frame sync takes, and we take its own corrections back out of the estimate.
+frequency it holds at D + 928 can be a quarter of an FFT bin off. We therefore measure the frequency
+over the preamble with a data-aided estimator and load it at the hold. The loop keeps running while
+we measure, so the preamble point stays near 45 degrees for the level that frame sync takes, and we
+take its own corrections back out of the estimate.
 
-The context keeps the correction C, the NCO phase minus the phase an NCO running at
-``coarse_freq`` alone would have. Every symbol adds the phase step of the loop (zero on a hold
-symbol) and the next symbol of loop frequency to C, and the quadrant turn counts as a step. C is signed and wide
-enough for two cycles, so it never wraps within a preamble. The derotated point at tau,
-(I(tau), Q(tau)), is summed over block A (symbols 1 to 32) and block B (symbols 65 to 96), and C
-is summed over the same blocks. Symbol 0 stays out because it is measured before the quadrant
-turn, which can be half a cycle, and would break the average of C. The phase of the received
-carrier against the coarse NCO, averaged over a block, is then arg(S) + mean(C). Block centres
-are 64 symbols apart, so
+The estimate must also work when the loop cannot follow the carrier. A chain link whose FFT window
+holds only part of the next preamble can leave the coarse frequency more than a bin off (see
+Detection after a failed burst on the Interface page). The phase gear then leaves the point more
+than 45 degrees from the preamble point from about 1.4 bins noise-free, or less with noise, the data
+score stops the loop, and the point turns freely at the remaining offset. So we sum the preamble in
+short blocks and unwrap their phases one block at a time.
 
-  f = (arg(S_B) - arg(S_A) + (sum_B C - sum_A C) / 32) / 64
+The context keeps the correction C, the NCO phase minus the phase an NCO running at ``coarse_freq``
+alone would have. Every symbol adds the phase step of the loop (zero on a hold symbol) and the next
+symbol of loop frequency to C, and the quadrant turn counts as a step. The derotated point at tau,
+(I(tau), Q(tau)), and C are summed over six blocks of 16 symbols, block j (0 to 5) holding symbols
+16 j + 1 to 16 j + 16. Symbol 0 stays out because it is measured before the quadrant turn, which can
+be half a cycle, and would break the average of C. The phase of the received carrier against the
+coarse NCO, averaged over block j, is then P\ :sub:`j` = arg(S\ :sub:`j`) + M\ :sub:`j`, with
+M\ :sub:`j` the mean of C over the block.
 
-in cycles per symbol, which takes only shifts.
+We unwrap the block phases one step at a time. The step from block j - 1 to block j is
 
-The angles come from the CORDIC. On symbol 33 and on symbol 97 the sum just completed (shifted
-down to the interpolant width) enters the CORDIC as a sixth item after the five interpolants, in
-vectoring mode. In that mode the quarter-turn stage picks the quarter from the signs and each
-iteration turns towards the real axis, so the angle register ends at minus arg(S). The item leaves
-one cycle after the fifth interpolant and is ready before the loop filter needs it, so the
-latency stays 38 cycles. Because the next issue can come before the Farrow filter has finished,
-the sum waits in a two-entry request FIFO from issue to its slot. The carrier phase of block A
-(angle plus mean C) is kept in the context for symbol 97.
+  d\ :sub:`j` = wrap(arg(S\ :sub:`j`) - arg(S\ :sub:`j-1`)) + M\ :sub:`j` - M\ :sub:`j-1`
 
-The load happens three stages after the filter of symbol 97, which is still inside the 38
-cycles. The loop frequency is replaced by f, and the NCO phase is turned so the preamble point
-sits at 45 degrees at that tau, by arg(S_B) - 1/8 + mean_B(C) - C + 16.5 f cycles (block B's
-centre is 16.5 symbols before symbol 97). From there the NCO runs at ``coarse_freq`` + f without
-correction until the UW. As an example, a noise-free burst whose coarse estimate is 0.3 bin off
-(0.0023 cycle per symbol) leaves the load with a frequency error below 1e-5 cycle per symbol and
-a phase error below 0.1 degree in the unit test.
+with the angle difference wrapped to half a cycle either way. At the end of every block the RTL
+subtracts the block's mean from C, so the mean of the next block comes out as M\ :sub:`j` -
+M\ :sub:`j-1` directly, and C never wraps inside a block, which would spoil its sum. The steps are
+right as long as the derotated point turns by less than half a cycle between neighbouring block
+centres, 16 symbols apart. When the loop is stopped that allows a remaining offset of up to 1/32
+cycle per symbol (4 bins), and when it follows the carrier the point hardly turns at all. We add the
+steps with the weights 1, 2, 2, 2, 1 into the lag sum
+L = d\ :sub:`1` + 2 (d\ :sub:`2` + d\ :sub:`3` + d\ :sub:`4`) + d\ :sub:`5`, which equals (P\ :sub:`4` + P\ :sub:`5`) - (P\ :sub:`0` +
+P\ :sub:`1`). The centres of the two first and of the two last blocks are 64 symbols apart, so
 
-The estimate is free of the starting error as long as the preamble point stays within a quarter
-cycle of 45 degrees through both blocks, which the loop guarantees for the FFT's residual of up to
-0.3 bin (0.0023 cycle per symbol). One 32-symbol block sum has a phase standard deviation of
-1/sqrt(2 x 32 x Es/N0). We budget at the specification's lowest Es/N0 of 4 dB and at the edge of
-the acquisition range (0.125 of the symbol rate), where the channelizer's matched filter loses
-0.42 dB of signal. That gives 0.0828 rad (4.7 degrees) per block, and f = (e_B - e_A) / 64 has
-a standard deviation of sqrt(2) x 0.0828 / (2 pi x 64) = 2.9e-4 cycle per symbol (0.037 bin).
-The constant preamble picks up no phase from the cross-rail ISI that the offset causes, because
-the odd part of the offset pulse sums to zero over a constant sequence.
+  f = L / 128
 
-After the load the NCO runs open, so the phase error t symbols past the centre of block B is
-e_B (1 + t/64) - e_A t/64. The two terms share e_B, so they must not be added as independent
-errors. Its standard deviation is sqrt((1 + t/64)\ :sup:`2` + (t/64)\ :sup:`2`) times that of
-one block.
+in cycles per symbol, which takes only shifts. As a pair of 16-symbol blocks averages like one
+32-symbol block, f has the noise of a two-block estimate over symbols 1 to 32 and 65 to 96. L is
+kept in 27 bits, 128 times the frequency up to 4 bins either way.
+
+The angles come from the CORDIC. On symbols 17, 33, 49, 65, 81 and 97 the sum just completed
+(shifted down to the interpolant width) enters the CORDIC as a sixth item after the five
+interpolants, in vectoring mode. In that mode the quarter-turn stage picks the quarter from the
+signs and each iteration turns towards the real axis, so the angle register ends at minus arg(S).
+The item leaves one cycle after the fifth interpolant and is ready before the loop filter needs it,
+so the latency stays 38 cycles. Because the next issue can come before the Farrow filter has
+finished, the sum waits in a two-entry request FIFO from issue to its slot. The context keeps the
+last block's angle and L between blocks.
+
+The load happens three stages after the filter of symbol 97, which is still inside the 38 cycles.
+The loop frequency is replaced by f, and the NCO phase is turned so the preamble point sits at 45
+degrees at that tau. The phase at the centre of the two last blocks, 16.5 symbols before symbol 97,
+is (P\ :sub:`4` + P\ :sub:`5`) / 2. With C counted from the mean of block 4, that is
+arg(S\ :sub:`4`) + a / 2 + m / 2, where a is the wrapped angle step into block 5 and
+m = M\ :sub:`5` - M\ :sub:`4`. The turn is therefore arg(S\ :sub:`4`) + a / 2 + m / 2 - C - 1/8 + 16.5 f cycles,
+with 16.5 f taken as 33/256 of L. From there the NCO runs at ``coarse_freq`` + f without correction
+until the UW. As an example, a noise-free burst whose coarse estimate is 0.3 bin off (0.0023 cycle
+per symbol) leaves the load with a frequency error below 1e-5 cycle per symbol and a phase error
+below 0.1 degree in the unit test, and so does one tracked from 46 symbols into the preamble with
+the coarse estimate 2 bins off.
+
+One 16-symbol block sum has a phase standard deviation of 1/sqrt(2 x 16 x Es/N0). We budget at the
+specification's lowest Es/N0 of 4 dB and at the edge of the acquisition range (0.125 of the symbol
+rate), where the channelizer's matched filter loses 0.42 dB of signal. That gives 0.117 rad (6.7
+degrees) per block, and f = ((e\ :sub:`4` + e\ :sub:`5`) - (e\ :sub:`0` + e\ :sub:`1`)) / 128 has a
+standard deviation of 2 x 0.117 / (2 pi x 128) = 2.9e-4 cycle per symbol (0.037 bin). The unwrapping
+adds nothing as long as the steps are right. A step tolerates half a cycle less the turn of the
+remaining offset over 16 symbols, which leaves 45 degrees at 3 bins, and its angle difference has a
+standard deviation of 9.5 degrees at 4 dB. The constant preamble picks up no phase from the
+cross-rail ISI that the offset causes, because the odd part of the offset pulse sums to zero over a
+constant sequence.
+
+After the load the NCO runs open, so the phase error t symbols past the centre of the two last
+blocks is e\ :sub:`B` (1 + t/64) - e\ :sub:`A` t/64, with e\ :sub:`A` and e\ :sub:`B` the mean phase
+errors of the two first and the two last blocks. The two terms share e\ :sub:`B`, so they must not
+be added as independent errors. Its standard deviation is sqrt((1 + t/64)\ :sup:`2` +
+(t/64)\ :sup:`2`) times that of e\ :sub:`B`, which is that of a 32-symbol block (0.0828 rad at 4
+dB).
 
 .. list-table::
    :header-rows: 1
@@ -230,31 +259,35 @@ one block.
      - 14.6 degrees
      - 44 degrees
 
-Later detection moves the UW closer to block B and only shortens t. The UW correlation decides
-the rotation correctly up to 45 degrees, which the centre of the UW exceeds with a probability of
-7e-5 at 4 dB. At the end of the UW the error is beyond 45 degrees in 2e-3 of the bursts at 4 dB
-and in 1e-4 at 6 dB (3.8 degrees per block, 11.6 degrees at the end of the UW). The transition
-detector of the entry gear still pulls such an error in, because it holds up to 90 degrees.
+Later detection moves the UW closer to the last blocks and only shortens t. The UW correlation
+decides the rotation correctly up to 45 degrees, which the centre of the UW exceeds with a
+probability of 7e-5 at 4 dB. At the end of the UW the error is beyond 45 degrees in 2e-3 of the
+bursts at 4 dB and in 1e-4 at 6 dB (3.8 degrees per 32 symbols, 11.6 degrees at the end of the UW).
+The transition detector of the entry gear still pulls such an error in, because it holds up to 90
+degrees.
 
-Block B only lies on the preamble when detection comes at most 24 symbols after the preamble
-start. Tracking starts 136 symbols after detection, so block B covers symbols 201 to 232 after
-it. A scheduled window can open later in the preamble (60 symbols in, for example), and then
-block B is UW symbols 5 to 36. Its sum is then a small sum of UW chips at an arbitrary angle, and
-loading it could put f a whole FFT bin off. We therefore load only when block B is clean:
+The last block only lies on the preamble when detection comes at most 24 symbols after the preamble
+start. Tracking starts 136 symbols after detection, so the last block covers symbols 217 to 232
+after it. A scheduled window can open later in the preamble (60 symbols in, for example), and then
+the last block is UW symbols 21 to 36. Its sum is then a small sum of UW chips at an arbitrary
+angle, and loading it could put f far off. We therefore load only when the last block is clean:
 
-* The CORDIC returns the magnitude of the block B mean with the angle. The load goes ahead only
-  when that magnitude is at least 3/4 of a clean preamble block, which is sqrt(2)/32 x 1.647
-  times the amplitude (1/16 - 1/128 of it in the RTL). The amplitude is used rather than block
-  A because it is already in the context. A UW fragment gives about 7 against 45.
-* The load is skipped once ``uw_found`` is set. With detection 88 or more symbols into the
-  preamble the UW is found before symbol 97, and then neither block angle is requested nor the
-  NCO touched, so the rotation and residual angle from frame sync stay as they are.
+* The CORDIC returns the magnitude of the last block's mean with the angle. The load goes ahead only
+  when that magnitude is at least 0.48 of a clean preamble block, which is sqrt(2)/32 x 1.647 times
+  the amplitude (1/32 + 1/256 of it in the RTL). The amplitude is used rather than an earlier block
+  because it is already in the context. Counted on the symbols alone, a block wholly on the UW gives
+  at most 0.12 of a clean block over the four patterns, and one with 11 or more UW symbols at most
+  0.44. The threshold sits this low because a point that the stopped loop lets turn at 3 bins keeps
+  only 0.79 of the magnitude over 16 symbols, and noise at 2 to 4 dB must not push that below it.
+* The load is skipped once ``uw_found`` is set. With detection 88 or more symbols into the preamble
+  the UW is found before symbol 97, and then no block angle is requested and the NCO is not touched,
+  so the rotation and residual angle from frame sync stay as they are.
 
 When the load is skipped the loop keeps the frequency its integrator reached before the hold, and
-``carrier.loaded`` stays clear for the rest of the burst (see Late detection). A block B that
-runs only a few symbols into the UW can still pass the test. Over the four UW patterns the worst
-noise-free angle error of a block that passes is 8.7 degrees (pattern 0 with 6 or 7 UW symbols in
-the block), which puts f 3.8e-4 cycle per symbol (0.05 bin) off.
+``carrier.loaded`` stays clear for the rest of the burst (see Late detection). A last block that
+runs a few symbols into the UW can still pass the test. Counted on the symbols alone, the worst
+angle error of a block that passes is 21.8 degrees (6 or 7 UW symbols in the block). It enters L
+once, which puts f 4.7e-4 cycle per symbol (0.06 bin) off, and the loaded phase 14 degrees off.
 
 Frame sync then adds the residual angle of the UW correlation to the NCO, so the header starts
 with the correlation's own phase error, and the entry gear has to pull in only that.
@@ -286,10 +319,11 @@ Late detection
 --------------
 
 A scheduled window can open well into the preamble, and the detection point D is then the window's
-``open_at``. Block B is clean preamble only for D up to 24 symbols into the preamble, so later
-bursts reach the UW without the load and with whatever frequency the loop found on the preamble
-that was left. For D = 100 that is 20 symbols, 4 of them in the pull-in gear. The FFT leaves up to
-0.3 bin (0.0023 cycle per symbol), so such a burst can arrive at the UW with most of that error.
+``open_at``. The last block is clean preamble only for D up to 24 symbols into the preamble, so
+later bursts reach the UW without the load and with whatever frequency the loop found on the
+preamble that was left. For D = 100 that is 20 symbols, 4 of them in the pull-in gear. The FFT
+leaves up to 0.3 bin (0.0023 cycle per symbol), so such a burst can arrive at the UW with most of
+that error.
 
 We measured the old behaviour in the late-detection run of the unit test (6 dB, 0.125 of the symbol
 rate, 0.3 bin of residual). The failing channels did not suffer a false lock of the transition
@@ -575,9 +609,9 @@ Context
    * - ``carrier.estimate_sum``
      - Derotated preamble points of the current block
    * - ``carrier.correction``, ``carrier.correction_sum``
-     - C, and its sum over the current block, 2\ :sup:`-24` cycle
-   * - ``carrier.block_phase``
-     - Carrier phase of block A against the coarse NCO
+     - C since the last block end, and its sum over the current block, 2\ :sup:`-24` cycle
+   * - ``carrier.last_angle``, ``carrier.lag_sum``
+     - Angle of the last block, and the weighted sum L of the steps so far, 2\ :sup:`-24` cycle
    * - ``carrier.previous_half_i``, ``carrier.previous_sign_i``, ``carrier.previous_sign_q``
      - I(tau+2) and the decisions of the last symbol, for the transition detector, the lock
        surplus and the cross-rail moment
@@ -658,6 +692,13 @@ burst has 95 decision errors against 52 for the reference. The timing loop coast
 whole run in the same way and is up to a sample off at its end, so timing is not measured on
 these sets.
 
+A further set, run before the carrier payloads, has the coarse frequency more than a bin off, as
+a chain link can leave it (see Preamble frequency estimate), with tracking starting 20 to 50
+symbols into the preamble. Channels 0 to 7 are 1.3 and 2 bins off, two each noise-free, at 10 dB
+and at 6 dB, and two at 4 dB at the edge of the range. The other channels of the large build are
+up to 2.5 bins off at random offsets and 6 to 16 dB. The set has the checks of the first sets,
+including the frequency and phase at the hold.
+
 A third set, run on its own with ``+late_detection`` on the simulator command line, moves the
 detection point late into the preamble, at 6 dB and the edge of the range. Here the frame sync
 stand-in turns the NCO by the mean phase error over the UW, as frame sync does with the rotation
@@ -673,7 +714,7 @@ is random between the preamble start and 110 symbols into it, at 6 to 12 dB and 
    * - Channel of the third set
      - Detection, symbols after the preamble start
      - Offset
-     - Block B
+     - Last block
    * - 0, 1
      - 0
      - +0.125, -0.125
@@ -685,7 +726,7 @@ is random between the preamble start and 110 symbols into it, at 6 to 12 dB and 
    * - 4, 5
      - 60
      - +0.125, -0.125
-     - UW symbols 5 to 36
+     - UW symbols 21 to 36
    * - 6, 7
      - 100
      - +0.125, -0.125
@@ -707,7 +748,7 @@ is random between the preamble start and 110 symbols into it, at 6 to 12 dB and 
      - 0.002 cycle per symbol
    * - Es/N0 at the last symbol
      - 1.5 dB up to 20 dB, at least 18 dB above
-   * - Frequency at the hold (after the load, only where block B lies on the preamble)
+   * - Frequency at the hold (after the load, only where the last block lies on the preamble)
      - four standard deviations of the estimate at the burst's Es/N0, plus 1e-5 cycle per symbol
    * - Phase at the hold
      - four standard deviations, plus 0.002 cycle
@@ -727,10 +768,10 @@ The late-detection run is started with::
 
 and passes. The testbench prints the phase and frequency error after the frame sync preset and
 at the ends of the entry and recover gears. The channels with detection at 0 and 30 symbols get
-the load (block B of the latter ends with 7 UW symbols and still passes the clean test) and keep
-their frequency through the entry gear as before. On the others the stand-in's UW estimate takes
-the frequency error out exactly, because it works from the true carrier, so the table shows the
-loop's own behaviour after an ideal step.
+the load (the last block of the latter ends with 7 UW symbols and still passes the clean test)
+and keep their frequency through the entry gear as before. On the others the stand-in's UW
+estimate takes the frequency error out exactly, because it works from the true carrier, so the
+table shows the loop's own behaviour after an ideal step.
 
 .. list-table::
    :header-rows: 1

@@ -202,7 +202,7 @@ to 112), M in 8 bits (0 to 224) and the run of data blocks in 3 bits, 27 bits in
 view holds the payload count ``remaining`` and the report frequency ``freq_hz``. Both are written
 on the visit that posts the payload and read only from then on, because a ``hdr_fail`` report and
 a truncation before the payload take the frequency of their own record. The two views share 48
-bits, so ``CtxWidth`` stays at 940 bits. The block position is the low four bits of
+bits of the context. The block position is the low four bits of
 ``symbol_count``, which equals the tracked symbol number while the channel searches. The record's
 decisions are there from t = 0, so we add them to the sums at t = 0. At t = 1 a block end compares
 and clears the sums, updates the run and sets ``data_run`` in the record, which keeps the adds and

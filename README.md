@@ -43,7 +43,8 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   run inside a failed payload gives way. A 128-point FFT over the preamble
   with parabolic interpolation for the coarse frequency, cubic Farrow timing recovery with an
   early-late gate on staggered rails, a CORDIC derotator with an OQPSK Costas loop, a data-aided
-  frequency estimate over two blocks of the preamble loaded before the UW, a lock detector that
+  frequency estimate over six blocks of the preamble, unwrapped from block to block so it takes
+  out a coarse error of up to 4 FFT bins, loaded before the UW, a lock detector that
   judges only modulated stretches, so payloads of constant bytes decode, and an Es/N0
   estimator. A burst whose window opens late in its preamble (up to 119 symbols in) is
   demodulated with the loop held over the UW, and frame sync measures its frequency from the two
