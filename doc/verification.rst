@@ -645,7 +645,10 @@ the run before the good preamble. ``chain_carrier`` passes, with the valid carri
 and 2 good bursts lost behind the ``hdr_fail`` carrier, as allowed. ``chain_windows`` decodes all 8
 and fails only on the Es/N0 of burst 6. ``chain_carrier`` is in ``make test``, the other three are
 in the known-issues list. The full runs (``make run-top-<test> BUILD=small SEED=11``) on the same
-RTL gave the second table, and the model comparison passes on every run.
+RTL gave the second table, and the model comparison passes on every run. With the six-block
+preamble estimate the short runs of ``chain_runs`` and ``chain_windows`` read 12.00 and 18.00 dB on
+those ``hdr_fail`` reports, again with every good burst decoded and the model comparison passing.
+``chain_runs_end``, ``chain_carrier`` and the full runs were not repeated on it.
 
 .. list-table::
    :header-rows: 1

@@ -156,14 +156,18 @@ and check, as the rows above show (Synthesis and timing, Layout).
   parity follow the run), as the floating-point receiver does. A burst whose payload is a carrier
   to its end has the same effect, which `chain_carrier` allows behind its `hdr_fail` carrier
   bursts. Rarely (3 of 4,000 draws of `dv/model/chain_sweep.py`) a link whose FFT window ends fewer
-  than 7.5 symbols into the next preamble passes, and that burst is lost too.
+  than 7.5 symbols into the next preamble passes, and that burst is lost too. So is one whose link
+  leaves the coarse frequency more than the 4 bins that the preamble estimate takes out, which in
+  that script came only behind a failed burst 20 dB stronger (6 of about 50,000 passing window
+  positions).
 - A `hdr_fail` report's Es/N0 comes from the 46 header symbols alone and can miss the 1.5 dB
   tolerance. It reads 12.00 dB for 10 dB at 0.125 of the symbol rate in `holdoff_hdr_fail`, 8.00 dB
-  for 6 dB in `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 11.75 dB for 10 dB in
-  `chain_runs` and 18.25 dB for 20 dB in `chain_windows` (seed 11). These five tests fail on it
+  for 6 dB in `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 12.00 dB for 10 dB in
+  `chain_runs` and 18.00 dB for 20 dB in `chain_windows` (seed 11). These five tests fail on it
   alone, with every good burst decoded. A floating-point decision-directed estimate on the same
-  decision samples of those bursts reads 11.64, 7.20, 12.38, 12.03 and 18.39 dB, so the samples
-  themselves give these readings, and over the 24 `hdr_fail` reports at 6 and 10 dB in
+  decision samples of those bursts read 11.64, 7.20, 12.38, 12.03 and 18.39 dB on the revision
+  before the six-block preamble estimate, when the last two readings were 11.75 and 18.25 dB, so
+  the samples themselves give these readings, and over the 24 `hdr_fail` reports at 6 and 10 dB in
   `holdoff_6db` and `holdoff_hdr_fail` the reading has a standard deviation of 0.9 dB
   (Demodulator, Amplitude, lock and Es/N0). Meeting the tolerance needs more symbols, for
   example a data-aided estimate over the UW from frame sync. `holdoff_payload` passed before its
