@@ -237,7 +237,6 @@ class Tracker:
         # Carrier
         if self.after_uw < 0:
             error = q_tau - i_half
-            seen = self.data_seen
             runs = self.score_data(k, i_tau, q_half)
             correction = self.phase - self.coarse_phase
             if k == 0:
@@ -245,7 +244,7 @@ class Tracker:
             elif k < HOLD_SYMBOL and runs:
                 self.carrier_step(error, "phase" if k < PHASE_GEAR_END else
                                   "pull_in" if k < PULL_IN_END else "settle")
-            self.preamble_estimate(k, values[1], correction, seen)
+            self.preamble_estimate(k, values[1], correction)
         else:
             self.carrier_after_uw(values)
 
@@ -318,7 +317,7 @@ class Tracker:
             gear = "recover" if self.loaded else "recover_unloaded"
         self.carrier_step(error, gear)
 
-    def preamble_estimate(self, k, point, correction, data_seen):
+    def preamble_estimate(self, k, point, correction):
         """Blocks of 16 symbols from symbol 1 to 96. Each block's carrier phase against the coarse
         NCO is its angle plus its mean correction, and the phase steps between neighbouring blocks
         unwrap the angles as long as the derotated point turns by less than half a cycle from one
@@ -337,7 +336,7 @@ class Tracker:
         if BLOCK_FIRST <= k < LOAD_SYMBOL:
             self.block_sum += point
             self.correction_sum += correction
-        if k != LOAD_SYMBOL or data_seen:
+        if k != LOAD_SYMBOL:
             return
 
         # A last block that runs into the UW sums chips at random angles and is not loaded

@@ -105,9 +105,7 @@ module sw_carrier_loop
 
   assign off_preamble = measure.interp[1].i[InterpWidth-1] || measure.interp[3].q[InterpWidth-1];
 
-  // Loop gear from the symbol's place in the burst. A burst detected late can have UW chips in
-  // the last estimate blocks, and a short block of them can still pass the level test, so the
-  // load is skipped once data has been seen.
+  // Loop gear from the symbol's place in the burst
   function automatic gear_e select_gear();
     if (uw_found_i) begin
       if (track_count_i < MomentCountWidth'(EntryGearSymbols)) begin
@@ -117,7 +115,7 @@ module sw_carrier_loop
         return (track_count_i < MomentCountWidth'(TrackGearSymbols)) ? GearRecover : GearTrack;
       end
       return (track_count_i < MomentCountWidth'(LateTrackGearSymbols)) ? GearRecover : GearTrack;
-    end else if (symbol_count_i == SymbolCountWidth'(LoadSymbol) && !data_seen_i) begin
+    end else if (symbol_count_i == SymbolCountWidth'(LoadSymbol)) begin
       return GearLoad;
     end else if (data_seen_i || since_detect_i >= FreezeCountWidth'(FreezeSamples)) begin
       return GearHold;
