@@ -355,11 +355,12 @@ module sw_carrier_loop
     end
   end
 
-  // The last block is clean preamble when its magnitude is at least about half the nominal one.
+  // The last block is clean preamble when its magnitude is at least 3/4 of the nominal one.
   // Both come out of the CORDIC with its gain, so the nominal block mean is sqrt(2)/32 x 1.647
-  // times the amplitude, and 0.48 of that is 1/32 + 1/256 of it. A block that runs far into the
-  // UW falls below and the load is skipped.
-  assign clean_level = (amplitude_i >> 5) + (amplitude_i >> 8);
+  // times the amplitude, and 3/4 of that is 1/16 - 1/128 of it. A block that runs into the UW
+  // falls below and the load is skipped. At half the nominal level a stretch of UW chips inside
+  // the last block of a late burst could pass.
+  assign clean_level = (amplitude_i >> 4) - (amplitude_i >> 7);
 
   always_ff @(posedge clk_i) begin
     if (valid[0]) begin
