@@ -185,7 +185,7 @@ that covers it. Where that test is not yet in the suite, the row says so.
        the reported frequency leaves its tolerance. A load after the UW was found would also
        overwrite the rotation and residual angle.
      - Medium
-     - The estimate is loaded only when the magnitude of its last block is at least 0.48 of a
+     - The estimate is loaded only when the magnitude of its last block is at least 3/4 of a
        clean block (row 47), and never after the UW was found. A channel whose decisions stop
        matching the preamble switches its loop to decisions.
      - The demodulator unit test's late-detection run (detection 0, 30, 60 and 100 symbols into the
@@ -479,7 +479,10 @@ that covers it. Where that test is not yet in the suite, the row says so.
      - High
      - Six 16-symbol blocks whose phase steps are unwrapped one block at a time and summed with the
        weights 1, 2, 2, 2, 1, which gives the two-block estimate over a range of 4 bins. The clean
-       test reads the last block at 0.48 of a clean one.
+       test reads the last block at 3/4 of a clean one, because at 0.48 a late burst of
+       ``late_esn0_short`` loaded and failed its header.
      - The demodulator unit test's set with the coarse frequency 1.3 and 2 bins off (noise-free to
        4 dB, tracking from 20 to 50 symbols into the preamble) failed on every channel before and
-       passes. A top-level test of such pairs is not yet in the suite.
+       passes. The top-level test ``chain_coarse`` (hdr_fail and good burst pairs whose link holds
+       20 to 50 preamble symbols, noise-free and at 10 dB) lost 9 of 16 good bursts before in both
+       builds and passes in the small build on the final RTL.

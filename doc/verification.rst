@@ -780,19 +780,10 @@ planned x, the coarse error that the testbench predicts at R + 544, both outcome
 stamps. ``make test`` runs two pairs per channel (``+rounds=2``), and ``make top-chain_coarse``
 runs eight. Every good burst is dumped for the floating-point receiver.
 
-The test is in the known-issues list, because the block loses every good burst drawn for a coarse
-error. The link passes its peak test, the preamble estimate loaded at tracked symbol 97 lands 1/64
-cycle per symbol from the carrier, and the UW search runs to its limit. ``CH_UW_MISS`` counts it and
-the chain goes on from D + 1,796. The pairs that keep their first draw all decode. A pair that
-follows a lost burst can also fail the chain rule, because the links of the lost burst run on into
-it. The floating-point receiver unwraps its estimate around the loop's own frequency. It decodes
-every noise-free burst of these runs, but at 10 dB its loop often has not followed the offset by
-the load and it loses the burst in the same way. In the fixed case at 10 dB of the full small run,
-for example, its link gives +0.00689 cycle per symbol, its loop has moved only -0.00108 by the
-load, and the estimate sets the total to +0.01252. The receiver loses no burst that the block
-decodes. The model comparison (``per.py counts``) fails on every run, because the block loses more
-than twice the receiver's count plus two. The large build gives the same outcome for every pair as
-the small one.
+On the final RTL the short run in the small build loses none of its 16 good bursts, 9 of which
+were drawn for a coarse error above 1.1 bins, every pair keeps the chain rule, and the model
+comparison passes with no burst lost by either receiver. The preamble estimate now unwraps up to 4
+bins (Demodulator page, Preamble frequency estimate).
 
 .. list-table::
    :header-rows: 1
@@ -802,31 +793,11 @@ the small one.
      - Drawn for a coarse error
      - Lost by the block
      - Lost by the receiver
-     - Simulation CPU time
-   * - ``make run-top-chain_coarse BUILD=small SEED=11 SHORT=1``
+   * - ``make run-top-chain_coarse BUILD=small SEED=11 SHORT=1``, final RTL
      - 16
      - 9
-     - 9, every one drawn
-     - 2, both drawn, at 10 dB
-     - 79 s
-   * - ``make run-top-chain_coarse BUILD=large SEED=11 SHORT=1``
-     - 16
-     - 9
-     - 9, every one drawn
-     - 2, both drawn, at 10 dB
-     - 108 s
-   * - ``make run-top-chain_coarse BUILD=small SEED=11``
-     - 64
-     - 33
-     - 33, every one drawn
-     - 8, all drawn, at 10 dB
-     - 294 s
-   * - ``make run-top-chain_coarse BUILD=large SEED=11``
-     - 64
-     - 33
-     - 33, every one drawn
-     - 8, all drawn, at 10 dB
-     - 472 s
+     - 0
+     - 0
 
 Constant payloads
 ~~~~~~~~~~~~~~~~~

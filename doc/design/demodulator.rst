@@ -273,12 +273,14 @@ the last block is UW symbols 21 to 36. Its sum is then a small sum of UW chips a
 angle, and loading it could put f far off. We therefore load only when the last block is clean:
 
 * The CORDIC returns the magnitude of the last block's mean with the angle. The load goes ahead only
-  when that magnitude is at least 0.48 of a clean preamble block, which is sqrt(2)/32 x 1.647 times
-  the amplitude (1/32 + 1/256 of it in the RTL). The amplitude is used rather than an earlier block
+  when that magnitude is at least 3/4 of a clean preamble block, which is sqrt(2)/32 x 1.647 times
+  the amplitude (1/16 - 1/128 of it in the RTL). The amplitude is used rather than an earlier block
   because it is already in the context. Counted on the symbols alone, a block wholly on the UW gives
-  at most 0.12 of a clean block over the four patterns, and one with 11 or more UW symbols at most
-  0.44. The threshold sits this low because a point that the stopped loop lets turn at 3 bins keeps
-  only 0.79 of the magnitude over 16 symbols, and noise at 2 to 4 dB must not push that below it.
+  at most 0.12 of a clean block over the four patterns. A test at 0.48 of a clean block let a late
+  burst load (``late_esn0_short``, a window 50 to 100 symbols into the preamble at 10 dB), whose
+  header then failed, so the test stays at 3/4. The cost is at the top of the range: a point that
+  the stopped loop lets turn at 3 bins keeps only 0.79 of the magnitude over 16 symbols, so at 2 to
+  4 dB noise can skip such a load, and that burst then takes the late path.
 * The load is skipped once ``uw_found`` is set. With detection 88 or more symbols into the preamble
   the UW is found before symbol 97, and then no block angle is requested and the NCO is not touched,
   so the rotation and residual angle from frame sync stay as they are.
