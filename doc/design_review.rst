@@ -71,8 +71,8 @@ that covers it. Where that test is not yet in the suite, the row says so.
      - ``hdr_fail`` and ``truncated`` (carrier dropped in the payload), each followed at minimum
        guard by a good burst. Both pass. ``recover_alone`` also holds each good burst's report to
        its report after silence. It fails as a listed known issue: the decoded fields agree, but
-       the burst after ``hdr_fail`` is detected by a link of the chain, so its TOA moves by 1/64
-       symbol and its frequency by 13 Hz at seed 11.
+       the burst after ``hdr_fail`` is detected by a link of the chain, so its frequency moves by
+       13 Hz at seed 11.
    * - 6
      - Disabling a channel races with its in-flight write-back, which stores track mode again.
      - Medium-high

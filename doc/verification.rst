@@ -326,8 +326,8 @@ and ``false_detect`` only the decoded fields.
 ``recover_alone`` sends a ``hdr_fail`` burst and a burst whose carrier drops 400 symbols into the
 payload, each followed at minimum guard by a good burst, then the same good bursts with silence in
 place of the failed ones, and holds the whole report to the silent run. It runs in ``make test``
-from the known-issues list, because the burst after the ``hdr_fail`` burst reports its TOA 1/64
-symbol and its frequency 13 Hz off its silent run at seed 11. The burst after the carrier drop
+from the known-issues list, because the burst after the ``hdr_fail`` burst reports its frequency
+13 Hz off its silent run at seed 11, with the same TOA. The burst after the carrier drop
 matches its silent run, because the truncated burst is held off to its last sample.
 
 ``drop_holdoff`` repeats the first run of ``drop_toa`` and requires that nothing is detected
@@ -796,6 +796,11 @@ bins (Demodulator page, Preamble frequency estimate).
    * - ``make run-top-chain_coarse BUILD=small SEED=11 SHORT=1``, final RTL
      - 16
      - 9
+     - 0
+     - 0
+   * - ``make run-top-chain_coarse BUILD=small SEED=11``, final RTL
+     - 64
+     - 33
      - 0
      - 0
 

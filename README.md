@@ -109,42 +109,44 @@ its register accesses through them over DPI-C.
 ## Measured results
 
 All figures are for seed 11. Where a figure was taken on an earlier revision than the final RTL,
-the row says so.
+the row says so. Revision 7a70d8a is the one before the six-block preamble estimate and the Es/N0
+moments' input register.
 
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 48 pass; the 7 listed known issues fail (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`); every model comparison passes | `make test BUILD=small SEED=11` on the final RTL |
-| TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64), on the final RTL | `make top-toa_rms BUILD=small SEED=11` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 48 pass; the 7 listed known issues fail (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`); every model comparison passes | `make test BUILD=small SEED=11` on 7a70d8a |
+| TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64), on 7a70d8a | `make top-toa_rms BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
 | Scheduled windows opening 0 to 119 symbols into the preamble, both edges of the range, clean, 10 dB and 6 dB, 112 bursts | every burst `ok` with every byte right, TOA RMS 0.91/64 symbol at 10 dB, no 6 dB failure in the block or the model | `make top-late_window BUILD=small SEED=11` |
-| Late against on-time windows at 4 dB, lost headers compared with a 95 % Newcombe interval, against the floating-point receiver | 0 of 128 late and 0 of 128 on time (interval -2.9 % to +2.9 %), model comparison passes; on the revision before the entry gear lost its integrator after the UW estimate. The short run of `make test` on the final RTL: 0 of 48 and 1 of 48, passes | `make top-late_4db BUILD=small SEED=11` |
+| Late against on-time windows at 4 dB, lost headers compared with a 95 % Newcombe interval, against the floating-point receiver | 0 of 128 late and 0 of 128 on time (interval -2.9 % to +2.9 %), model comparison passes; on the revision before the entry gear lost its integrator after the UW estimate. The short run of `make test` on 7a70d8a: 0 of 48 and 1 of 48, passes | `make top-late_4db BUILD=small SEED=11` |
 | Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 24 reports, worst latency 1,003 cycles, TOA RMS 0.839/64 symbol at 12 dB (limit 1.136/64), small build | `make top-full_load BUILD=small SEED=11` |
-| Full load, every channel at 512 ksym/s, minimum guard | passes: no sample dropped, 96 reports, worst latency 1,164 cycles, TOA RMS 1.046/64 symbol at 12 dB (limit 1.136/64), large build, on the final RTL | `make top-full_load BUILD=large SEED=11` |
-| Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build, on the final RTL | `make top-latency_worst BUILD=large SEED=11` |
-| PER 1 % crossing, 200 bursts at each point, two or three points per inner rate around the crossing | within 0.08 dB at rates 2/3 to 7/8 (2/3: 4.29 dB against 4.24, 3/4: 4.59 against 4.60, 5/6: 5.71 against 5.72, 7/8: 6.14 against 6.22); rate 1/2 misses the 0.5 dB target, 3.48 dB against 4.01 (-0.53 dB, the block better), on 3, 2 and 0 block failures of 200 at 3, 4 and 5 dB against 7, 3 and 0 in the receiver; on the final RTL | `make per-bracket BUILD=small SEED=11` and `make run-per-0_20 BUILD=small SEED=11 PER_BURSTS=200`, then `per.py per` on the 11 folders |
+| Full load, every channel at 512 ksym/s, minimum guard | passes: no sample dropped, 96 reports, worst latency 1,164 cycles, TOA RMS 1.046/64 symbol at 12 dB (limit 1.136/64), large build, on 7a70d8a | `make top-full_load BUILD=large SEED=11` |
+| Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build, on 7a70d8a | `make top-latency_worst BUILD=large SEED=11` |
+| PER 1 % crossing, 200 bursts at each point, two or three points per inner rate around the crossing | within 0.08 dB at rates 2/3 to 7/8 (2/3: 4.29 dB against 4.24, 3/4: 4.59 against 4.60, 5/6: 5.71 against 5.72, 7/8: 6.14 against 6.22); rate 1/2 misses the 0.5 dB target, 3.48 dB against 4.01 (-0.53 dB, the block better), on 3, 2 and 0 block failures of 200 at 3, 4 and 5 dB against 7, 3 and 0 in the receiver; on 7a70d8a | `make per-bracket BUILD=small SEED=11` and `make run-per-0_20 BUILD=small SEED=11 PER_BURSTS=200`, then `per.py per` on the 11 folders |
 | PER 1 % crossing, block against the floating-point receiver on the same bursts, 40 bursts per point | within 0.19 dB at every inner rate (1/2: 2.16 dB both, 2/3: 4.07 against 3.88, 3/4: 4.87 against 4.91, 5/6: 6.44 against 6.40, 7/8: 6.88 against 6.85), target 0.5 dB, on an earlier revision, before the early UW miss and the lock activity gate | `make per BUILD=small SEED=11 PER_BURSTS=40` |
-| Early UW miss at the lowest PER point, rate 1/2 at 2 dB, 200 bursts | no UW miss on any channel (`CH_UW_MISS` 0), so no search ended early; 33 of 200 failed, 32 in the receiver, model comparison passes; on the final RTL | `make run-per-0_8 BUILD=small SEED=11 PER_BURSTS=200` |
+| Early UW miss at the lowest PER point, rate 1/2 at 2 dB, 200 bursts | no UW miss on any channel (`CH_UW_MISS` 0), so no search ended early; 33 of 200 failed, 32 in the receiver, model comparison passes; on 7a70d8a | `make run-per-0_8 BUILD=small SEED=11 PER_BURSTS=200` |
 | Early UW miss on real bursts in the floating-point receiver | none of 6,000 searches at 2 dB (three seeds) and none at the lowest point of each other inner rate (1,000 each) ended early; the two searches it ended were links on a failed burst's payload | `dv/model/early_end.py` (Verification, Early UW miss on real bursts) |
-| Chain sweep in full, 756 pairs (every 8 symbols of the link's phase and each symbol from 12 to 24 preamble symbols in the window, failed burst 20 dB stronger, equal and 10 dB weaker, noise-free, 10 and 6 dB, centre and both edges) | fails: the block loses 3 good bursts that the receiver decodes and 1 that both lose, 752 of 756 decode; five `hdr_fail` reports at 6 dB read Es/N0 outside the tolerance; the in-order report check then goes out of step on the affected channels (2,726 errors); 3,500 s of CPU time; on the final RTL | `make top-chain_sweep BUILD=small SEED=11` |
-| Hold-off spacing in full, 64 pairs (noise-free, thresholds 0 and 1, good bursts 272 to 313 symbols after a failed one, thresholds 2N and 3N) | passes, every good burst `ok`; 320 s of CPU time; on the final RTL | `make top-holdoff_spacing BUILD=small SEED=11` |
-| Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.6 % branches, every unit above 99 %, every test-plan cover point seen, small build, from the data of `make test` | `make coverage BUILD=small SEED=11`, in `.ci/run` on the final RTL |
-| Line and branch coverage, large build | 99.8 % lines, 99.7 % branches, every unit above 99 %, every test-plan cover point seen; the target fails because `constant_payload` fails in the large build (one burst `rs_fail`, see Known issues); on the final RTL, with the short form of each test | `make coverage BUILD=large SEED=11 SHORT=1` |
+| Chain sweep in full, 756 pairs (every 8 symbols of the link's phase and each symbol from 12 to 24 preamble symbols in the window, failed burst 20 dB stronger, equal and 10 dB weaker, noise-free, 10 and 6 dB, centre and both edges) | fails: the block loses 3 good bursts that the receiver decodes and 1 that both lose, 752 of 756 decode; five `hdr_fail` reports at 6 dB read Es/N0 outside the tolerance; the in-order report check then goes out of step on the affected channels (2,726 errors); 3,500 s of CPU time; on 7a70d8a | `make top-chain_sweep BUILD=small SEED=11` |
+| Good bursts behind `hdr_fail` bursts, found by a chain link whose FFT window holds 20 to 50 of their preamble symbols, noise-free and at 10 dB | full run: 0 of 64 good bursts lost, 33 of them drawn with a coarse error above 1.1 bins, every pair keeps the chain rule; the short run of `make test` loses 0 of 16; on the final RTL | `make top-chain_coarse BUILD=small SEED=11` |
+| Hold-off spacing in full, 64 pairs (noise-free, thresholds 0 and 1, good bursts 272 to 313 symbols after a failed one, thresholds 2N and 3N) | passes, every good burst `ok`; 320 s of CPU time; on 7a70d8a | `make top-holdoff_spacing BUILD=small SEED=11` |
+| Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.6 % branches, every unit above 99 %, every test-plan cover point seen, small build, from the data of `make test` | `make coverage BUILD=small SEED=11`, in `.ci/run` on 7a70d8a |
+| Line and branch coverage, large build | 99.8 % lines, 99.7 % branches, every unit above 99 %, every test-plan cover point seen; the target fails because `constant_payload` fails in the large build (one burst `rs_fail`, see Known issues); on 7a70d8a, with the short form of each test | `make coverage BUILD=large SEED=11 SHORT=1` |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
-| Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), on the final RTL | `make mutants`, in `.ci/run` |
+| Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), on 7a70d8a | `make mutants`, in `.ci/run` |
 | CI on a clean clone with an empty `HOME` | pass in 46 min 37 s with the lanes side by side (`make test` 1,714 s, mutants 2,761 s at the lowest priority, the slowest mutant copy finishing 2,739 s after it was made, close to the 2,700 s time-out of its make), on a machine also running large coverage, 200-burst PER points, synthesis of both builds and a 90-minute chain sweep; not yet timed on an idle machine, where the target is 45 minutes | `.ci/run` on 01e0625, the final RTL and tests |
-| Large build before placement | 590,287 cells, 139,333 um2, 194 macros; worst setup slack +41 ps at the slow corner at 575 MHz (the demodulator's `flush` into the Es/N0 square), hold -52 ps with ideal clocks; 1 h 7 min, 1.8 GB on a shared machine, on the final RTL | `make synth BUILD=large` |
-| Small build before placement | 449,414 cells, 77,248 um2, 82 macros; worst setup slack +41 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks; 55 min in Yosys and ABC on a shared machine, on the final RTL | `make synth BUILD=small` |
+| Large build before placement | 590,287 cells, 139,333 um2, 194 macros; worst setup slack +41 ps at the slow corner at 575 MHz (the demodulator's `flush` into the Es/N0 square), hold -52 ps with ideal clocks; 1 h 7 min, 1.8 GB on a shared machine, on 7a70d8a | `make synth BUILD=large` |
+| Small build before placement | 449,414 cells, 77,248 um2, 82 macros; worst setup slack +41 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks; 55 min in Yosys and ABC on a shared machine, on 7a70d8a | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
 | Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, netlist of the earlier revision above |
 | Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11`, netlist of the earlier revision above |
-| Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | whole small build on the final RTL: every output known at the end of reset and for 64 idle cycles (pass); the flop check fails with 5,302 flops reported among 58,959 (5,195 set by the RTL reset, 7,329 named differently from the RTL), all but one because it cannot match the names of flops behind interface ports (for example `u_demod/symbol.symbol`, `u_ingest/u_issue/issue.ctx`) to the RTL's, and one report formatter state bit that leaves reset as 1 against 0 in the RTL, most likely a state re-encoded by synthesis (not checked). Earlier, `sw_ingest` and `sw_viterbi` synthesized alone passed both checks | `make gls-reset BUILD=small`, and `SYN_TOP=sw_ingest`, `SYN_TOP=sw_viterbi` |
+| Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | whole small build on 7a70d8a: every output known at the end of reset and for 64 idle cycles (pass); the flop check fails with 5,302 flops reported among 58,959 (5,195 set by the RTL reset, 7,329 named differently from the RTL), all but one because it cannot match the names of flops behind interface ports (for example `u_demod/symbol.symbol`, `u_ingest/u_issue/issue.ctx`) to the RTL's, and one report formatter state bit that leaves reset as 1 against 0 in the RTL, most likely a state re-encoded by synthesis (not checked). Earlier, `sw_ingest` and `sw_viterbi` synthesized alone passed both checks | `make gls-reset BUILD=small`, and `SYN_TOP=sw_ingest`, `SYN_TOP=sw_viterbi` |
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
-| Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC: third attempt, on the RTL with the UW estimate's first-half sums, -10.6 ps (TNS -17.6 ps) after global routing on a first-half adder tree, 43,994 cells, 9,408 um2, 40 % utilization, detailed routing stopped at 20 % by memory (12.6 GB); the best attempt, without those sums, met setup after global routing by 1 ps and did not finish routing; the first failed by -56 ps | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4` |
-| Layout of `sw_esn0` alone (the demodulator's worst path, `flush` into the Es/N0 square) | fails setup at WC by -102 ps (TNS -777 ps) with the port delays against a flop's clock arrival, on a path from the `abs_i` port through the first stage of the square, which takes 1,242 ps after the 30 % input budget; routed, 0 DRC violations, hold +16 ps at BC; 5,934 cells, 719 um2, 47 % utilization, 2.2 GB, 26 min, on the final RTL. The first attempt, with the port delays against the ideal edge, passed with setup +20 ps and hold +16 ps | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
-| Layout of `sw_ingest` alone, small build, with 22 RAM macros | fails hold at BC by -4 ps (TNS -19 ps) on one register-to-register path with no logic between, against the 50 ps clock uncertainty; routed, 0 DRC violations, setup +117 ps at WC; 26,625 cells, 9,220 um2, 43 % utilization, 12.4 GB peak in detailed routing, about 1 h 40 min with four cores, on an earlier revision whose ingest RTL and context width are those of the final RTL (second attempt, with the port delays against a flop's clock arrival, macro clock clusters of two and hold repaired to zero margin). The first attempt stopped in clock tree synthesis at -410 ps of hold | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
+| Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC: third attempt, on the RTL with the UW estimate's first-half sums, -10.6 ps (TNS -17.6 ps) after global routing on a first-half adder tree, 43,994 cells, 9,408 um2, 40 % utilization, detailed routing stopped at 20 % by memory (12.6 GB); the best attempt, without those sums, met setup after global routing by 1 ps and did not finish routing; the first failed by -56 ps. Every attempt was taken without the driving cell and load on the ports | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4` |
+| Layout of `sw_esn0` alone (the demodulator's Es/N0 path) | passes: routed, 0 DRC violations, setup +176 ps at WC, hold +17 ps at BC; 5,780 cells, 730 um2, 44 % utilization, 2.2 GB peak, about 1 h on a shared machine, with the ports' driving cell and load, on the final RTL of `sw_esn0` (third attempt, the first with its moments registered inside the unit) | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
+| Layout of `sw_ingest` alone, small build, with 22 RAM macros | fails: global routing ends with congestion (65 overflows at 21 % average usage), after clock tree synthesis with setup +40.8 ps at WC and hold repaired to zero margin by 3,103 hold buffers on 841 endpoints; 26,293 cells, 9,198 um2, 43 % utilization; third attempt, the first with the ports' driving cell and load, on the final RTL of `sw_ingest`. A second global routing with `ROUTING_LAYER_ADJUSTMENT=0.4` gave the same capacity and overflow. The best attempt, without port drive or load, was routed with 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
 24 GB and has not been run. Three blocks were laid out alone instead, with the block's constraints
@@ -188,15 +190,15 @@ and check, as the rows above show (Synthesis and timing, Layout).
   build it ends one of its 16 bursts `rs_fail` with all 8 codewords failed (every byte 0xFF, 6 dB,
   I = 8, k' = 223, at the upper edge of the range), which the floating-point receiver decodes, so
   the block slips on such a payload more often than the receiver. This has not been traced.
-- The full chain sweep (`make top-chain_sweep`, first run, on the final RTL) loses 3 good bursts
+- The full chain sweep (`make top-chain_sweep`, first run, on 7a70d8a) loses 3 good bursts
   that the floating-point receiver decodes: bursts 165 and 399 on channel 3 and 1289 on channel
   2, each behind a failed burst 10 dB weaker, where a link about 110 to 116 symbols before the
   preamble held 19 to 26 preamble symbols in its FFT window and passed. That link searched to the
   UW limit (D + 1,796) without confirming the good burst's UW, which ends about 13 symbols before
   the last candidate, and the next search found a false UW in the payload and reported `hdr_fail`.
-  The cause has not been traced, and whether the revision before the early UW miss and the lock
-  gate has it is not known, because the full sweep had not been run on it. The short sweep in
-  `make test` passes.
+  Such a link can leave the coarse frequency more than a bin off, which the six-block preamble
+  estimate of the final RTL takes out, but the full sweep has not been run on it, so whether these
+  losses remain is not known. The short sweep in `make test` passes.
 - The packet error rate at rate 1/2 misses its target in `make per-bracket`: the block's 1 %
   crossing is 3.48 dB and the floating-point receiver's 4.01 dB, 0.53 dB apart against 0.5 dB,
   with the block the better of the two. Near the crossing both fail only a few bursts of 200 (3,
@@ -205,8 +207,8 @@ and check, as the rows above show (Synthesis and timing, Layout).
   5 dB was needed because the receiver still failed 1.5 % at 4 dB. The other rates agree within
   0.08 dB. This is the first run with 200 bursts per point, and it has not been repeated.
 - `recover_alone` fails. A good burst after a `hdr_fail` burst at minimum guard decodes exactly,
-  but a link of the chain detects it at another point than after silence, so its TOA differs by
-  1/64 symbol and its frequency by 13 Hz at seed 11. The specification allows this. The burst
+  but a link of the chain detects it at another point than after silence, so its frequency
+  differs by 13 Hz at seed 11. The specification allows this. The burst
   after a carrier drop, held off to the dropped burst's last sample, matches its report after
   silence. The identity target concerns other channels' load and backpressure, which `identity`
   checks.
@@ -224,30 +226,35 @@ and check, as the rows above show (Synthesis and timing, Layout).
   loop on the preamble symbols. The UW frequency estimate takes out most of that phase ramp, and
   the demodulator's late sweep passes in both builds (`make late-sweep`), but such a burst can
   still leave the UW with up to 1.75e-3 cycle per symbol of frequency error, which the recover
-  gear then takes out.
-- The Es/N0 estimate misses its tolerance in two places. At the edge of the acquisition range above
-  about 12 dB, 5 of 32 bursts at 16 dB and 17 of 32 at 20 dB read more than 1.5 dB off, and 3 of 32
-  at 24 dB read below 18 dB (demodulator unit test, `+esn0_sweep`). The cross-rail ISI that the
-  offset leaves after the matched filter varies with the data. A short burst detected late still
-  reads about 0.7 dB low at 20 dB, because its moments run in the recover gear's phase wander. Its
-  moments now restart 48 symbols after the UW, and `make top-late_esn0 BUILD=small SEED=11` passes
-  with means of 9.77, 14.06 and 19.34 dB at 10, 14 and 20 dB, but its lowest 20 dB burst reads
-  exactly the 18.5 dB that the limit allows.
+  gear then takes out. The turn can also exceed 45 degrees before frame sync takes the rotation,
+  so the report gives a neighbouring UW rotation. `late_rotation` fails on it: 6 of 48 noise-free
+  bursts with windows 109 to 119 symbols in report another rotation than the one sent, with every
+  payload, TOA and frequency right (seed 11, the same bursts in both builds).
+- The Es/N0 estimate misses its tolerance at large offsets applied ahead of the matched filter, as
+  on air. The ISI power that the offset leaves is predicted from the frequency and taken off the
+  second moment on gated symbols, and above about 0.1 of the symbol rate at 20 dB that power is far
+  above the noise. `esn0_offset` reads 7 of its 40 bursts outside the limit at 0.19 to 0.24 of the
+  symbol rate (40.00 and 15.00 dB for 20 dB, 16.50 dB for a noise-free burst), with every payload
+  decoded, and its full run on an earlier revision of this release read 28 of 96 outside. The demodulator unit test's `+esn0_sweep` shows the same at
+  the range edge. A short burst detected late reads low when its moments run in the recover gear's
+  phase wander: `late_esn0_short` reads 8.25 dB for 10 dB on one burst of 64 (seed 11). An
+  estimator that measures the leaks of the neighbouring chips instead was built and measured, but
+  it read a 4 dB burst 1.75 dB high in the demodulator unit test and is not in this release.
+- With the carrier ahead of the matched filter the TOA RMS error at 10 dB in the full
+  `esn0_offset` run was 1.59/64 symbol against the 1.43/64 limit, and 2.83/64 over its four bursts
+  at 0.24 of the symbol rate, on an earlier revision of this release. `toa_rms` uses the default
+  channel, so no test checks this limit with the offset ahead of the filter.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
-- None of the three blocks laid out alone passes its check with the final port constraints, each
-  after two or more attempts, and the whole small build has not been laid out (Synthesis and
-  timing, Layout). `sw_uw_correlator` misses setup at WC by -10.6 ps after global routing on a
-  first-half adder tree, and splitting those adder trees over two stages would remove the path.
-  `sw_esn0` misses setup at WC by -102 ps on the path from its `abs_i` port through the first
-  stage of the square. With the port delays now taken against a flop's clock arrival that port
-  keeps only 70 % of the period, and registering the moments at the unit's input would fix it.
-  The same layout passed against the ideal clock edge. `sw_ingest` is routed with no DRC
-  violation and meets setup, but misses hold at BC by -4 ps on one register-to-register path,
-  because it repairs hold to zero margin (its macro inputs need more hold buffers than the resizer
-  allows otherwise) and the routed parasitics moved that path. A hold repair after routing would
-  remove it.
+- Of the three blocks laid out alone only `sw_esn0` passes its check, and the whole small build has
+  not been laid out (Synthesis and timing, Layout). `sw_ingest`, with the ports' driving cell and
+  load, no longer routes: its hold repair adds 3,103 buffers and global routing ends with 65
+  overflows. A lower utilization or hold repair after routing would be the next step. Its best
+  attempt, without port drive or load, missed hold at BC by -4 ps. `sw_uw_correlator` misses setup
+  at WC by -10.6 ps after global routing on a first-half adder tree, after three attempts, all
+  taken without port drive or load, and splitting those adder trees over two stages would remove
+  the path.
 - `make gls-reset BUILD=small` on the whole block leaves every output known after reset, but its
   flop check fails on its method. It cannot match the netlist names of flops behind interface ports
   to the RTL's, and synthesis appears to re-encode the report formatter's state, whose bit 0 leaves
