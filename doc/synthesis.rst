@@ -504,10 +504,9 @@ block's constraints, port delays, corners and check:
        context, ``make synth BUILD=small SYN_TOP=sw_ingest``), so it exercises macro placement,
        halos and the macro power grid.
 
-The ``flush`` register and the context mux that it drives sit in ``sw_demod``, so in the layout of
-``sw_esn0`` the demodulator path starts at the ``abs_i`` port. Its input delay of 30% of the
-period (522 ps) stands in for them. ``sw_esn0`` has no parameters, so it is the same in both
-builds.
+``sw_esn0`` takes the Es/N0 moments straight from the issue and registers them itself, so every
+path of the unit alone starts at one of its own flops or ends at one, and the ports see only those
+registers. ``sw_esn0`` has no parameters, so it is the same in both builds.
 
 One setting differs per block, and ``config.mk`` sets it from the top module so that ``make pnr``
 stays one flow. The sample ring macro of the ingest unit is 167 um tall, more than the side of a
@@ -523,9 +522,9 @@ Cells exclude fill and tap cells and include the macros, and area is the placed 
 area. Peak memory and run time were taken with ``/usr/bin/time -v`` around the command, except for
 the first UW correlator run and the second ingest run, whose figures come from the flow's own
 step logs. The machine was shared with other jobs at a load of 30 to 45 on 8 cores, so the run
-times are several times what an idle machine needs. No block passes the check with the port
-delays against a flop's clock. ``sw_esn0`` passed it against the ideal edge. The UW correlator runs
-were made before the port change and have not been repeated with it.
+times are several times what an idle machine needs. Only ``sw_esn0`` passes the check with the
+port delays against a flop's clock and the ports' driving cell and load. The UW correlator runs
+were made before both port changes and have not been repeated with them.
 
 .. list-table::
    :header-rows: 1
@@ -617,6 +616,28 @@ were made before the port change and have not been repeated with it.
      - 0
      - 12.4 GB in detailed routing
      - 1 h 40 min with ``NUM_CORES=4``, 1 h 2 min of it in detailed routing
+   * - ``sw_esn0``, moments registered in the unit, port drive and load, final RTL, ``make pnr
+       BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2``
+     - Routed, passes
+     - 5,780
+     - 730
+     - 44%
+     - 176 / 0
+     - 17 / 0
+     - 0
+     - 2.2 GB
+     - about 1 h, 39 min of it in detailed routing
+   * - ``sw_ingest``, port drive and load, final RTL, ``make pnr BUILD=small SYN_TOP=sw_ingest
+       NUM_CORES=4 JOBS=2``
+     - Global routing, congestion
+     - 26,293 (22 macros)
+     - 9,198
+     - 43%
+     - 40.8 / 0 after clock tree synthesis
+     - repaired to 0 with 3,103 buffers
+     - not routed
+     - 1.0 GB in global routing
+     - about 1 h 10 min to global routing, 30 to 40 min of it there
 
 UW correlator
 ~~~~~~~~~~~~~
@@ -660,14 +681,13 @@ setup slack at WC. That run started from the placed design of the first one, bec
 floorplan and placement do not read the margin, so its run time covers clock tree synthesis to the
 check.
 
-With the port delays against a flop's clock arrival the same path fails by 102 ps. The input delay
-of 522 ps now starts at the far-side flop's clock arrival of 136 ps instead of the ideal edge, and
-the 1,242 ps from ``abs_i`` through the square's first stage no longer fit the rest of the period.
-In the whole block that path starts at the moment registers in the demodulator's context, and
-synthesis of the large build passes it. Registering ``abs_i`` and the other moments at the unit's
-input would give the unit alone a full cycle for it, at one more cycle of Es/N0 latency, which the
-record's free-running Es/N0 stages would have to absorb. This is the second attempt at this block,
-so the miss is listed among the known issues.
+With the port delays against a flop's clock arrival the path from ``abs_i`` through the square's
+first stage failed by 102 ps, because the 30 % input budget left too little of the period. The
+unit now registers its moments on the issue, one cycle before the demodulator's own context
+register has them, so the Es/N0 result still comes 7 cycles after that register. With this and
+the ports' driving cell and load the block routes with no DRC violation and passes with 176 ps of
+setup slack at WC and 17 ps of hold slack at BC, the worst setup path now from ``mean_held`` into
+the square's high product.
 
 Ingest unit
 ~~~~~~~~~~~
@@ -708,8 +728,15 @@ Detailed routing then finished with no DRC violation, and the routed check met s
 transfer in the input stage (``input_sample_q`` to ``port_wdata_q``), 51 ps of flop and wire
 against the 50 ps of uncertainty and 9 ps of hold time, which the repair on estimated parasitics
 had left at zero. A hold repair after routing, or a small margin only for register-to-register
-paths, would remove it. This is the second attempt with the current constraints, so the miss is
-listed among the known issues.
+paths, would remove it.
+
+With the ports' driving cell and load the block no longer routes. Clock tree synthesis leaves
+40.8 ps of setup slack at WC, and hold repair to zero margin fixes 841 endpoints with 3,103
+buffers, but global routing then ends with congestion (65 overflows, 21 % average usage). A
+second global routing with ``ROUTING_LAYER_ADJUSTMENT=0.4`` gave the same capacity and overflow, so
+the adjustment did not reach the platform's layer settings. A lower utilization for this block, or
+hold repair after routing instead of before it, would be the next step. This is the third attempt
+at this block, so the miss is listed among the known issues with the best figure above.
 
 Not run
 ~~~~~~~
