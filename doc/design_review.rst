@@ -355,9 +355,8 @@ that covers it. Where that test is not yet in the suite, the row says so.
      - UW search limit 448 symbols after detection (visit 312).
      - ``chain_sweep`` (failed burst 10 dB weaker, 18 pairs in ``make test``, 756 in full) and
        ``chain_windows`` (window opening 117 symbols before the preamble). The short sweep
-       passes. The full sweep loses 3 good bursts behind a failed burst 10 dB weaker whose UW the
-       passing link did not confirm before the limit, not traced (README, Known issues).
-       ``chain_windows`` decodes every good burst and is a listed known issue on one ``hdr_fail``
+       passes. The full sweep decodes all 756 good bursts since row 47 and fails only on Es/N0
+       readings (README, Known issues). ``chain_windows`` decodes every good burst and is a listed known issue on one ``hdr_fail``
        report's Es/N0.
    * - 35
      - A run of 0x00 or 0xFF bytes inside a failed payload codes to a constant carrier and passes

@@ -121,7 +121,7 @@ the row says so.
 | PER 1 % crossing, block against the floating-point receiver on the same bursts, 40 bursts per point | within 0.19 dB at every inner rate (1/2: 2.16 dB both, 2/3: 4.07 against 3.88, 3/4: 4.87 against 4.91, 5/6: 6.44 against 6.40, 7/8: 6.88 against 6.85), target 0.5 dB, on an earlier revision, before the early UW miss and the lock activity gate | `make per BUILD=small SEED=11 PER_BURSTS=40` |
 | Early UW miss at the lowest PER point, rate 1/2 at 2 dB, 200 bursts | no UW miss on any channel (`CH_UW_MISS` 0), so no search ended early; 33 of 200 failed, 32 in the receiver, model comparison passes; on the final RTL | `make run-per-0_8 BUILD=small SEED=11 PER_BURSTS=200` |
 | Early UW miss on real bursts in the floating-point receiver | none of 6,000 searches at 2 dB (three seeds) and none at the lowest point of each other inner rate (1,000 each) ended early; the two searches it ended were links on a failed burst's payload | `dv/model/early_end.py` (Verification, Early UW miss on real bursts) |
-| Chain sweep in full, 756 pairs (every 8 symbols of the link's phase and each symbol from 12 to 24 preamble symbols in the window, failed burst 20 dB stronger, equal and 10 dB weaker, noise-free, 10 and 6 dB, centre and both edges) | fails: the block loses 3 good bursts that the receiver decodes and 1 that both lose, 752 of 756 decode; five `hdr_fail` reports at 6 dB read Es/N0 outside the tolerance; the in-order report check then goes out of step on the affected channels (2,726 errors); 3,500 s of CPU time; on the final RTL | `make top-chain_sweep BUILD=small SEED=11` |
+| Chain sweep in full, 756 pairs (every 8 symbols of the link's phase and each symbol from 12 to 24 preamble symbols in the window, failed burst 20 dB stronger, equal and 10 dB weaker, noise-free, 10 and 6 dB, centre and both edges) | fails on Es/N0 alone: all 756 good bursts decode, as in the floating-point receiver; 27 `hdr_fail` reports and one good burst read Es/N0 outside the tolerance (28 errors); 3,860 s of CPU time; on the RTL with the six-block preamble estimate | `make top-chain_sweep BUILD=small SEED=11` |
 | Hold-off spacing in full, 64 pairs (noise-free, thresholds 0 and 1, good bursts 272 to 313 symbols after a failed one, thresholds 2N and 3N) | passes, every good burst `ok`; 320 s of CPU time; on the final RTL | `make top-holdoff_spacing BUILD=small SEED=11` |
 | Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.6 % branches, every unit above 99 %, every test-plan cover point seen, small build, from the data of `make test` | `make coverage BUILD=small SEED=11`, in `.ci/run` on the final RTL |
 | Line and branch coverage, large build | 99.8 % lines, 99.7 % branches, every unit above 99 %, every test-plan cover point seen; the target fails because `constant_payload` fails in the large build (one burst `rs_fail`, see Known issues); on the final RTL, with the short form of each test | `make coverage BUILD=large SEED=11 SHORT=1` |
@@ -182,14 +182,11 @@ and check, as the rows above show (Synthesis and timing, Layout).
   build it ends one of its 16 bursts `rs_fail` with all 8 codewords failed (every byte 0xFF, 6 dB,
   I = 8, k' = 223, at the upper edge of the range), which the floating-point receiver decodes, so
   the block slips on such a payload more often than the receiver. This has not been traced.
-- The full chain sweep (`make top-chain_sweep`, first run, on the final RTL) loses 3 good bursts
-  that the floating-point receiver decodes: bursts 165 and 399 on channel 3 and 1289 on channel
-  2, each behind a failed burst 10 dB weaker, where a link about 110 to 116 symbols before the
-  preamble held 19 to 26 preamble symbols in its FFT window and passed. That link searched to the
-  UW limit (D + 1,796) without confirming the good burst's UW, which ends about 13 symbols before
-  the last candidate, and the next search found a false UW in the payload and reported `hdr_fail`.
-  The cause has not been traced, and whether the revision before the early UW miss and the lock
-  gate has it is not known, because the full sweep had not been run on it. The short sweep in
+- The full chain sweep (`make top-chain_sweep`) decodes all 756 good bursts, as the floating-point
+  receiver does, but fails on Es/N0 readings. 27 `hdr_fail` reports (19 at 6 dB, 8 at 10 dB) read
+  outside the 1.5 dB tolerance, as in the entry on `hdr_fail` reports above, and so does one good
+  burst, 1375 on channel 5 (6 dB, k' = 3, detected about 50 symbols into its preamble without the
+  preamble estimate), which reads 4.25 dB. That reading has not been traced. The short sweep in
   `make test` passes.
 - The packet error rate at rate 1/2 misses its target in `make per-bracket`: the block's 1 %
   crossing is 3.48 dB and the floating-point receiver's 4.01 dB, 0.53 dB apart against 0.5 dB,
