@@ -481,4 +481,5 @@ that covers it. Where that test is not yet in the suite, the row says so.
        test reads the last block at 0.48 of a clean one.
      - The demodulator unit test's set with the coarse frequency 1.3 and 2 bins off (noise-free to
        4 dB, tracking from 20 to 50 symbols into the preamble) failed on every channel before and
-       passes. A top-level test of such pairs is not yet in the suite.
+       passes in both builds. The full ``chain_sweep`` decodes all 756 good bursts, including the
+       three it lost before. A top-level test aimed at such pairs is not yet in the suite.
