@@ -546,16 +546,16 @@ fault and k' from 32 to 48, and the good burst k' up to 8. The checks are those 
 tests, and the log ends with the count of failed pairs per Es/N0 and power ratio (``CHAIN``
 lines).
 
-The full sweep (``make top-chain_sweep BUILD=small SEED=11``, 3,860 s of CPU time) decodes all 756
-good bursts, and so does the floating-point receiver (``per.py counts``). It fails on Es/N0 readings
+The full sweep (``make top-chain_sweep BUILD=small SEED=11``, 3,860 s of CPU time), run while the
+preamble load's clean test read the last block at 0.48 of a clean one instead of the final 3/4,
+decodes all 756 good bursts, and so does the floating-point receiver (``per.py counts``). It fails on Es/N0 readings
 alone, with 28 errors. 27 ``hdr_fail`` reports, 19 at 6 dB and 8 at 10 dB, read outside the
 tolerance, which is the known scatter of a reading over the 46 header symbols, and so does good
 burst 1375 (6 dB, k' = 3, detected about 50 symbols into its preamble without the preamble
 estimate), which reads 4.25 dB. Every ``CHAIN`` line counts 0 failed pairs of 84. Bursts 165, 399
 and 1289 follow a failed burst 10 dB weaker and are found by a link with 19 to 26 preamble symbols
 in its FFT window. With the two-block preamble estimate that link searched to the UW limit and the
-three bursts were lost. The estimate is the only change between the two runs. The short sweep in
-``make test`` passes.
+three bursts were lost. The short sweep in ``make test`` passes on the final RTL.
 
 The Interface page does not say at which sample search resumes after ``hdr_fail``. We take the
 sample after the Q-rail instant of the last header symbol, so if the block resumes later, every h
