@@ -115,7 +115,7 @@ moments' input register.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 48 pass; the 7 listed known issues fail (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`); every model comparison passes | `make test BUILD=small SEED=11` on 7a70d8a |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 49 pass; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `late_rotation`); every model comparison passes, 1,634 codewords agree with reedsolo and galois; on the final RTL | `make test BUILD=small SEED=11`, in `.ci/run` |
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64), on 7a70d8a | `make top-toa_rms BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
@@ -131,7 +131,7 @@ moments' input register.
 | Chain sweep in full, 756 pairs (every 8 symbols of the link's phase and each symbol from 12 to 24 preamble symbols in the window, failed burst 20 dB stronger, equal and 10 dB weaker, noise-free, 10 and 6 dB, centre and both edges) | fails on Es/N0 alone: all 756 good bursts decode, as in the floating-point receiver; 27 `hdr_fail` reports and one good burst read Es/N0 outside the tolerance (28 errors); 3,860 s of CPU time; on the six-block preamble estimate with the load's clean test at 0.48 of a clean block, before it went back to 3/4 in the final RTL | `make top-chain_sweep BUILD=small SEED=11` |
 | Good bursts behind `hdr_fail` bursts, found by a chain link whose FFT window holds 20 to 50 of their preamble symbols, noise-free and at 10 dB | full run: 0 of 64 good bursts lost, 33 of them drawn with a coarse error above 1.1 bins, every pair keeps the chain rule; the short run of `make test` loses 0 of 16; on the final RTL | `make top-chain_coarse BUILD=small SEED=11` |
 | Hold-off spacing in full, 64 pairs (noise-free, thresholds 0 and 1, good bursts 272 to 313 symbols after a failed one, thresholds 2N and 3N) | passes, every good burst `ok`; 320 s of CPU time; on 7a70d8a | `make top-holdoff_spacing BUILD=small SEED=11` |
-| Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.6 % branches, every unit above 99 %, every test-plan cover point seen, small build, from the data of `make test` | `make coverage BUILD=small SEED=11`, in `.ci/run` on 7a70d8a |
+| Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.7 % branches, every test-plan cover point seen, small build, from the data of `make test`, on the final RTL | `make coverage BUILD=small SEED=11`, in `.ci/run` |
 | Line and branch coverage, large build | 99.8 % lines, 99.7 % branches, every unit above 99 %, every test-plan cover point seen; the target fails because `constant_payload` fails in the large build (one burst `rs_fail`, see Known issues); on 7a70d8a, with the short form of each test | `make coverage BUILD=large SEED=11 SHORT=1` |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), on 7a70d8a | `make mutants`, in `.ci/run` |
