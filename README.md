@@ -134,8 +134,8 @@ moments' input register.
 | Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.7 % branches, every test-plan cover point seen, small build, from the data of `make test`, on the final RTL | `make coverage BUILD=small SEED=11`, in `.ci/run` |
 | Line and branch coverage, large build | 99.8 % lines, 99.7 % branches, every unit above 99 %, every test-plan cover point seen; the target fails because `constant_payload` fails in the large build (one burst `rs_fail`, see Known issues); on 7a70d8a, with the short form of each test | `make coverage BUILD=large SEED=11 SHORT=1` |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
-| Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), on 7a70d8a | `make mutants`, in `.ci/run` |
-| CI on a clean clone with an empty `HOME` | pass in 46 min 37 s with the lanes side by side (`make test` 1,714 s, mutants 2,761 s at the lowest priority, the slowest mutant copy finishing 2,739 s after it was made, close to the 2,700 s time-out of its make), on a machine also running large coverage, 200-burst PER points, synthesis of both builds and a 90-minute chain sweep; not yet timed on an idle machine, where the target is 45 minutes | `.ci/run` on 01e0625, the final RTL and tests |
+| Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), on the final RTL | `make mutants`, in `.ci/run` |
+| CI on a clean clone with an empty `HOME` | pass in 34 min 40 s with the lanes side by side (`make test` 1,535 s, the mutants 2,057 s at the lowest priority), on a machine also running synthesis of both builds, the full chain sweep and other simulations | `.ci/run` on 0517ff2, the final RTL and tests |
 | Large build before placement | 590,287 cells, 139,333 um2, 194 macros; worst setup slack +41 ps at the slow corner at 575 MHz (the demodulator's `flush` into the Es/N0 square), hold -52 ps with ideal clocks; 1 h 7 min, 1.8 GB on a shared machine, on 7a70d8a | `make synth BUILD=large` |
 | Small build before placement | 449,414 cells, 77,248 um2, 82 macros; worst setup slack +41 ps at the slow corner at 575 MHz, hold -52 ps with ideal clocks; 55 min in Yosys and ABC on a shared machine, on 7a70d8a | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
