@@ -1660,10 +1660,10 @@ copy. The second and third lanes write to ``build/ci/checks.log`` and ``build/ci
 which are printed when the run ends.
 
 The times below come from ``.ci/run`` on a clean clone of the final RTL and tests with an empty
-``HOME``, on the shared eight-core machine while coverage of the large build, four 200-burst PER
-simulations at a time, synthesis of both builds and the full chain sweep ran beside it. The lanes
-ran side by side, so the steps overlap and the whole run is the longest lane. Under that load the
-run took 46 min 37 s, over the 45-minute aim. It has not been timed on an idle machine.
+``HOME``, on the shared eight-core machine while synthesis of both builds, the full chain sweep and
+other simulations ran beside it. The lanes ran side by side, so the steps overlap and the whole run
+is the longest lane. Under that load the run took 34 min 40 s. It has not been timed on an idle
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -1671,27 +1671,26 @@ run took 46 min 37 s, over the 45-minute aim. It has not been timed on an idle m
    * - Step
      - Time
    * - ``make lint BUILD=small``
-     - 64 s
+     - 133 s
    * - ``make lint BUILD=large``
-     - 57 s
+     - 65 s
    * - ``make elab BUILD=small``
-     - 48 s
+     - 56 s
    * - ``make elab BUILD=large``
-     - 67 s
+     - 102 s
    * - ``make formal``
-     - 151 s
+     - 168 s
    * - ``make test BUILD=small SEED=11``
-     - 1,714 s
+     - 1,535 s
    * - ``make coverage BUILD=small SEED=11``
-     - 4 s
+     - 3 s
    * - ``make mutants``, at the lowest priority
-     - 2,761 s
+     - 2,057 s
    * - Whole run
-     - 2,797 s
+     - 2,080 s
 
 Every step passed, with 29 faults killed and M03 waived. The mutant lane ended last, because its
-copies waited for cores until the tests ended and then shared the machine with the other runs.
-The slowest copy finished 2,739 s after it was made, close to the 2,700 s time-out of its make.
+copies waited for cores until the tests ended.
 
 Testbench checks
 ----------------
