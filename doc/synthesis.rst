@@ -239,32 +239,10 @@ twenty twiddle multipliers), the Viterbi job scheduler (49,880 cells), the UW co
 cells), the Farrow filter (26,390 cells) and the demodulator's record FIFO (24,654 cells).
 
 The small build has the same structure with 8 channels and depth 4. Fewer arrays pass 4,096 bits
-at 8 channels, so the control unit has no macro and the other units have fewer. On the final RTL
-the whole block gives these figures, with 55 minutes in Yosys and ABC on a shared machine.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Cells
-     - Area (um\ :sup:`2`)
-     - Macros
-     - Setup slack (ps)
-     - Hold slack (ps)
-   * - ``make synth BUILD=small``
-     - 449,414
-     - 77,248
-     - 82
-     - 41
-     - -52
-
-Every path of the small build meets 575 MHz at the slow corner. Hold slack is taken with ideal
-clocks, as for the large build.
-
-The split by unit below comes from an earlier revision, before the early UW miss and the lock
-activity gate. Its whole block had 427,421 cells, 74,523 um\ :sup:`2`, 81 macros and 32 ps of
-setup slack, and the run took 61 minutes with ``NUM_CORES=2`` on a loaded machine, 56 of them in
-Yosys and ABC. The worst paths of acquisition and the demodulator are those of the large build.
+at 8 channels, so the control unit has no macro and the other units have fewer. ``make synth
+BUILD=small`` on the final RTL, with the ports' driving cell and load, gives the figures below. The
+run took 46 minutes in Yosys and ABC with ``NUM_CORES=2`` and 1.5 GB on a machine shared with the
+large build's synthesis and CI.
 
 .. list-table::
    :header-rows: 1
@@ -277,54 +255,64 @@ Yosys and ABC. The worst paths of acquisition and the demodulator are those of t
      - Depth
      - Worst path
    * - ``sw_ingest``
-     - 18,047
-     - 8,155
-     - 21
-     - 390
+     - 19,759
+     - 8,541
+     - 22
+     - 322
      - 13
      - ``s_axis_tuser_i`` to a sample counter
    * - ``sw_acq``
-     - 85,726
-     - 14,314
+     - 83,293
+     - 13,722
      - 8
-     - 264
+     - 251
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 102,137
-     - 13,727
+     - 105,882
+     - 14,252
      - 0
-     - 39
-     - 34
-     - ``flush`` to the first stage of the Es/N0 square
+     - 288
+     - 28
+     - ``mean_held`` in ``sw_esn0`` to the first stage of the Es/N0 square
    * - ``sw_frame_sync``
-     - 75,188
-     - 11,275
+     - 97,116
+     - 14,094
      - 20
+     - 97
      - 32
-     - 32
-     - Early-window register to the first stage of a UW peak fit product
+     - A pipeline register (``early``) to the first stage of a quadrature product of the UW peak fit
    * - ``sw_viterbi``
-     - 32,946
-     - 7,845
+     - 33,035
+     - 7,868
      - 15
-     - 596
-     - 20
-     - ACS cycle count to a path metric register
+     - 597
+     - 21
+     - ACS logic to a path metric register
    * - ``sw_rs_decoder``
-     - 52,024
-     - 10,567
+     - 51,968
+     - 10,584
      - 17
-     - 696
-     - 15
-     - Syndrome input FIFO to the syndrome RAM macro
-   * - ``sw_control``
-     - 61,353
-     - 8,640
+     - 745
+     - 18
+     - Syndrome input FIFO to the syndrome macros
+   * - ``sw_control`` and top level
+     - 61,496
+     - 8,651
      - 0
-     - 621
-     - 26
-     - Window slot valid to the window-set read register
+     - 604
+     - 25
+     - A window slot's valid bit to the window-set read data
+   * - Whole block
+     - 452,549
+     - 77,712
+     - 82
+     - 97
+     -
+     -
+
+Every path of the small build meets 575 MHz at the slow corner, the worst with 97 ps in frame sync.
+Hold slack with ideal clocks is -52 ps at worst, as for the large build.
 
 Netlist simulation
 ------------------
