@@ -147,16 +147,12 @@ Results
 -------
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
-separate modules, on the final RTL (with the early UW miss and the lock activity gate). The run took 1 h 7 min
-with ``NUM_CORES=4`` and 1.8 GB on a machine shared with layouts, synthesis of the small build and
-simulations, most of it in ABC. Area is the sum of cell and macro areas. Slack is the
-worst setup slack at the slow corner over the paths that end in the unit, and depth counts the
-cells between the launching register or port and the capturing one. The control row adds the
-control unit's blocks and the top level's glue.
-
-The figures on this page were taken before ``sw_esn0`` registered the Es/N0 moments at the
-symbol's issue and before the ports had their driving cell and load (Constraints). Neither build
-has been synthesized since.
+separate modules, on the final RTL and with the ports' driving cell and load. The run took 55
+minutes with ``NUM_CORES=2`` and 1.8 GB on a machine shared with the small build's synthesis and
+CI, most of it in ABC. Area is the sum of cell and macro areas. Slack is the worst setup slack at
+the slow corner over the paths that end in the unit, and depth counts the cells between the
+launching register or port and the capturing one. The control row adds the control unit's blocks
+and the top level's glue.
 
 .. list-table::
    :header-rows: 1
@@ -169,12 +165,12 @@ has been synthesized since.
      - Depth
      - Worst path
    * - ``sw_ingest``
-     - 65,182
-     - 24,680
+     - 65,217
+     - 24,688
      - 25
-     - 220
-     - 15
-     - ``s_axis_tuser_i`` to a 48-bit sample counter
+     - 157
+     - 16
+     - ``s_axis_tvalid_i`` to a 48-bit sample counter
    * - ``sw_acq``
      - 84,741
      - 17,282
@@ -183,29 +179,29 @@ has been synthesized since.
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 103,040
-     - 13,920
+     - 105,540
+     - 14,198
      - 0
-     - 41
-     - 34
-     - ``flush`` to the first stage of the Es/N0 square
+     - 248
+     - 28
+     - Record FIFO head to the lock detector's energy
    * - ``sw_frame_sync``
-     - 98,573
-     - 17,107
+     - 98,882
+     - 17,160
      - 12
      - 102
      - 33
-     - A pipeline register to the first stage of an in-phase product of the UW peak fit
+     - A pipeline register (``early``) to the first stage of an in-phase product of the UW peak fit
    * - ``sw_viterbi``
-     - 85,510
-     - 23,384
+     - 85,200
+     - 23,331
      - 44
      - 303
      - 31
      - Channel write pointer to the scheduler's grant register
    * - ``sw_rs_decoder``
-     - 68,448
-     - 30,326
+     - 68,470
+     - 30,330
      - 76
      - 313
      - 5
@@ -218,25 +214,26 @@ has been synthesized since.
      - 20
      - Acquisition's state write channel to the window-set macro
    * - Whole block
-     - 590,287
-     - 139,333
+     - 592,843
+     - 139,623
      - 194
-     - 41
+     - 102
      -
      -
 
-Every path meets 575 MHz at the slow corner. The worst, with 41 ps, runs in the demodulator from
-``flush`` into the first stage of the Es/N0 square, the path that ``sw_esn0`` was laid out for.
-The UW correlator, with its first-half sums, has 44,723 cells and no path below 102 ps here, but
-it failed setup by 10.6 ps after global routing when laid out alone (Layout). Hold slack with
-ideal clocks is -52 ps at worst, left to the hold repair after clock tree synthesis. Before
-buffering the worst setup slack was -703 ps, on high-fanout nets that placement will buffer.
+Every path meets 575 MHz at the slow corner. The worst, with 102 ps, runs in frame sync from a
+pipeline register into the UW peak fit. The Es/N0 square, which was the worst path before
+``sw_esn0`` registered its moments, now starts from a flop. The UW correlator, with its
+first-half sums, has 44,723 cells and no path below 102 ps here, but it failed setup by 10.6 ps
+after global routing when laid out alone (Layout). Hold slack with ideal clocks is -52 ps at
+worst, left to the hold repair after clock tree synthesis. Before buffering the worst setup slack
+was -703 ps, on high-fanout nets that placement will buffer.
 
 The control unit here includes its window registers (23,234 cells, two register-file macros),
 counters (26,341 cells, seven macros), channel registers (14,414 cells) and PPS latches (11,936
 cells). The largest blocks inside the other units are the FFT (51,453 cells, most of them in the
 twenty twiddle multipliers), the Viterbi job scheduler (49,880 cells), the UW correlator (44,723
-cells), the Farrow filter (26,390 cells) and the demodulator's record FIFO (24,654 cells).
+cells), the Farrow filter (26,390 cells) and the demodulator's record FIFO (25,068 cells).
 
 The small build has the same structure with 8 channels and depth 4. Fewer arrays pass 4,096 bits
 at 8 channels, so the control unit has no macro and the other units have fewer. ``make synth

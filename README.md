@@ -136,7 +136,7 @@ moments' input register.
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), on the final RTL | `make mutants`, in `.ci/run` |
 | CI on a clean clone with an empty `HOME` | pass in 34 min 40 s with the lanes side by side (`make test` 1,535 s, the mutants 2,057 s at the lowest priority), on a machine also running synthesis of both builds, the full chain sweep and other simulations | `.ci/run` on 0517ff2, the final RTL and tests |
-| Large build before placement | 590,287 cells, 139,333 um2, 194 macros; worst setup slack +41 ps at the slow corner at 575 MHz (the demodulator's `flush` into the Es/N0 square), hold -52 ps with ideal clocks; 1 h 7 min, 1.8 GB on a shared machine, on 7a70d8a | `make synth BUILD=large` |
+| Large build before placement | 592,843 cells, 139,623 um2, 194 macros; worst setup slack +102 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 55 min, 1.8 GB on a shared machine, with the ports' driving cell and load, on the final RTL | `make synth BUILD=large` |
 | Small build before placement | 452,549 cells, 77,712 um2, 82 macros; worst setup slack +97 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 46 min in Yosys and ABC, 1.5 GB, on a shared machine, with the ports' driving cell and load, on the final RTL | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
