@@ -394,7 +394,8 @@ Results
 
 The unit runs used the small build's netlist from ``make synth BUILD=small`` on an earlier
 revision, with seed 11. The reset test ran on the netlists of ``sw_ingest`` and ``sw_viterbi``
-synthesized alone and then on the whole small build of the final RTL. The ingest
+synthesized alone and then on the whole small build of revision 7a70d8a, before the six-block
+preamble estimate and the Es/N0 input register. The ingest
 netlist is the synthesis step of its layout below, and ``make synth BUILD=small
 SYN_TOP=sw_viterbi NUM_CORES=1`` took 12 minutes and 0.53 GB.
 
@@ -427,7 +428,7 @@ SYN_TOP=sw_viterbi NUM_CORES=1`` took 12 minutes and 0.53 GB.
        are set by the RTL reset and leave reset with the RTL's value, 3,099 are unknown from X,
        and 1 was made by synthesis in the ACS unit and leaves reset known
      - under a minute
-   * - ``make gls-reset BUILD=small``, whole block, final RTL
+   * - ``make gls-reset BUILD=small``, whole block, revision 7a70d8a
      - Fails. Every output is known at the end of reset and for 64 idle cycles. Of 58,959 flops,
        51,352 are unknown from X, 5,195 are set by the RTL reset and 7,329 are named differently
        from the RTL. The flop check reports 5,302 flops. All but one are flops behind the interface
@@ -556,7 +557,7 @@ were made before both port changes and have not been repeated with them.
      - 0
      - 2.51 GB
      - 42 min from clock tree synthesis
-   * - ``sw_esn0``, port delays against a flop's clock, final RTL, ``make pnr BUILD=large
+   * - ``sw_esn0``, port delays against a flop's clock, revision 7a70d8a, ``make pnr BUILD=large
        SYN_TOP=sw_esn0 NUM_CORES=2``
      - Routed, setup fails
      - 5,934
