@@ -179,6 +179,7 @@ SHORT_ARGS_chain_coarse := +rounds=2
 
 # A statistical test runs shorter in make test and in full by name (make top-<name>)
 SHORT_ARGS_toa_rms := +bursts=16
+SHORT_ARGS_toa_offset := +bursts=16
 SHORT_ARGS_late_4db := +rounds=3
 SHORT_ARGS_chain_sweep := +short
 SHORT_ARGS_holdoff_spacing := +pairs=2

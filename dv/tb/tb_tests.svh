@@ -9,6 +9,7 @@
 `include "tb_tests_chain_coarse.svh"
 `include "tb_tests_constant.svh"
 `include "tb_tests_estimates.svh"
+`include "tb_tests_toa.svh"
 
 class tb_tests;
 
@@ -57,6 +58,7 @@ class tb_tests;
       "pps": pps();
       "disable": disable_channel();
       "toa_rms": toa_rms();
+      "toa_offset": tb_toa_offset::start(env);
       "registers": registers();
       "full_load": full_load();
       "firmware": firmware();
