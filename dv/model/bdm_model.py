@@ -277,7 +277,7 @@ def viterbi(soft, rate, steps):
     return bits
 
 
-def simulate(rate, esn0_db, rng, kprime=32, depth=1, rs_code=0, amplitude=400.0, acq_bins=16):
+def simulate(rate, esn0_db, rng, kprime=32, depth=1, rs_code=0, amplitude=400.0, acq_bins=16, before_filter=False):
     """One burst through the channel and the receiver. Returns (ok, toa error in 1/64 symbol)."""
     import bdm_receiver
 
@@ -291,7 +291,7 @@ def simulate(rate, esn0_db, rng, kprime=32, depth=1, rs_code=0, amplitude=400.0,
     freq = rng.uniform(-acq_bins / 128.0, acq_bins / 128.0)
     phase = rng.uniform(0, 2 * np.pi)
     sigma = noise_sigma(amplitude, esn0_db)
-    signal, t0 = render(symbols, lead, 16, freq, phase, offset, amplitude, sigma, rng)
+    signal, t0 = render(symbols, lead, 16, freq, phase, offset, amplitude, sigma, rng, before_filter=before_filter)
     rail_i, rail_q = quantize(signal)
     threshold = (2.0 * sigma ** 2 + 2.0 * amplitude ** 2 + 2.0 * sigma ** 2) / 2.0
     report = bdm_receiver.receive(rail_i + 1j * rail_q, threshold, acq_bins, 0)
@@ -307,6 +307,8 @@ def main():
     parser.add_argument("--mcrb", action="store_true", help="print the TOA bound at 6 and 10 dB")
     parser.add_argument("--per", type=int, default=-1, help="sweep packet error rate for this inner rate")
     parser.add_argument("--toa", type=float, default=None, help="TOA RMS error at this Es/N0")
+    parser.add_argument("--before-filter", action="store_true",
+                        help="--toa with the carrier ahead of the matched filter and offsets up to 0.25")
     parser.add_argument("--bursts", type=int, default=200)
     parser.add_argument("--seed", type=int, default=11)
     args = parser.parse_args()
@@ -317,8 +319,10 @@ def main():
             print(f"Es/N0 {esn0:4.1f} dB: MCRB {bound:.5f} symbol ({64 * bound:.3f}/64), "
                   f"numeric {np.sqrt(toa_mcrb_numeric(esn0)):.5f}, 1.5x {96 * bound:.3f}/64")
     if args.toa is not None:
-        errors = np.array([error for _, error in (simulate(0, args.toa, rng) for _ in range(args.bursts))
-                           if error is not None])
+        acq_bins = 32 if args.before_filter else 16
+        runs = (simulate(0, args.toa, rng, acq_bins=acq_bins, before_filter=args.before_filter)
+                for _ in range(args.bursts))
+        errors = np.array([error for _, error in runs if error is not None])
         print(f"Es/N0 {args.toa} dB: TOA mean {errors.mean():.3f} RMS {np.sqrt(np.mean(errors ** 2)):.3f} "
               f"(1/64 symbol), MCRB {64 * np.sqrt(toa_mcrb(args.toa)):.3f}")
     if args.per >= 0:
