@@ -83,9 +83,9 @@ burst ahead of the filter, and at zero offset the samples equal those of the def
 rail into the other. Random data loses about 0.25 dB of power in the filter at 0.125 of the symbol
 rate and 0.85 dB at 0.25.
 
-Note that only ``esn0_offset`` uses this channel at the top level, and the Es/N0 sweep of the
-demodulator's unit bench has the same one. Every other test keeps the default model, which differs
-from the channel of the Burst format page because an offset there adds no ISI and costs no signal.
+Note that only ``esn0_offset`` and ``toa_offset`` use this channel at the top level, and the Es/N0
+sweep of the demodulator's unit bench has the same one. Every other test keeps the default model,
+which differs from the channel of the Burst format page because an offset there adds no ISI and costs no signal.
 The Es/N0, TOA and frequency checks of the other top-level tests at large offsets are therefore
 taken without that ISI (Demodulator page, Amplitude, lock and Es/N0).
 
@@ -117,7 +117,7 @@ Checks
      - within 16/64 symbol of the true instant
    * - TOA spread
      - RMS error at most 1.5 times the square root of the modified Cramer-Rao bound, over the
-       bursts of one Es/N0 (test ``toa_rms``)
+       bursts of one Es/N0 (tests ``toa_rms`` and ``toa_offset``)
    * - Frequency
      - within 0.5 % of the symbol rate
    * - Es/N0
@@ -144,6 +144,15 @@ Checks
 The modified Cramer-Rao bound is taken for a data-aided estimate over the 64 UW symbols on both
 rails, 1 / (8 pi\ :sup:`2` xi 64 Es/N0) symbol\ :sup:`2` with xi = 1/12 + 0.35\ :sup:`2`
 (1/4 - 2/pi\ :sup:`2`). It is 0.954/64 symbol at 10 dB and 1.511/64 symbol at 6 dB.
+
+The same bound holds with the carrier ahead of the matched filter. Es/N0 is that of the burst
+ahead of the filter (Burst format, Operating range), and the bound depends only on it and on the
+pulse's bandwidth, not on the carrier. What the channelizer's filter cuts off at a large offset is
+lost to the receiver, so it counts against the margin of 1.5 and not in the bound. That loss is
+small. The timing information that passes the filter, the integral of f\ :sup:`2` times the
+burst's power spectrum over the part of the band that the shifted filter keeps, is 79 % of the whole
+at 0.24 of the symbol rate. That would raise the bound by a factor of 1.12, and by 1.04 for offsets
+drawn evenly up to 0.25.
 
 The reference model decodes each sent codeword with its own bounded-distance RS decoder and the
 acceptance rule of the specification, so it predicts ``rs_fail`` and the corrected counts. It
@@ -1001,9 +1010,93 @@ of the symbol rate, four bursts per cell with two of each sign.
      - 16.75, 17.75, 20.00, 40.00
      - 12.25, 31.00, 40.00, 40.00
 
-The TOA of every ``esn0_offset`` report is within its limit, but the RMS error of the 24 bursts
-at 10 dB in the full run is 1.59/64 symbol (2.83/64 over the four at 0.24), above 1.5 times the
-bound of 0.954/64. The test does not check the RMS, and ``toa_rms`` keeps the default channel.
+The TOA of every ``esn0_offset`` report is within its limit. Its RMS error is measured by
+``toa_offset`` below.
+
+TOA spread with the carrier ahead of the filter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``toa_offset`` repeats the measurement of ``toa_rms`` on the channel of the Burst format page. It
+sends the bursts of ``toa_rms`` (rate 1/2, RS(255,239), k' up to 8, I = 1) on one channel with
+``ACQ_RANGE`` at 32 bins, with the carrier ahead of the matched filter and an amplitude of 160 to
+675 LSB, so that the amplitude plus four standard deviations of the noise stays in range at 6 dB.
+The offsets cover the whole range evenly. The range up to 0.25 of the symbol rate is cut into
+eight equal bands, burst k draws its magnitude in band k mod 8, and its sign is random. The RMS error at
+each Es/N0 is held to 1.5 times the bound, as in ``toa_rms``. Every other check of the common table
+applies except Es/N0, which ``esn0_offset`` covers on this channel. The log gives the error of
+every burst and the RMS in each band, and the test writes ``per_bursts.txt`` and
+``per_results.txt`` like the tests against the floating-point receiver, so that ``per.py counts``
+runs the receiver on the same samples. ``make test`` runs 16 bursts per Es/N0, and
+``make top-toa_offset`` runs 64 (``+bursts=``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Simulation CPU time
+   * - ``make run-top-toa_offset BUILD=small SEED=11 SHORT=1``
+     - passes, RMS 1.906/64 symbol at 6 dB (limit 2.267/64) and 1.013/64 at 10 dB (limit
+       1.430/64)
+     - 296 s
+   * - ``make top-toa_offset BUILD=small SEED=11``
+     - fails on decoding alone. The RMS is 1.915/64 at 6 dB and 1.257/64 at 10 dB, within the
+       limits, and every TOA and frequency is within its limit. Two of the 64 bursts at 6 dB do
+       not decode: burst 54 (-0.199 of the symbol rate) ends ``truncated`` and burst 62 (+0.219)
+       ``rs_fail``. The floating-point receiver on the same samples decodes burst 54 and fails
+       burst 62 as well
+     - 1,145 s
+
+The RMS passes over the whole range, but it grows with the offset, and above 0.125 of the symbol
+rate it is beyond the limit at 10 dB in the block and in the floating-point receiver alike. The
+table gives the full run by quarter of the range, 16 bursts in each, in 1/64 symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Block at 6 dB
+     - Receiver at 6 dB
+     - Block at 10 dB
+     - Receiver at 10 dB
+   * - 0 to 0.0625
+     - 1.33
+     - 1.39
+     - 0.85
+     - 0.69
+   * - 0.0625 to 0.125
+     - 1.46
+     - 1.56
+     - 0.79
+     - 0.68
+   * - 0.125 to 0.1875
+     - 1.95
+     - 2.19
+     - 1.58
+     - 1.57
+   * - 0.1875 to 0.25
+     - 2.64
+     - 2.48
+     - 1.58
+     - 1.50
+   * - Limit
+     - 2.27
+     - 2.27
+     - 1.43
+     - 1.43
+
+Burst for burst the block's error differs from the receiver's by 0.50/64 RMS at 6 dB and 0.33/64
+at 10 dB, so the block does what the design pages describe. The receiver alone over 400 bursts
+(``bdm_model.py --toa 10 --before-filter --bursts 400``, and the same at 6 dB) gives 1.318/64 at
+10 dB and 1.889/64 at 6 dB over the whole range. The growth comes from a bias that noise does not
+cause. On noise-free bursts at 0.24 of the symbol rate the receiver's error is within 0.2/64 when
+the UW's last I chip falls on a sample and reaches 1.8/64 to 2.3/64 when it falls halfway between
+two, whatever the carrier phase (UW 0 and 2). Halfway between samples it is up to 0.7/64 at 0.10
+and 0.5/64 to 2.0/64 at 0.15 and 0.20, against at most 0.6/64 on the default channel at any
+offset. These runs called ``render`` with ``before_filter`` and ``bdm_receiver.receive`` directly.
+The UW peak is found by a parabola through the
+metrics of neighbouring timing phases, corrected by a table computed for the raised cosine, and
+behind the receive filter an offset burst's pulse is no longer a raised cosine.
 
 Tests against the floating-point receiver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

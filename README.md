@@ -93,7 +93,8 @@ with what was waived. Their model comparisons and RS codewords are checked like 
 (Verification, Known issues).
 
 Some runs are too long for CI and run by name only: `make top-full_load`, `make top-latency_worst`,
-the full `make top-toa_rms` (`make test` runs it with 16 bursts per Es/N0), the full `make
+the full `make top-toa_rms` and `make top-toa_offset` (`make test` runs each with 16 bursts per
+Es/N0), the full `make
 top-late_4db` (`make test` runs 3 of its 8 rounds), the full `make top-chain_sweep` (756 pairs,
 of which `make test` runs 18), `make top-holdoff_spacing` (8 pairs per channel, 2 in `make test`),
 the full chain tests `make top-chain_runs`, `top-chain_runs_end`, `top-chain_carrier` and
@@ -115,8 +116,9 @@ moments' input register.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 49 pass; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `late_rotation`); every model comparison passes, 1,634 codewords agree with reedsolo and galois; on the final RTL | `make test BUILD=small SEED=11`, in `.ci/run` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 49 pass; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `late_rotation`); every model comparison passes, 1,634 codewords agree with reedsolo and galois; on the final RTL, before `toa_offset` was added, whose short form passes alone (`make run-top-toa_offset BUILD=small SEED=11 SHORT=1`) | `make test BUILD=small SEED=11`, in `.ci/run` |
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64), on 7a70d8a | `make top-toa_rms BUILD=small SEED=11` |
+| TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.915/64 symbol at 6 dB (limit 2.27/64), 1.257/64 at 10 dB (limit 1.43/64), within 0.5/64 RMS of the floating-point receiver burst for burst; above 0.125 of the symbol rate 1.58/64 at 10 dB, beyond the limit, as in the receiver; the run fails because 2 of the 64 bursts at 6 dB do not decode, one of them in the receiver too; on the final RTL | `make top-toa_offset BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
 | Scheduled windows opening 0 to 119 symbols into the preamble, both edges of the range, clean, 10 dB and 6 dB, 112 bursts | every burst `ok` with every byte right, TOA RMS 0.91/64 symbol at 10 dB, no 6 dB failure in the block or the model | `make top-late_window BUILD=small SEED=11` |
@@ -238,10 +240,18 @@ and check, as the rows above show (Synthesis and timing, Layout).
   phase wander: `late_esn0_short` reads 8.25 dB for 10 dB on one burst of 64 (seed 11). An
   estimator that measures the leaks of the neighbouring chips instead was built and measured, but
   it read a 4 dB burst 1.75 dB high in the demodulator unit test and is not in this release.
-- With the carrier ahead of the matched filter the TOA RMS error at 10 dB in the full
-  `esn0_offset` run was 1.59/64 symbol against the 1.43/64 limit, and 2.83/64 over its four bursts
-  at 0.24 of the symbol rate, on an earlier revision of this release. `toa_rms` uses the default
-  channel, so no test checks this limit with the offset ahead of the filter.
+- With the carrier ahead of the matched filter `make top-toa_offset` measures a TOA RMS error
+  within the limit over the whole acquisition range (1.257/64 symbol at 10 dB against 1.43/64,
+  1.915/64 at 6 dB against 2.27/64), but not at every offset. Above 0.125 of the symbol rate it is
+  1.58/64 at 10 dB, and 2.64/64 at 6 dB above 0.1875, in the block and the floating-point receiver
+  alike. The UW peak's parabola is corrected by a table made for the raised cosine, which the pulse
+  behind the filter no longer is at large offsets, and a noise-free burst at 0.24 of the symbol rate
+  halfway between two samples reads up to 2.3/64 late or early (Verification, TOA spread with the
+  carrier ahead of the filter). A correction table per band of the coarse frequency would be the
+  next step. The full run also fails because 2 of its 64 bursts at 6 dB near the range edge do not
+  decode, where the testbench's reference model expects `ok`: burst 54 (-0.199) ends `truncated`,
+  which the receiver decodes, and burst 62 (+0.219) `rs_fail`, as in the receiver. The short run in
+  `make test` passes.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
