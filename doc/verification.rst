@@ -1045,7 +1045,7 @@ runs the receiver on the same samples. ``make test`` runs 16 bursts per Es/N0, a
        not decode: burst 54 (-0.199 of the symbol rate) ends ``truncated`` and burst 62 (+0.219)
        ``rs_fail``. The floating-point receiver on the same samples decodes burst 54 and fails
        burst 62 as well
-     - 1,145 s
+     - 1,193 s
 
 The RMS passes over the whole range, but it grows with the offset, and above 0.125 of the symbol
 rate it is beyond the limit at 10 dB in the block and in the floating-point receiver alike. The
