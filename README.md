@@ -94,8 +94,7 @@ with what was waived. Their model comparisons and RS codewords are checked like 
 
 Some runs are too long for CI and run by name only: `make top-full_load`, `make top-latency_worst`,
 the full `make top-toa_rms` and `make top-toa_offset` (`make test` runs each with 16 bursts per
-Es/N0), the full `make
-top-late_4db` (`make test` runs 3 of its 8 rounds), the full `make top-chain_sweep` (756 pairs,
+Es/N0), the full `make top-late_4db` (`make test` runs 3 of its 8 rounds), the full `make top-chain_sweep` (756 pairs,
 of which `make test` runs 18), `make top-holdoff_spacing` (8 pairs per channel, 2 in `make test`),
 the full chain tests `make top-chain_runs`, `top-chain_runs_end`, `top-chain_carrier` and
 `top-chain_windows` (`make test` runs 1 or 2 of their 4 rounds) and `make per`. The netlist simulations (`make
