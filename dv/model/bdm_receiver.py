@@ -65,6 +65,13 @@ LOCK_ACTIVITY_RISE = 2
 LOCK_ACTIVITY_GATE = 16
 LOCK_LEVEL_FRACTION = 5.0 / 8.0
 
+# Preamble reference for the UW rotation of a burst without the preamble estimate
+REFERENCE_SHIFT_LIMIT = 3
+REFERENCE_AGE_STEP = 8
+REFERENCE_STALE = 9
+# Measurements switch the reported rotation back to the UW correlation's own here
+ROTATION_FROM_REFERENCE = True
+
 SOFT_LIMIT = 7
 MIN_THRESHOLD = 2
 STATUS_NAMES = ["ok", "rs_fail", "hdr_fail", "truncated"]
@@ -443,6 +450,47 @@ class UwSearch:
         return None
 
 
+class PreambleReference:
+    """Phase of the preamble carrier against the NCO after each symbol's loop update, kept beside
+    the loop for the UW rotation of a burst without the preamble estimate. Tracked symbol 0 sets
+    it from its own angle. A later symbol within 45 degrees of it pulls it towards that angle while
+    a score of misses, kept like the loop's data score from the second symbol taken, is 0, with a
+    weight that halves as symbols are taken, down to 1/8. The loop's own steps are taken off, so
+    the first UW chips that turn the NCO do not move it. A score of 8 closes it, and a count of
+    every eighth symbol after that marks it stale once the preamble it saw lies well before the
+    UW."""
+
+    def __init__(self):
+        self.phase = 0.0
+        self.count = 0
+        self.score = 0
+        self.closed = False
+        self.since = 0
+
+    def add(self, point, k, step):
+        angle = wrap(cmath.phase(point) / (2.0 * math.pi) - 0.125)
+        if k == 0:
+            self.phase = angle
+            self.count = 1
+        elif self.closed:
+            if k % REFERENCE_AGE_STEP == 0:
+                self.since = min(DATA_SCORE_LIMIT, self.since + 1)
+        else:
+            difference = wrap(angle - self.phase)
+            near = abs(difference) < 0.125
+            accepted = near and self.score == 0
+            if accepted:
+                self.count = min(self.count + 1, 2 ** REFERENCE_SHIFT_LIMIT)
+                self.phase += difference / 2.0 ** int(math.floor(math.log2(self.count)))
+            self.closed = self.score >= DATA_SCORE_SWITCH
+            if self.count > 1 or accepted:
+                self.score = max(0, self.score - 1) if near else min(DATA_SCORE_LIMIT, self.score + 2)
+        self.phase = wrap(self.phase - step)
+
+    def usable(self):
+        return not self.closed or self.since < REFERENCE_STALE
+
+
 class DataBlocks:
     """Soft-decision sums of both rails while the UW is searched, for the early UW miss. A block
     is data when twice the magnitude of its sums falls below the sum of its magnitudes, which a
@@ -625,6 +673,8 @@ def follow(samples, detection, coarse, uw_select, max_depth):
     tracker = Tracker(samples.tolist(), detection, coarse)
     search = UwSearch(uw_select)
     blocks = DataBlocks()
+    reference = PreambleReference()
+    references = []
     states = []
     early_end = None
     for visit in range(LAST_VISIT + 2):
@@ -633,7 +683,10 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         ending = blocks.add(values, visit, tracker.amplitude)
         if ending and EARLY_UW_MISS and early_end is None:
             early_end = visit
+        derotation = tracker.phase
         tracker.update(values)
+        reference.add(values[1], visit, tracker.phase - derotation)
+        references.append((reference.phase, reference.usable()))
         states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded))
     found = search.find()
     report = dict(detection=detection, coarse=coarse)
@@ -663,9 +716,16 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         drift = wrap((theta - theta_half) / (2.0 * math.pi))
         tracker.phase += 2.0 * drift * 63.0 / 64.0
         tracker.freq += drift / 16.0
+    reported = rotation
+    if not tracker.loaded and ROTATION_FROM_REFERENCE:
+        # The UW's angle against the reference, walked back from its middle to its start
+        phase_ref, usable = references[visit]
+        turn = rotation / 4.0 + theta / (2.0 * math.pi) - phase_ref - 2.0 * drift
+        if usable:
+            reported = int(math.floor(4.0 * turn + 0.5)) % 4
     tracker.advance(move)
     tracker.after_uw = 0
-    report.update(toa=16.0 * uw_end, rotation=rotation, theta=theta,
+    report.update(toa=16.0 * uw_end, rotation=reported, theta=theta,
                   freq=coarse + tracker.freq, header=0, bytes=[], corrected=[])
 
     # Header
