@@ -454,6 +454,7 @@ module sw_demod
       record.tau_position = {entry.tau_sample, entry.ctx.timing.mu};
       if (!entry.flush) begin
         record.interp = measure.interp;
+        record.phase_tau = entry.phase_tau;
         record.decision = decision;
         record.locked = locked;
         record.esn0 = entry.esn0;

@@ -121,6 +121,10 @@ module sw_frame_sync
   logic signed [PhaseWidth-1:0] angle;
   logic signed [PhaseWidth-1:0] first_angle;
 
+  // Preamble reference after this symbol, and the rotation reported at the UW
+  reference_t reference_next;
+  logic [1:0] reported_rotation;
+
   // Header, frequency and timing results
   logic header_ok;
   header_t header_decoded;
@@ -380,6 +384,30 @@ module sw_frame_sync
     end
   end
 
+  sw_uw_reference u_reference (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (symbol.valid),
+      .point_i            (symbol.symbol.interp[1]),
+      .derotation_i       (symbol.symbol.phase_tau),
+      .nco_i              ({symbol.symbol.ctx.carrier.phase, symbol.symbol.ctx.carrier.phase_fraction}),
+      .hold_i             (stage[7]),
+      .measure_i          (stage[13]),
+      .symbol_count_i     (middle.ctx.fsync.symbol_count),
+      .reference_i        (middle.ctx.fsync.progress.search.preamble),
+      .reference_o        (reference_next),
+      .anchor_i           (stage[19]),
+      .report_i           (stage[20]),
+      .rotation_i         (late.ctx.fsync.rotation),
+      .angle_i            (angle),
+      .first_angle_i      (first_angle),
+      .confirm_phase_i    (late.ctx.fsync.progress.search.preamble.phase),
+      .confirm_closed_i   (late.ctx.fsync.progress.search.preamble.closed),
+      .confirm_age_i      (late.ctx.fsync.progress.search.preamble.score),
+      .loaded_i           (late.ctx.carrier.loaded),
+      .rotation_o         (reported_rotation)
+  );
+
   // Late segment, t = 16 to 23, timing results from t = 21
   always_ff @(posedge clk_i) begin
     if (stage[15]) begin
@@ -469,6 +497,7 @@ module sw_frame_sync
           step_select = StepSearch;
           fsync.symbol_count = fsync.symbol_count + 1'b1;
           fsync.progress.search = late.search;
+          fsync.progress.search.preamble = reference_next;
         end
       end
 
@@ -720,6 +749,7 @@ module sw_frame_sync
         ctx.timing.mu = preset_mu;
         ctx.carrier.phase = preset_phase;
         ctx.carrier.freq = preset_freq;
+        ctx.fsync.rotation = reported_rotation;
         step.advance = preset_advance;
         step.fetch_offset = '0;
         step.need = StepWidth'(IssueSamples);

@@ -1,25 +1,26 @@
-// Residual carrier angle atan2(y, x) of the UW candidate. A vectoring CORDIC with one
+// Angle atan2(y, x) of the UW candidate or of a preamble point. A vectoring CORDIC with one
 // iteration per registered stage turns (x, y) onto the positive x axis and adds up the turns.
-// The input x is the candidate's oriented in-phase metric, which is never negative, so the
-// angle stays inside +/-90 degrees and needs no pre-rotation.
+// The caller keeps x from being negative (the candidate's oriented in-phase metric, or a point
+// folded by half a cycle), so the angle stays inside +/-90 degrees and needs no pre-rotation.
 
 module sw_uw_angle
   import sw_fsync_pkg::MetricWidth, sw_fsync_pkg::AngleIterations;
 #(
-    parameter int unsigned AngleWidth = 16
+    parameter int unsigned AngleWidth = 16,
+    parameter int unsigned InputWidth = MetricWidth
 ) (
     input logic clk_i,
 
-    input logic                          load_i,
-    input logic signed [MetricWidth-1:0] x_i,
-    input logic signed [MetricWidth-1:0] y_i,
+    input logic                         load_i,
+    input logic signed [InputWidth-1:0] x_i,
+    input logic signed [InputWidth-1:0] y_i,
 
     output logic signed [AngleWidth-1:0] angle_o
 );
 
   // Two bits of growth for the CORDIC gain and the first turn, three guard bits
   localparam int unsigned GuardBits = 3;
-  localparam int unsigned VectorWidth = MetricWidth + 2 + GuardBits;
+  localparam int unsigned VectorWidth = InputWidth + 2 + GuardBits;
   localparam int unsigned SumGuardBits = 2;
   localparam int unsigned SumWidth = AngleWidth + SumGuardBits;
 

@@ -28,6 +28,7 @@ package sw_ctx_pkg;
     logic [CountWidth-1:0] base_count;
     logic [CountWidth+MuWidth-1:0] tau_position;
     cplx_t [NumInterp-1:0] interp;
+    logic [NcoWidth-1:0] phase_tau;
     soft_t decision;
     logic locked;
     logic signed [EsN0Width-1:0] esn0;

@@ -72,13 +72,29 @@ package sw_fsync_pkg;
     logic signed [31:0] freq_hz;
   } payload_t;
 
-  localparam int unsigned ProgressWidth = $bits(payload_t);
-  localparam int unsigned SearchSpareWidth =
-      ProgressWidth - RunWidth - 2 * BlockSumWidth - AbsoluteSumWidth;
+  // Preamble reference for the rotation of a burst without the preamble estimate. The phase keeps
+  // the top ReferenceWidth bits of a 16-bit phase. Its weight halves with every symbol taken, down
+  // to 2^-ReferenceShiftLimit, and the count saturates there. The score is the loop's data score
+  // in our own frame, and once it closes the reference its bits count every eighth symbol instead.
+  localparam int unsigned ReferenceWidth = 13;
+  localparam int unsigned ReferenceShiftLimit = 3;
+  localparam int unsigned ReferenceCountWidth = ReferenceShiftLimit;
+  localparam int unsigned ReferenceScoreWidth = 4;
+  localparam int unsigned ReferenceScoreUp = 2;
+  localparam int unsigned ReferenceCloseScore = 8;
+  localparam int unsigned ReferenceAgeShift = 3;
+  localparam int unsigned ReferenceStaleAge = 9;
 
-  // Soft block sums of the UW search
   typedef struct packed {
-    logic [SearchSpareWidth-1:0] spare;
+    logic [ReferenceWidth-1:0] phase;
+    logic [ReferenceCountWidth-1:0] count;
+    logic [ReferenceScoreWidth-1:0] score;
+    logic closed;
+  } reference_t;
+
+  // Soft block sums of the UW search and the preamble reference, together the width of payload_t
+  typedef struct packed {
+    reference_t preamble;
     logic [RunWidth-1:0] data_blocks;
     logic signed [BlockSumWidth-1:0] sum_i;
     logic signed [BlockSumWidth-1:0] sum_q;

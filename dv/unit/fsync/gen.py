@@ -248,20 +248,24 @@ def synthesize(rng, scenario, halves, taps):
     lead = s.lead_symbols
     nsym = len(halves) // 2
     length = 4 * (lead + nsym + 40)
-    train_i = np.zeros(length)
-    train_q = np.zeros(length)
-    train_i[4 * lead + 4 * np.arange(nsym)] = halves[0::2]
-    train_q[4 * lead + 4 * np.arange(nsym)] = halves[1::2]
     offsets = np.arange(-4 * SPAN, 4 * SPAN + 1) / 4.0
-    i_rail = np.convolve(train_i, raised_cosine(offsets - s.eps))[4 * SPAN:4 * SPAN + length]
-    q_rail = np.convolve(train_q, raised_cosine(offsets - s.eps - 0.5))[4 * SPAN:4 * SPAN + length]
-    z = s.amplitude * (i_rail + 1j * q_rail)
+    # The UW and everything after it arrive turned by the rotation against the preamble's carrier.
+    # A burst without a UW is turned as a whole.
+    z = np.zeros(length, dtype=complex)
+    whole = 1j ** s.rotation if s.outcome == UW_MISS else 1
+    for first, last, turn in ((0, PREAMBLE, whole), (PREAMBLE, nsym, 1j ** s.rotation)):
+        train_i = np.zeros(length)
+        train_q = np.zeros(length)
+        train_i[4 * lead + 4 * np.arange(first, last)] = halves[2 * first:2 * last:2]
+        train_q[4 * lead + 4 * np.arange(first, last)] = halves[2 * first + 1:2 * last:2]
+        i_rail = np.convolve(train_i, raised_cosine(offsets - s.eps))[4 * SPAN:4 * SPAN + length]
+        q_rail = np.convolve(train_q, raised_cosine(offsets - s.eps - 0.5))[4 * SPAN:4 * SPAN + length]
+        z += turn * s.amplitude * (i_rail + 1j * q_rail)
     if s.esn0 is not None:
         sigma = s.amplitude / np.sqrt(10 ** (s.esn0 / 10))
         noise = rng.normal(0, sigma, length + len(taps)) + 1j * rng.normal(0, sigma, length + len(taps))
         z = z + np.convolve(noise, taps, mode='same')[:length]
-    theta = s.rotation / 4 + s.channel_phase
-    z = z * np.exp(2j * np.pi * (s.freq * np.arange(length) / 4 + theta))
+    z = z * np.exp(2j * np.pi * (s.freq * np.arange(length) / 4 + s.channel_phase))
     samples_i = np.clip(np.round(z.real), -2047, 2047).astype(int)
     samples_q = np.clip(np.round(z.imag), -2047, 2047).astype(int)
     return samples_i, samples_q

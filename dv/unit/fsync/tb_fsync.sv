@@ -350,6 +350,8 @@ module tb_fsync
     record.ctx.timing.mu = mu;
     record.ctx.carrier.freq = first_pending[channel] ? '0 : stored_ctx[channel].carrier.freq;
     record.ctx.carrier.phase = phase + PhaseWidth'(nco_freq >>> 8);
+    // The bench has no loop, so the derotation phase frame sync sees is the stored one
+    record.phase_tau = {record.ctx.carrier.phase, record.ctx.carrier.phase_fraction};
     // Only a drifting burst stands for one that missed the preamble estimate
     record.ctx.carrier.loaded = (s.kind != KindDrift);
 
