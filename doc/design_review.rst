@@ -10,7 +10,8 @@ hold-off to a known last sample, of a rule that follows failed bursts and of the
 estimate added those from 29 on. A review of the detection rule after a failed burst, the chain of
 peak tests, added those from 34 on, and the work on that rule added 39 and 40. A review of the
 early UW miss and of the lock detector's gate for carrier payloads added those from 41 on, and the
-work on the preamble estimate for links left more than a bin off added 47. Each row gives the
+work on the preamble estimate for links left more than a bin off added 47. The work on the
+reported UW rotation of late detections added 48. Each row gives the
 failing case, its severity, the fix that the specification and RTL now carry, and the test or run
 that covers it. Where that test is not yet in the suite, the row says so.
 
@@ -487,3 +488,15 @@ that covers it. Where that test is not yet in the suite, the row says so.
        builds and passes in the small build on the final RTL. The full ``chain_sweep``, on the
        revision with the clean test at 0.48, decoded all 756 good bursts, including the three it
        lost before.
+   * - 48
+     - A burst detected 105 to 119 symbols into its preamble reports a neighbouring UW rotation,
+       with every payload, TOA and frequency right (``late_rotation``, 6 of 48 noise-free bursts at
+       seed 11). The phase gear takes the first UW chips for preamble symbols and turns the NCO by
+       up to about 48 degrees, and frame sync took the rotation of the peak against that NCO.
+     - Medium
+     - For a burst without the preamble estimate frame sync keeps the preamble's phase against the
+       NCO beside the loop, taking off every loop step, and reports the rotation of the UW against
+       it, walked back to the UW's start with the UW frequency estimate (Frame sync, Reported
+       rotation).
+     - ``late_rotation``. The floating-point receiver in ``dv/model/late_rotation.py`` (Verification,
+       UW rotation of late detections), which gives the residual misses at 4 and 6 dB.

@@ -56,6 +56,8 @@ that every step of a record fits in the 8 cycles before the next record needs th
      - Vectoring CORDIC for the residual carrier angle, used twice
    * - ``sw_uw_timing``
      - TOA, timing preset, carrier phase turn, residual angle and UW frequency step
+   * - ``sw_uw_reference``
+     - Preamble reference beside the carrier loop and the reported UW rotation
    * - ``sw_fsync_header``
      - CRC-8, field ranges, payload length
    * - ``sw_multiplier`` (common)
@@ -136,10 +138,12 @@ length the channel runs a chain of failed peak tests 136 symbols apart, and a li
 window ends only 16 symbols into a preamble much stronger than what came before can pass. Its UW
 then ends up to about D + 439 symbols, so with room up to D + 448 such a link decodes the burst.
 
-The sign and alignment give the rotation. A burst whose residual angle is near 45 degrees can
-come out at either neighbouring rotation. Both are correct, because the residual angle then
-carries the rest, and the timing is the same since the half-symbol metric at u + 2 is the
-symbol metric at u turned by a quarter cycle.
+The sign and alignment give the rotation by which the preset turns the carrier. It is taken
+against the NCO, so a burst whose residual angle is near 45 degrees can come out at either
+neighbouring rotation, with the residual angle carrying the rest. The preset and the timing are
+the same either way, since the half-symbol metric at u + 2 is the symbol metric at u turned by a
+quarter cycle. The rotation r in the report is taken against the preamble instead (see Reported
+rotation).
 
 .. list-table::
    :header-rows: 1
@@ -198,7 +202,8 @@ they never complete a sixth data block. A block with M = 0, such as one quantize
 is not a data block and ends a run.
 
 The search view of ``progress`` in the frame sync context holds S_I and S_Q in 8 bits each (-112
-to 112), M in 8 bits (0 to 224) and the run of data blocks in 3 bits, 27 bits in all. Its payload
+to 112), M in 8 bits (0 to 224) and the run of data blocks in 3 bits, 27 bits in all, beside
+the preamble reference of the reported rotation (21 bits, see Reported rotation). Its payload
 view holds the payload count ``remaining`` and the report frequency ``freq_hz``. Both are written
 on the visit that posts the payload and read only from then on, because a ``hdr_fail`` report and
 a truncation before the payload take the frequency of their own record. The two views share 48
@@ -371,6 +376,66 @@ samples per symbol, so the candidate's tau is the confirming tau minus 4 samples
 multiplies by exp(-j 2 pi phase), so adding a quarter cycle undoes a 90 degree rotation and
 adding theta undoes a residual angle theta.
 
+Reported rotation
+-----------------
+
+The report's r gives the rotation of the UW against the preamble's carrier. A burst with the
+preamble estimate has its NCO set to that carrier at the load, and the loop holds from there to
+the UW, so the rotation of the peak is r. A burst detected later has no such anchor. From 105
+symbols into the preamble its first UW chips even fall in the carrier loop's phase gear, which
+takes them for preamble symbols and can turn the NCO by up to about 48 degrees before the data
+score holds it. The peak's rotation against that NCO is then off by one whenever the turn, the
+walk across the UW and the residual angle add up past 45 degrees. We therefore keep the phase of
+the preamble itself beside the loop, in the NCO's own frame, and take r against it.
+
+The reference P is the phase of the preamble carrier against the NCO after the loop update. Every
+search record measures the angle a of its point at tau less 45 degrees, with a third vectoring
+CORDIC (``sw_uw_reference``), and updates P as follows:
+
+* Tracked symbol 0 sets P to a. Its point is derotated before the quadrant turn and can lie
+  anywhere, so it goes into the CORDIC turned by half a cycle when I + Q is negative.
+* A later symbol is near when a lies within 45 degrees of P. A near symbol is taken while the
+  score is 0 and moves P by (a - P) / 2^s, where s is 1 for the second and third symbol taken, 2
+  up to the seventh and 3 from then on.
+* The score counts the other symbols like the loop's data score (2 up for a symbol that is not
+  near, 1 down for one that is, held between 0 and 15). It starts once a second symbol has been
+  taken, so that a noisy symbol 0 cannot shut out the preamble after it.
+* A score of 8 closes P. Its bits then count every eighth symbol, up to 15.
+* Every record takes its own loop step off P, the NCO after the update less the phase it was
+  derotated with. P thus follows whatever the loop does to the NCO, on the UW chips as well.
+
+UW chips arrive at whole quarter cycles from the preamble, so three in four of them miss P by more
+than 45 degrees and close it within a few symbols, and the chips that fall near carry the
+preamble's own phase. On confirmation of a burst without the preamble estimate the reported
+rotation is
+
+  r = round(4 (rotation / 4 + theta - P - 2e)) mod 4
+
+in cycles, with the peak's rotation, the residual angle theta and the half walk e of the UW
+frequency estimate. The angle theta holds at the middle of the UW, and 2e walks it back to the UW's
+start, where the preamble ended. A reference closed for 9 counts or more (about 70 symbols) ended
+well before the UW and has walked off with the frequency error, and the peak's rotation is
+reported instead. The preset keeps the peak's rotation in every case, because that is the one that
+lines the NCO up with the UW.
+With few preamble symbols before the UW and much noise P can itself be more than 45 degrees
+off. How often that happens is measured in the floating-point receiver (Verification page, UW rotation
+of late detections).
+
+For example a burst detected 117 symbols into its preamble starts its UW on tracked symbol 3, so
+symbols 0 to 2 set P, say to 0. The phase gear then turns the NCO by 40 degrees on the first UW
+chips, and P becomes -40 degrees. A UW sent with r = 0, whose frequency error walks it by -10
+degrees from its start to its middle, arrives at -50 degrees against the NCO. Its peak has
+rotation 3 and theta = 40 degrees, 2e is -10 degrees, and r = round((270 + 40 + 40 + 10) / 90)
+mod 4 = 0.
+
+P keeps the top 13 bits of a 16-bit phase and takes 21 bits of the search view of ``progress``
+with its count (3 bits), score (4 bits) and closed flag, which fills that view to the 48 bits of
+the payload view. The record carries the phase it was derotated with (``phase_tau``) for the loop
+step. The point is turned at t = 0 and its angle is out at t = 13. P is updated at t = 13 to 15
+and written back from t = 16 with the rest of the search view. On confirmation the rotation is
+formed at t = 19 to 21 from the P that the visit read, and the write-back stores it in
+``rotation``, from which the descriptor takes it at the end of the burst.
+
 Header and payload
 ------------------
 
@@ -455,15 +520,19 @@ results into the segment that holds the record at that time. Cycle t counts from
      - Step
    * - 0 to 6
      - Quantizer, window reads and sums, soft block sums and their compare, header check, frequency
-       in Hz
+       in Hz, loop step
+   * - 0 to 12
+     - Preamble point CORDIC
    * - 7 to 9
      - Strongest metric, candidate and neighbours from the history, products, confirmation
    * - 10
      - Parabola terms, divider start
    * - 11 to 18
      - Divider, CORDIC up to t = 19
+   * - 13 to 15
+     - Preamble reference update
    * - 19 to 22
-     - TOA, timing preset, phase turn and angle, outcome
+     - TOA, timing preset, phase turn and angle, outcome, reported rotation
    * - 21
      - ``PostBurst``
    * - 22
@@ -532,7 +601,8 @@ Three groups of bursts check the UW estimates directly.
   noise-free bursts, eight at 10 dB and four at 6 dB. After the UW the phase must be within 12
   degrees and the frequency within 8e-4 cycle per symbol, the estimate's pattern bias, plus four
   standard deviations of its noise at 10 and 6 dB. The header must decode, and the reported
-  frequency must meet the same limit. The bench has no carrier loop, so only the header signs of
+  frequency must meet the same limit, and their reported rotation, taken against the preamble
+  reference, must be the one sent. The bench has no carrier loop, so only the header signs of
   these bursts are checked.
 
 All other bursts have ``carrier.loaded`` set, as from a demodulator that loaded the preamble
@@ -549,37 +619,38 @@ parentheses).
      - small
      - large
    * - TOA RMS at 10 dB, 64 bursts
-     - 0.90 (1.43)
+     - 0.94 (1.43)
      - 1.04 (1.43)
    * - TOA RMS at 6 dB, 64 bursts
-     - 1.51 (2.27)
+     - 1.61 (2.27)
      - 1.75 (2.27)
    * - Worst TOA error of the other noise-free bursts
-     - 0.83
+     - 0.73
      - 0.92
    * - Timing sweep, worst reported TOA error
      - 1.00 (1.00)
      - 1.00 (1.00)
    * - Timing sweep, worst timing preset error
-     - 0.56 (1.00)
+     - 0.63 (1.00)
      - 0.63 (1.00)
    * - Carrier phase RMS at 6 dB
-     - 2.57 degrees
+     - 2.64 degrees
      - 2.47 degrees
    * - Carrier phase RMS and worst, 30 and 40 degrees at the UW
-     - 3.49, 8.25 degrees (10)
+     - 2.90, 4.84 degrees (10)
      - 2.76, 6.91 degrees (10)
    * - Drift bursts, phase RMS and worst at the header
-     - 7.79, 21.65 degrees
+     - 4.46, 7.40 degrees
      - not run
    * - Drift bursts, worst frequency error after the step, noise-free and noisy
-     - 4.6e-4, 1.47e-3 cycle per symbol
+     - 5.3e-4, 5.8e-4 cycle per symbol
      - not run
 
 The large-build column was measured before the UW frequency estimate and the drift bursts went
-in. The bursts it shares with the small build keep ``carrier.loaded`` set, so frame sync treats
-them exactly as before. The noise-free drift bursts reach the header 0 to 6.7 degrees off with
-at most 4.6e-4 cycle per symbol left, within the pattern bias described under UW frequency
+in, and before ``gen.py`` turned only the UW and what follows by the rotation (it turned whole
+bursts, preamble included). The bursts it shares with the small build keep ``carrier.loaded``
+set, so frame sync treats them as before. The noise-free drift bursts reach the header 0.3 to 7.2
+degrees off with at most 5.3e-4 cycle per symbol left, within the pattern bias described under UW frequency
 estimate.
 
 The sweep's true instants fall on the TOA grid, so its reported errors are whole steps and 1.00

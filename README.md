@@ -48,7 +48,7 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   judges only modulated stretches, so payloads of constant bytes decode, and an Es/N0
   estimator. A burst whose window opens late in its preamble (up to 119 symbols in) is
   demodulated with the loop held over the UW, and frame sync measures its frequency from the two
-  halves of the UW.
+  halves of the UW and reports its UW rotation against the preamble's phase, kept beside the loop.
 - Unique-word correlation at four timing phases and all four carrier rotations, the residual
   carrier angle of the correlation applied with the rotation, time of arrival to 1/64 symbol,
   header with CRC-8.
@@ -224,10 +224,16 @@ and check, as the rows above show (Synthesis and timing, Layout).
   loop on the preamble symbols. The UW frequency estimate takes out most of that phase ramp, and
   the demodulator's late sweep passes in both builds (`make late-sweep`), but such a burst can
   still leave the UW with up to 1.75e-3 cycle per symbol of frequency error, which the recover
-  gear then takes out. The turn can also exceed 45 degrees before frame sync takes the rotation,
-  so the report gives a neighbouring UW rotation. `late_rotation` fails on it: 6 of 48 noise-free
-  bursts with windows 109 to 119 symbols in report another rotation than the one sent, with every
-  payload, TOA and frequency right (seed 11, the same bursts in both builds).
+  gear then takes out.
+- Frame sync reports the UW rotation of a burst without the preamble estimate against the
+  preamble's phase, kept beside the carrier loop, so the loop's turn on the first UW chips no
+  longer changes it. That reference rests on the few preamble symbols tracked before the UW,
+  though, and with noise it still misses by more than 45 degrees on some bursts. In the
+  floating-point receiver (`dv/model/late_rotation.py`, 1,000 bursts each) bursts detected 105 to
+  119 symbols into the preamble report another rotation than the one sent in 7.2 % of cases at
+  4 dB, 2.7 % at 6 dB, 0.5 % at 10 dB and 0.2 % noise-free, and bursts detected 25 to 104 symbols
+  in do so in 4.9 % at 4 dB and 0.7 % at 6 dB. The payload, TOA and frequency are not affected,
+  because the carrier preset takes the rotation of the UW peak.
 - The Es/N0 estimate misses its tolerance at large offsets applied ahead of the matched filter, as
   on air. The ISI power that the offset leaves is predicted from the frequency and taken off the
   second moment on gated symbols, and above about 0.1 of the symbol rate at 20 dB that power is far
