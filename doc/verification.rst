@@ -921,9 +921,11 @@ payload must decode with every byte right. ``make test`` runs the short form giv
        in ``make test`` (``+bursts=``)
      - reported rotation equal to the r sent, ``CH_WIN_DISCARD`` 0
 
-All three fail on the current RTL and are in the known-issues list. The table gives the runs with
-``SEED=11``. Every payload of every run decoded with every byte right, and every TOA and frequency
-was within its limit, so the errors are the readings listed. The CPU times were taken on the shared
+``esn0_offset`` and ``late_esn0_short`` fail on the current RTL and are in the known-issues list,
+and ``late_rotation`` passes since frame sync reports the rotation against the preamble reference
+(Frame sync, Reported rotation). The table gives the runs with ``SEED=11``. Every payload of every
+run decoded with every byte right, and every TOA and frequency was within its limit, so the errors
+are the readings listed. The CPU times were taken on the shared
 machine under a load of about twice its cores.
 
 .. list-table::
@@ -951,20 +953,19 @@ machine under a load of about twice its cores.
        11.75 dB. The mean is 9.87 dB and the others read 8.50 to 11.25 dB
      - 362 s
    * - ``make run-top-late_rotation BUILD=small SEED=11 SHORT=1``
-     - 6 of 48. Five bursts sent with r = 0 report r = 1 or 3 and one sent with r = 2 reports 3,
-       with windows 109 to 119 symbols in and offsets of 0.046 to 0.081
-     - 90 s
+     - 0 of 48. Before the preamble reference 6 of 48, five bursts sent with r = 0 reporting r = 1
+       or 3 and one sent with r = 2 reporting 3, with windows 109 to 119 symbols in
+     - 152 s
    * - ``make top-late_rotation BUILD=small SEED=11``
-     - 14 of 128. 11 of the 96 bursts sent with r = 0 report r = 1 or 3, 2 of 11 with r = 2 and 1
-       of 10 with r = 3 report another, with windows 107 to 119 symbols in and offsets of 0.010
-       to 0.119
-     - 266 s
+     - 0 of 128. Before the preamble reference 14 of 128, with windows 107 to 119 symbols in
+     - 368 s
    * - ``make run-top-late_rotation BUILD=large SEED=11 SHORT=1``
-     - the same 6 of 48 bursts with the same readings, on channels 0 to 28
-     - 146 s
+     - not run with the preamble reference. Before it the same 6 of 48 bursts as in the small build
+     - not run
    * - ``make top-late_rotation BUILD=large SEED=11``
-     - the same 14 of 128 bursts with the same readings
-     - 439 s
+     - not run with the preamble reference. Before it the same 14 of 128 bursts as in the small
+       build
+     - not run
 
 The readings of the rounds of the full ``esn0_offset`` run are below in dB, by offset as a fraction
 of the symbol rate, four bursts per cell with two of each sign.
@@ -1726,6 +1727,8 @@ It takes a stretch of 12-bit samples and goes through the same steps as the bloc
   the rotation and the residual angle,
 - the UW search limit at tracked symbol 312 (448 symbols after D) and the early UW miss after
   six data blocks in a row,
+- the preamble reference beside the loop and the rotation reported against it for a burst
+  without the load (``PreambleReference``, switched off by ``ROTATION_FROM_REFERENCE``),
 - the TOA, the timing preset and the phase turn, then the entry and recover gears on the
   transition detector (with the wider frequency gain and longer recover gear for a burst without
   the load), the track gear and the early-late timing loop,
@@ -1855,6 +1858,54 @@ searches at 2 dB, because a loop locked a quadrant off keeps the score up on the
 The other counted hard-decision changes, 12 or more in a block of 16 symbols. It ended 11 of the
 2,000 at 2 dB and 3 of 1,000 at 2.5 dB and rate 2/3, because a carrier held near 45 degrees off the
 preamble point makes one rail change on about every second symbol.
+
+UW rotation of late detections
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The report's r must give the rotation of the UW against the preamble's carrier (Interface,
+Reports), also for a burst detected too late for the preamble estimate. ``dv/model/late_rotation.py``
+draws single bursts with the UW and what follows turned by a random r, a random UW select, carrier
+offset within 0.12 of the symbol rate, phase and timing, and a window that opens a random number
+of symbols into the preamble. It counts the reports whose rotation is not the one sent.
+``--peak-rotation`` reports the rotation of the UW peak instead, as frame sync did before the
+preamble reference. The table comes from these runs, each also with ``--peak-rotation``::
+
+   cd dv/model
+   python3 late_rotation.py
+   python3 late_rotation.py --esn0 10
+   python3 late_rotation.py --esn0 6
+   python3 late_rotation.py --esn0 4
+   python3 late_rotation.py --esn0 6 --first 25 --last 104
+   python3 late_rotation.py --esn0 4 --first 25 --last 104
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0, windows into the preamble, 1,000 bursts each
+     - Another rotation than sent, peak rotation
+     - Another rotation than sent, against the reference
+   * - noise-free, 105 to 119 symbols
+     - 58
+     - 2
+   * - 10 dB, 105 to 119 symbols
+     - 84
+     - 5
+   * - 6 dB, 105 to 119 symbols
+     - 123
+     - 27
+   * - 4 dB, 105 to 119 symbols
+     - 159
+     - 72
+   * - 6 dB, 25 to 104 symbols
+     - 25
+     - 7
+   * - 4 dB, 25 to 104 symbols
+     - 105
+     - 49
+
+Every burst gave a report. With the window 105 to 119 symbols in, only 1 to 15 preamble symbols
+are tracked before the UW, and at 4 dB a single symbol's phase has a standard deviation of about
+26 degrees, so a share of these misses cannot be avoided by any reference taken from them.
 
 ``bdm_model.py --mcrb`` prints the TOA bound, ``--toa`` the model's own TOA spread, and
 ``--per RATE`` sweeps the packet error rate of the model alone.
