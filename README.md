@@ -48,7 +48,7 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   judges only modulated stretches, so payloads of constant bytes decode, and an Es/N0
   estimator. A burst whose window opens late in its preamble (up to 119 symbols in) is
   demodulated with the loop held over the UW, and frame sync measures its frequency from the two
-  halves of the UW.
+  halves of the UW and reports its UW rotation against the preamble's phase, kept beside the loop.
 - Unique-word correlation at four timing phases and all four carrier rotations, the residual
   carrier angle of the correlation applied with the rotation, time of arrival to 1/64 symbol,
   header with CRC-8.
@@ -115,7 +115,7 @@ moments' input register.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 49 pass; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `late_rotation`); every model comparison passes, 1,634 codewords agree with reedsolo and galois; on the final RTL, before `toa_offset` was added, whose short form passes alone (`make run-top-toa_offset BUILD=small SEED=11 SHORT=1`) | `make test BUILD=small SEED=11`, in `.ci/run` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 49 pass; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `late_rotation`); every model comparison passes, 1,634 codewords agree with reedsolo and galois; on 11fabef, before `toa_offset` was added and before the preamble reference of the UW rotation, after which `late_rotation` passes and leaves the list | `make test BUILD=small SEED=11`, in `.ci/run` |
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64), on 7a70d8a | `make top-toa_rms BUILD=small SEED=11` |
 | TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.915/64 symbol at 6 dB (limit 2.27/64), 1.257/64 at 10 dB (limit 1.43/64), within 0.5/64 RMS of the floating-point receiver burst for burst; above 0.125 of the symbol rate 1.58/64 at 10 dB, beyond the limit, as in the receiver; the run fails because 2 of the 64 bursts at 6 dB do not decode, one of them in the receiver too; on the final RTL | `make top-toa_offset BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
@@ -225,10 +225,16 @@ and check, as the rows above show (Synthesis and timing, Layout).
   loop on the preamble symbols. The UW frequency estimate takes out most of that phase ramp, and
   the demodulator's late sweep passes in both builds (`make late-sweep`), but such a burst can
   still leave the UW with up to 1.75e-3 cycle per symbol of frequency error, which the recover
-  gear then takes out. The turn can also exceed 45 degrees before frame sync takes the rotation,
-  so the report gives a neighbouring UW rotation. `late_rotation` fails on it: 6 of 48 noise-free
-  bursts with windows 109 to 119 symbols in report another rotation than the one sent, with every
-  payload, TOA and frequency right (seed 11, the same bursts in both builds).
+  gear then takes out.
+- Frame sync reports the UW rotation of a burst without the preamble estimate against the
+  preamble's phase, kept beside the carrier loop, so the loop's turn on the first UW chips no
+  longer changes it. That reference rests on the few preamble symbols tracked before the UW,
+  though, and with noise it still misses by more than 45 degrees on some bursts. In the
+  floating-point receiver (`dv/model/late_rotation.py`, 1,000 bursts each) bursts detected 105 to
+  119 symbols into the preamble report another rotation than the one sent in 7.2 % of cases at
+  4 dB, 2.7 % at 6 dB, 0.5 % at 10 dB and 0.2 % noise-free, and bursts detected 25 to 104 symbols
+  in do so in 4.9 % at 4 dB and 0.7 % at 6 dB. The payload, TOA and frequency are not affected,
+  because the carrier preset takes the rotation of the UW peak.
 - The Es/N0 estimate misses its tolerance at large offsets applied ahead of the matched filter, as
   on air. The ISI power that the offset leaves is predicted from the frequency and taken off the
   second moment on gated symbols, and above about 0.1 of the symbol rate at 20 dB that power is far
