@@ -1,8 +1,9 @@
 // Soft unique-word correlator. Each searching visit quantizes the symbol's eight
 // interpolant rails to 6 bits against the channel's preamble level, reads the channel's
 // 64-symbol window at four timing phases (16 positions per cycle), and correlates it with
-// the UW under both the symbol and the half-symbol alignment. The new symbol then replaces
-// the oldest one in the window. Metrics appear eight cycles after the visit.
+// the UW under both the symbol and the half-symbol alignment. Each word's terms are summed
+// over two cycles, in groups of eight and then into the running sums. The new symbol then
+// replaces the oldest one in the window. Metrics appear eight cycles after the visit.
 
 module sw_uw_correlator
   import sw_pkg::*;
@@ -38,11 +39,16 @@ module sw_uw_correlator
   localparam int unsigned AddressWidth = ChannelIndexWidth + WordIndexWidth;
   localparam int unsigned ShiftWidth = $clog2(SignalLevelWidth);
   localparam int unsigned TermWidth = WindowSoftWidth + 1;
+  localparam int unsigned TreeTerms = 2 * WordSlots;
+  localparam int unsigned GroupTerms = 8;
+  localparam int unsigned Groups = TreeTerms / GroupTerms;
+  localparam int unsigned PartialWidth = TermWidth + $clog2(GroupTerms);
   localparam int SoftLimit = 2 ** (WindowSoftWidth - 1) - 1;
   localparam int unsigned Steps = 7;
 
   typedef logic signed [WindowSoftWidth-1:0] soft_value_t;
   typedef logic signed [TermWidth-1:0] term_t;
+  typedef logic signed [PartialWidth-1:0] partial_t;
   typedef logic signed [InterpWidth+2:0] scaled_t;
 
   logic [Steps-1:0] step;
@@ -85,14 +91,6 @@ module sw_uw_correlator
   logic [WordSlots-1:0] slot_early_half;
   logic [WordWidth-1:0] read_data[NumPhases];
   logic [WordWidth-1:0] window_word[NumPhases];
-  metric_t sum_ii[NumPhases];
-  metric_t sum_qq[NumPhases];
-  metric_t half_i[NumPhases];
-  metric_t half_q[NumPhases];
-  metric_t first_ii[NumPhases];
-  metric_t first_qq[NumPhases];
-  metric_t first_hi[NumPhases];
-  metric_t first_hq[NumPhases];
 
   function automatic logic signed [TermWidth-1:0] term(input soft_value_t value,
                                                        input logic negate);
@@ -121,12 +119,25 @@ module sw_uw_correlator
     return soft_value_t'(rounded);
   endfunction
 
-  function automatic metric_t tree_sum(input term_t terms[WordSlots]);
-    metric_t partial[WordSlots];
-    for (int index = 0; index < WordSlots; index++) begin
-      partial[index] = MetricWidth'(terms[index]);
+  function automatic partial_t group_sum(input term_t terms[TreeTerms], input int unsigned group);
+    partial_t partial[GroupTerms];
+    for (int index = 0; index < GroupTerms; index++) begin
+      partial[index] = PartialWidth'(terms[GroupTerms*group+index]);
     end
-    for (int width = WordSlots / 2; width >= 1; width = width / 2) begin
+    for (int width = GroupTerms / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        partial[index] = partial[2*index] + partial[2*index+1];
+      end
+    end
+    return partial[0];
+  endfunction
+
+  function automatic metric_t word_sum(input partial_t partials[Groups]);
+    metric_t partial[Groups];
+    for (int index = 0; index < Groups; index++) begin
+      partial[index] = MetricWidth'(partials[index]);
+    end
+    for (int width = Groups / 2; width >= 1; width = width / 2) begin
       for (int index = 0; index < width; index++) begin
         partial[index] = partial[2*index] + partial[2*index+1];
       end
@@ -316,81 +327,98 @@ module sw_uw_correlator
     end
   end
 
-  // Partial sums per rail
+  // Correlation sums. A word's 32 terms per sum are added in groups of eight in one cycle and
+  // into the running sum in the next, because the whole tree and the accumulator in one cycle
+  // failed setup after global routing.
   for (genvar phase = 0; phase < NumPhases; phase++) begin : g_sum
-    term_t terms_ii[WordSlots];
-    term_t terms_qq[WordSlots];
-    term_t terms_hi[WordSlots];
-    term_t terms_hq[WordSlots];
-    term_t early_ii[WordSlots];
-    term_t early_qq[WordSlots];
-    term_t early_hi[WordSlots];
-    term_t early_hq[WordSlots];
+    term_t symbol_terms[TreeTerms];
+    term_t half_terms[TreeTerms];
+    term_t first_symbol_terms[TreeTerms];
+    term_t first_half_terms[TreeTerms];
+    partial_t symbol_partial[Groups];
+    partial_t half_partial[Groups];
+    partial_t first_symbol_partial[Groups];
+    partial_t first_half_partial[Groups];
+    metric_t current_symbol;
+    metric_t current_half;
+    metric_t symbol_sum;
+    metric_t half_sum;
+    metric_t first_symbol_sum;
+    metric_t first_half_sum;
 
+    // Terms of one word, the half-symbol I rail negated
     always_comb begin
       for (int slot = 0; slot < WordSlots; slot++) begin
         soft_value_t value_i;
         soft_value_t value_q;
+        term_t term_ii;
+        term_t term_qq;
+        term_t term_hi;
+        term_t term_hq;
         value_i = window_word[phase][SlotWidth*slot+WindowSoftWidth+:WindowSoftWidth];
         value_q = window_word[phase][SlotWidth*slot+:WindowSoftWidth];
-        terms_ii[slot] = '0;
-        terms_qq[slot] = '0;
-        terms_hi[slot] = '0;
+        term_ii = '0;
+        term_qq = '0;
+        term_hi = '0;
         if (slot_keep[slot]) begin
-          terms_ii[slot] = term(value_i, slot_sign_i[slot]);
-          terms_qq[slot] = term(value_q, slot_sign_q[slot]);
-          terms_hi[slot] = term(value_i, slot_sign_q[slot]);
+          term_ii = term(value_i, slot_sign_i[slot]);
+          term_qq = term(value_q, slot_sign_q[slot]);
+          term_hi = term(value_i, !slot_sign_q[slot]);
         end
-        terms_hq[slot] = term(value_q, slot_sign_half[slot]);
-        early_ii[slot] = slot_early[slot] ? terms_ii[slot] : '0;
-        early_qq[slot] = slot_early[slot] ? terms_qq[slot] : '0;
-        early_hi[slot] = slot_early[slot] ? terms_hi[slot] : '0;
-        early_hq[slot] = slot_early_half[slot] ? terms_hq[slot] : '0;
+        term_hq = term(value_q, slot_sign_half[slot]);
+        symbol_terms[slot] = term_ii;
+        symbol_terms[WordSlots+slot] = term_qq;
+        half_terms[slot] = term_hq;
+        half_terms[WordSlots+slot] = term_hi;
+        first_symbol_terms[slot] = slot_early[slot] ? term_ii : '0;
+        first_symbol_terms[WordSlots+slot] = slot_early[slot] ? term_qq : '0;
+        first_half_terms[slot] = slot_early_half[slot] ? term_hq : '0;
+        first_half_terms[WordSlots+slot] = slot_early[slot] ? term_hi : '0;
       end
     end
 
+    // Group partials, one word per cycle
     always_ff @(posedge clk_i) begin
-      if (step[2]) begin
-        sum_ii[phase] <= tree_sum(terms_ii);
-        sum_qq[phase] <= tree_sum(terms_qq);
-        half_i[phase] <= tree_sum(terms_hi);
-        half_q[phase] <= tree_sum(terms_hq);
-      end else if (|step[5:3]) begin
-        sum_ii[phase] <= sum_ii[phase] + tree_sum(terms_ii);
-        sum_qq[phase] <= sum_qq[phase] + tree_sum(terms_qq);
-        half_i[phase] <= half_i[phase] + tree_sum(terms_hi);
-        half_q[phase] <= half_q[phase] + tree_sum(terms_hq);
-      end
-    end
-
-    // First half of the UW, symbols 0 to 31
-    always_ff @(posedge clk_i) begin
-      if (step[2]) begin
-        first_ii[phase] <= tree_sum(early_ii);
-        first_qq[phase] <= tree_sum(early_qq);
-        first_hi[phase] <= tree_sum(early_hi);
-        first_hq[phase] <= tree_sum(early_hq);
-      end else if (|step[5:3]) begin
-        first_ii[phase] <= first_ii[phase] + tree_sum(early_ii);
-        first_qq[phase] <= first_qq[phase] + tree_sum(early_qq);
-        first_hi[phase] <= first_hi[phase] + tree_sum(early_hi);
-        first_hq[phase] <= first_hq[phase] + tree_sum(early_hq);
+      if (|step[5:2]) begin
+        for (int group = 0; group < Groups; group++) begin
+          symbol_partial[group] <= group_sum(symbol_terms, group);
+          half_partial[group] <= group_sum(half_terms, group);
+          first_symbol_partial[group] <= group_sum(first_symbol_terms, group);
+          first_half_partial[group] <= group_sum(first_half_terms, group);
+        end
       end
     end
 
     // UW symbol 63 pairs with the current symbol
+    assign current_symbol = MetricWidth'(term(
+        current_i[phase], UwPattern[uw_select][1]
+    )) + MetricWidth'(term(
+        current_q[phase], UwPattern[uw_select][0]
+    ));
+    assign current_half = MetricWidth'(term(current_i[phase], !UwPattern[uw_select][0]));
+
+    // Running sums over the first three words
+    always_ff @(posedge clk_i) begin
+      if (step[3]) begin
+        symbol_sum <= current_symbol + word_sum(symbol_partial);
+        half_sum <= current_half + word_sum(half_partial);
+        first_symbol_sum <= word_sum(first_symbol_partial);
+        first_half_sum <= word_sum(first_half_partial);
+      end else if (|step[5:4]) begin
+        symbol_sum <= symbol_sum + word_sum(symbol_partial);
+        half_sum <= half_sum + word_sum(half_partial);
+        first_symbol_sum <= first_symbol_sum + word_sum(first_symbol_partial);
+        first_half_sum <= first_half_sum + word_sum(first_half_partial);
+      end
+    end
+
+    // Last word into the metrics
     always_ff @(posedge clk_i) begin
       if (step[6]) begin
-        metric_symbol_o[phase] <= sum_ii[phase] + sum_qq[phase] + MetricWidth'(term(
-            current_i[phase], UwPattern[uw_select][1]
-        )) + MetricWidth'(term(
-            current_q[phase], UwPattern[uw_select][0]
-        ));
-        metric_half_o[phase] <= half_q[phase] - half_i[phase] - MetricWidth'(term(
-            current_i[phase], UwPattern[uw_select][0]
-        ));
-        first_symbol_o[phase] <= first_ii[phase] + first_qq[phase];
-        first_half_o[phase] <= first_hq[phase] - first_hi[phase];
+        metric_symbol_o[phase] <= symbol_sum + word_sum(symbol_partial);
+        metric_half_o[phase] <= half_sum + word_sum(half_partial);
+        first_symbol_o[phase] <= first_symbol_sum + word_sum(first_symbol_partial);
+        first_half_o[phase] <= first_half_sum + word_sum(first_half_partial);
       end
     end
   end
