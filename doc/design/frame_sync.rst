@@ -83,11 +83,13 @@ shifting the data we rotate the UW pattern to the window position. In the first 
 burst the reads return words the burst has not written yet, which is harmless because no
 candidate is taken before symbol 64, so the RAMs need no reset.
 
-Per phase the correlator keeps four sums of 64 terms, the I and Q rails against the UW's I and Q
-bits. The symbol alignment uses symbols *n*-63 to *n* on both rails and forms C_I + C_Q. The
-half-symbol alignment pairs the Q rail of *n*-64 to *n*-1 with the UW's I bits and the I rail of
-*n*-63 to *n* with its Q bits and forms C_Q - C_I. The oldest symbol still in the RAM is read
-before it is overwritten, which gives the extra Q value.
+Per phase the correlator correlates 64 symbols of each rail with the UW's I and Q bits. The
+symbol alignment uses symbols *n*-63 to *n* on both rails and forms C_I + C_Q. The half-symbol
+alignment pairs the Q rail of *n*-64 to *n*-1 with the UW's I bits and the I rail of *n*-63 to *n*
+with its Q bits and forms C_Q - C_I. The oldest symbol still in the RAM is read before it is
+overwritten, which gives the extra Q value. Both rails of a metric go into one running sum. The 32
+terms of a word are added in groups of eight at t = 2 to 5 and into the running sum one cycle
+later, so the last word lands in the metric registers at t = 6 and the metrics are ready at t = 7.
 
 For the carrier angle and for a TOA that does not depend on it we also need a quadrature
 metric Y for each in-phase metric M, the sum of the other rail at the same instants. Write
