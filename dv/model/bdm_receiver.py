@@ -62,6 +62,12 @@ LOCK_LEVEL_SYMBOLS = 32
 LOCK_SURPLUS_SYMBOLS = 128
 LOCK_ACTIVITY_LIMIT = 31
 LOCK_ACTIVITY_RISE = 2
+
+# Es/N0 equalizer and moments
+ESN0_DELAY = 4
+ESN0_AVERAGE = 256
+ESN0_LATE_START = 48
+ESN0_TAP_SHIFT_MIN = 5
 LOCK_ACTIVITY_GATE = 16
 LOCK_LEVEL_FRACTION = 5.0 / 8.0
 
@@ -515,6 +521,90 @@ class LockDetector:
         return self.updates < LOCK_SURPLUS_SYMBOLS or self.surplus >= 0.0
 
 
+class EsN0Estimator:
+    """Decision-directed Es/N0 from two sets of moments. The plain set averages the decision
+    samples as they come. The equalized set averages samples four symbols old, after an LMS
+    equalizer has taken off the other rail's chips 0.5 to 3.5 symbols either side and the own
+    rail's neighbours 1 and 2 symbols either side, and keeps the power of the ISI taken off, which
+    counts as signal. The equalizer acts and learns only while the lock detector's decision
+    activity stands at its gate. The moments average by the leading one of their count up to 256
+    and restart 48 symbols after the UW for a burst without the preamble estimate."""
+
+    CROSS = (-4, -3, -2, -1, 0, 1, 2, 3)
+    OWN = (-2, -1, 1, 2)
+
+    def __init__(self):
+        self.samples = []
+        self.signs = []
+        self.taps = np.zeros(len(self.CROSS) + len(self.OWN))
+        self.plain = [0.0, 0.0]
+        self.equalized = [0.0, 0.0, 0.0]
+        self.count = 0
+
+    @staticmethod
+    def _shift(position):
+        return min(position + 1, ESN0_AVERAGE).bit_length() - 1
+
+    @staticmethod
+    def _average(moments, values, step):
+        for index, value in enumerate(values):
+            moments[index] += (value - moments[index]) * step
+
+    def update(self, values, loaded, active):
+        """Adds one symbol, taken from the first symbol with the UW found."""
+        sample = (values[1].real, values[3].imag)
+        k = len(self.samples)
+        position = k if loaded or k < ESN0_LATE_START else k - ESN0_LATE_START
+        self._average(self.plain, (abs(sample[0]) + abs(sample[1]), sample[0] ** 2 + sample[1] ** 2),
+                      2.0 ** -self._shift(position))
+        self.samples.append(sample)
+        self.signs.append([1.0 if value >= 0.0 else -1.0 for value in sample])
+        self.count = k + 1
+        j = k - ESN0_DELAY
+        if j < 0:
+            return
+
+        # Signs of the I and Q decisions, equalized ones before sample j, raw ones from it on
+        def a(n):
+            return self.signs[n][0] if n >= 0 else 0.0
+
+        def b(n):
+            return self.signs[n][1] if n >= 0 else 0.0
+
+        regressor_i = np.array([b(j + c) for c in self.CROSS] + [a(j + c) for c in self.OWN])
+        regressor_q = np.array([-a(j + c + 1) for c in self.CROSS] + [b(j + c) for c in self.OWN])
+        isi_i = float(np.dot(self.taps, regressor_i)) if active else 0.0
+        isi_q = float(np.dot(self.taps, regressor_q)) if active else 0.0
+        equalized_i = self.samples[j][0] - isi_i
+        equalized_q = self.samples[j][1] - isi_q
+        self.signs[j] = [1.0 if equalized_i >= 0.0 else -1.0, 1.0 if equalized_q >= 0.0 else -1.0]
+        level = self.equalized[0] / 2.0
+        position = j if loaded or j < ESN0_LATE_START else j - ESN0_LATE_START
+        self._average(self.equalized, (abs(equalized_i) + abs(equalized_q), equalized_i ** 2 + equalized_q ** 2,
+                                       isi_i ** 2 + isi_q ** 2), 2.0 ** -self._shift(position))
+        if j > 0 and active:
+            error_i = equalized_i - math.copysign(level, equalized_i)
+            error_q = equalized_q - math.copysign(level, equalized_q)
+            tap_step = 2.0 ** -max(self._shift(j) + 1, ESN0_TAP_SHIFT_MIN)
+            self.taps += tap_step * (error_i * regressor_i + error_q * regressor_q)
+
+    def value(self):
+        """Es/N0 in dB, the larger of the two sets' readings, 0 without moments and 40 for a
+        noise moment of zero."""
+        if self.count == 0:
+            return 0.0
+        readings = [self._reading(self.plain[0] ** 2, self.plain[1], self.plain[0])]
+        if self.count > ESN0_DELAY:
+            readings.append(self._reading(self.equalized[0] ** 2 + 2.0 * self.equalized[2],
+                                          self.equalized[1], self.equalized[0]))
+        return max(readings)
+
+    @staticmethod
+    def _reading(signal, square, level):
+        noise = 2.0 * square - level ** 2
+        return 10.0 * math.log10(signal / noise) if noise > 0.0 else 40.0
+
+
 # Decoding
 
 def header_fields(bits):
@@ -670,11 +760,13 @@ def follow(samples, detection, coarse, uw_select, max_depth):
 
     # Header
     lock = LockDetector(tracker.amplitude)
+    esn0 = EsN0Estimator()
     soft = []
     for _ in range(model.HEADER_SYMBOLS):
         if not tracker.fits():
             return dict(report, status="truncated"), tracker.base, False, None
         values = tracker.record()
+        esn0.update(values, tracker.loaded, lock.activity >= LOCK_ACTIVITY_GATE)
         tracker.update(values)
         if not lock.update(values):
             return dict(report, status="truncated"), tracker.base, False, None
@@ -682,6 +774,7 @@ def follow(samples, detection, coarse, uw_select, max_depth):
     bits = model.viterbi(np.array(soft, dtype=float), 0, 46)
     word, crc = header_fields(bits)
     report["header"] = word
+    report["esn0"] = esn0.value()
     if not header_valid(word, crc, max_depth):
         return dict(report, status="hdr_fail"), tracker.base, False, None
 
@@ -701,6 +794,8 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         if not tracker.fits():
             return dict(report, status="truncated"), max(last + 1, tracker.base), True, None
         values = tracker.record()
+        report["esn0"] = esn0.value()
+        esn0.update(values, tracker.loaded, lock.activity >= LOCK_ACTIVITY_GATE)
         tracker.update(values)
         if not lock.update(values):
             return dict(report, status="truncated"), max(last + 1, tracker.base), True, None

@@ -5,6 +5,7 @@ rtl/demod/sw_carrier_nco.sv
 rtl/demod/sw_farrow.sv
 rtl/demod/sw_cordic.sv
 rtl/demod/sw_esn0.sv
+rtl/demod/sw_esn0_predict.sv
 rtl/demod/sw_carrier_loop.sv
 rtl/demod/sw_timing_loop.sv
 rtl/demod/sw_lock_detector.sv

@@ -39,6 +39,8 @@ module sw_demod
     ctx_t ctx;
     logic [NcoWidth-1:0] phase_tau;
     logic signed [EsN0Width-1:0] esn0;
+    logic signed [PredictionWidth-1:0] prediction_i;
+    logic signed [PredictionWidth-1:0] prediction_q;
   } entry_t;
 
   localparam int unsigned EntryWidth = $bits(entry_t);
@@ -58,6 +60,8 @@ module sw_demod
   logic [NcoWidth-1:0] phase_tau;
   logic [CordicPhaseWidth-1:0] phases[NumInterp];
   logic signed [EsN0Width-1:0] esn0;
+  logic signed [PredictionWidth-1:0] prediction_i;
+  logic signed [PredictionWidth-1:0] prediction_q;
   entry_t entry_in;
   entry_t entry;
   logic entry_push;
@@ -115,8 +119,13 @@ module sw_demod
   logic signed [InterpWidth-1:0] previous_half_i;
   logic previous_sign_i;
   logic previous_sign_q;
-  logic [MomentSquareWidth-1:0] isi_power;
-  logic signed [MomentCrossWidth-1:0] moment_cross;
+  logic [MomentAbsWidth-1:0] equalized_abs;
+  logic [MomentSquareWidth-1:0] equalized_square;
+  logic [MomentSquareWidth-1:0] equalized_isi;
+  cplx_t [EqualizerDelay-1:0] delayed;
+  logic [EqualizerDelay-2:0] past_sign_i;
+  logic [EqualizerDelay-1:0] past_sign_q;
+  tap_t [EqualizerTaps-1:0] taps;
   logic [DataScoreWidth-1:0] data_score;
   logic data_seen;
   logic loaded;
@@ -245,13 +254,26 @@ module sw_demod
 
   // The first symbol of a burst starts with empty moments, as ctx does
   sw_esn0 u_esn0 (
-      .clk_i   (clk_i),
-      .load_i  (issue.valid),
-      .count_i ((issue.first && !issue.flush) ? '0 : issue.ctx.carrier.moment_count),
-      .abs_i   (issue.ctx.carrier.moment_abs),
-      .square_i(issue.ctx.carrier.moment_square),
-      .isi_i   (issue.ctx.carrier.isi_power),
-      .esn0_o  (esn0)
+      .clk_i             (clk_i),
+      .load_i            (issue.valid),
+      .count_i           ((issue.first && !issue.flush) ? '0 : issue.ctx.carrier.moment_count),
+      .abs_i             (issue.ctx.carrier.moment_abs),
+      .square_i          (issue.ctx.carrier.moment_square),
+      .equalized_abs_i   (issue.ctx.carrier.equalized_abs),
+      .equalized_square_i(issue.ctx.carrier.equalized_square),
+      .isi_i             (issue.ctx.carrier.equalized_isi),
+      .esn0_o            (esn0)
+  );
+
+  sw_esn0_predict u_esn0_predict (
+      .clk_i         (clk_i),
+      .load_i        (issue.valid),
+      .delayed_i     (issue.ctx.carrier.delayed),
+      .past_sign_i_i (issue.ctx.carrier.past_sign_i),
+      .past_sign_q_i (issue.ctx.carrier.past_sign_q),
+      .taps_i        (issue.ctx.carrier.taps),
+      .prediction_i_o(prediction_i),
+      .prediction_q_o(prediction_q)
   );
 
   sw_cordic u_cordic (
@@ -282,6 +304,8 @@ module sw_demod
     entry_in.ctx = ctx;
     entry_in.phase_tau = phase_tau;
     entry_in.esn0 = esn0;
+    entry_in.prediction_i = prediction_i;
+    entry_in.prediction_q = prediction_q;
   end
 
   assign entry_push = entry_delay[EntryDelay-1];
@@ -406,25 +430,36 @@ module sw_demod
   );
 
   sw_esn0_moments u_moments (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .measure   (measure.sink),
-      .count_i   (entry.ctx.carrier.moment_count),
-      .abs_i     (entry.ctx.carrier.moment_abs),
-      .square_i  (entry.ctx.carrier.moment_square),
-      .uw_found_i(entry.uw_found),
-      .uw_seen_i (entry.ctx.carrier.uw_seen),
-      .loaded_i  (entry.ctx.carrier.loaded),
-      .count_o   (moment_count),
-      .abs_o     (moment_abs),
-      .square_o  (moment_square),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .measure           (measure.sink),
+      .count_i           (entry.ctx.carrier.moment_count),
+      .abs_i             (entry.ctx.carrier.moment_abs),
+      .square_i          (entry.ctx.carrier.moment_square),
+      .equalized_abs_i   (entry.ctx.carrier.equalized_abs),
+      .equalized_square_i(entry.ctx.carrier.equalized_square),
+      .isi_i             (entry.ctx.carrier.equalized_isi),
+      .uw_found_i        (entry.uw_found),
+      .uw_seen_i         (entry.ctx.carrier.uw_seen),
+      .loaded_i          (entry.ctx.carrier.loaded),
+      .activity_i        (entry.ctx.carrier.score.lock_activity),
+      .count_o           (moment_count),
+      .abs_o             (moment_abs),
+      .square_o          (moment_square),
+      .equalized_abs_o   (equalized_abs),
+      .equalized_square_o(equalized_square),
+      .isi_o             (equalized_isi),
 
-      .previous_sign_q_i(entry.ctx.carrier.previous_sign_q),
-      .coarse_freq_i    (entry.ctx.carrier.coarse_freq),
-      .freq_i           (entry.ctx.carrier.freq),
-      .cross_i          (entry.ctx.carrier.moment_cross),
-      .cross_o          (moment_cross),
-      .isi_o            (isi_power)
+      .delayed_i     (entry.ctx.carrier.delayed),
+      .past_sign_i_i (entry.ctx.carrier.past_sign_i),
+      .past_sign_q_i (entry.ctx.carrier.past_sign_q),
+      .taps_i        (entry.ctx.carrier.taps),
+      .prediction_i_i(entry.prediction_i),
+      .prediction_q_i(entry.prediction_q),
+      .delayed_o     (delayed),
+      .past_sign_i_o (past_sign_i),
+      .past_sign_q_o (past_sign_q),
+      .taps_o        (taps)
   );
 
   sw_soft_quantizer u_soft_quantizer (
@@ -483,8 +518,13 @@ module sw_demod
         record.ctx.carrier.previous_half_i = previous_half_i;
         record.ctx.carrier.previous_sign_i = previous_sign_i;
         record.ctx.carrier.previous_sign_q = previous_sign_q;
-        record.ctx.carrier.moment_cross = moment_cross;
-        record.ctx.carrier.isi_power = isi_power;
+        record.ctx.carrier.equalized_abs = equalized_abs;
+        record.ctx.carrier.equalized_square = equalized_square;
+        record.ctx.carrier.equalized_isi = equalized_isi;
+        record.ctx.carrier.delayed = delayed;
+        record.ctx.carrier.past_sign_i = past_sign_i;
+        record.ctx.carrier.past_sign_q = past_sign_q;
+        record.ctx.carrier.taps = taps;
         if (entry.uw_found) begin
           record.ctx.carrier.score.lock_activity = lock_activity;
         end else begin

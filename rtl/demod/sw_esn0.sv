@@ -1,8 +1,9 @@
-// Es/N0 from the decision-directed moments, in 0.25 dB steps. With a1 the mean of
-// |I| + |Q| and a2 the mean of I^2 + Q^2, Es/N0 = a1^2 / (2 a2 - a1^2). Both terms go to
-// log2 through a leading-one detector and a 32-entry mantissa table, and the difference is
-// scaled by 4 x 10 log10(2) as 193/1024. The predicted ISI power comes off a2 first. The
-// moments are taken from the issue itself and held, and the stages after them run freely.
+// Es/N0 from the decision-directed moments, in 0.25 dB steps. With a1 the mean of |I| + |Q| and
+// a2 the mean of I^2 + Q^2, the plain moments give Es/N0 = a1^2 / (2 a2 - a1^2), and the
+// equalized ones (a1^2 + 2 i2) / (2 a2 - a1^2) with i2 the mean of the squared ISI taken off.
+// The ratio goes to log2 through a leading-one detector and a 32-entry mantissa table, and the
+// difference is scaled by 4 x 10 log10(2) as 193/1024. The moments are taken from the issue
+// itself and held, and the stages after them run freely.
 
 module sw_esn0
   import sw_pkg::*;
@@ -13,6 +14,8 @@ module sw_esn0
     input  logic        [ MomentCountWidth-1:0] count_i,
     input  logic        [   MomentAbsWidth-1:0] abs_i,
     input  logic        [MomentSquareWidth-1:0] square_i,
+    input  logic        [   MomentAbsWidth-1:0] equalized_abs_i,
+    input  logic        [MomentSquareWidth-1:0] equalized_square_i,
     input  logic        [MomentSquareWidth-1:0] isi_i,
     output logic signed [        EsN0Width-1:0] esn0_o
 );
@@ -59,102 +62,127 @@ module sw_esn0
       6'd63
   };
 
-  logic [MeanWidth-1:0] mean;
-  logic [MeanWidth-1:0] mean_held;
-  logic [MomentSquareWidth-1:0] square_held;
+  logic [MeanWidth-1:0] mean[2];
+  logic [MeanWidth-1:0] mean_held[2];
+  logic [MomentSquareWidth-1:0] square_held[2];
   logic [MomentSquareWidth-1:0] isi_held;
   logic count_empty;
-  logic signed [PowerWidth:0] signal_product;
-  logic [MomentSquareWidth-1:0] square[2];
+  logic plain_only;
+  logic signed [PowerWidth:0] signal_product[2];
+  logic [MomentSquareWidth-1:0] square[2][2];
+  logic [MomentSquareWidth-1:0] isi[2];
   logic [5:0] empty;
-  logic [PowerWidth-1:0] signal_power[2];
-  logic signed [NoiseWidth-1:0] noise_power;
-  logic [NoiseWidth-1:0] noise_held;
-  logic [5:0] signal_msb[2];
-  logic [5:0] noise_msb[2];
-  logic [2:0] clean;
-  logic [TableIndexWidth-1:0] signal_index;
-  logic [TableIndexWidth-1:0] noise_index;
-  logic signed [LogWidth-1:0] ratio_log;
+  logic [4:0] plain;
+  logic [PowerWidth-1:0] signal_power[2][2];
+  logic signed [NoiseWidth-1:0] noise_power[2];
+  logic [NoiseWidth-1:0] noise_held[2];
+  logic [5:0] signal_msb[2][2];
+  logic [5:0] noise_msb[2][2];
+  logic [1:0] clean[3];
+  logic [TableIndexWidth-1:0] signal_index[2];
+  logic [TableIndexWidth-1:0] noise_index[2];
+  logic signed [LogWidth-1:0] ratio_log[2];
 
-  // a1 with four fraction bits, squared over two stages. The moments are registered here on
-  // the issue, a cycle before the demodulator's own context register has them, so the square
-  // starts from a flop and the result still comes seven cycles after that register.
-  assign mean = MeanWidth'(abs_i >> (MomentAbsWidth - MeanWidth));
+  // a1 of both sets with four fraction bits, squared over two stages. The moments are registered
+  // here on the issue, a cycle before the demodulator's own context register has them, so the
+  // squares start from a flop and the result still comes seven cycles after that register.
+  assign mean[0] = MeanWidth'(abs_i >> (MomentAbsWidth - MeanWidth));
+  assign mean[1] = MeanWidth'(equalized_abs_i >> (MomentAbsWidth - MeanWidth));
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
       mean_held <= mean;
-      square_held <= square_i;
+      square_held[0] <= square_i;
+      square_held[1] <= equalized_square_i;
       isi_held <= isi_i;
       count_empty <= count_i == '0;
+      plain_only <= count_i <= MomentCountWidth'(EqualizerDelay);
     end
   end
 
-  sw_multiplier #(
-      .AWidth(MeanWidth + 1),
-      .BWidth(MeanWidth),
-      .BSigned(1'b0)
-  ) u_square (
-      .clk_i    (clk_i),
-      .a_i      ($signed({1'b0, mean_held})),
-      .b_i      (mean_held),
-      .product_o(signal_product)
-  );
-
-  always_ff @(posedge clk_i) begin
-    square[0] <= (square_held > isi_held) ? square_held - isi_held : '0;
-    square[1] <= square[0];
-    empty <= {empty[4:0], count_empty};
-  end
-
-  // Noise moment 2 a2 - a1^2, both with eight fraction bits
-  always_ff @(posedge clk_i) begin
-    signal_power[0] <= PowerWidth'(signal_product);
-    noise_power <= $signed(
-        NoiseWidth'({1'b0, square[1], 4'b0})
-    ) - $signed(
-        NoiseWidth'(signal_product)
+  for (genvar set = 0; set < 2; set++) begin : g_square
+    sw_multiplier #(
+        .AWidth (MeanWidth + 1),
+        .BWidth (MeanWidth),
+        .BSigned(1'b0)
+    ) u_square (
+        .clk_i    (clk_i),
+        .a_i      ($signed({1'b0, mean_held[set]})),
+        .b_i      (mean_held[set]),
+        .product_o(signal_product[set])
     );
   end
 
-  // Leading ones
   always_ff @(posedge clk_i) begin
-    signal_power[1] <= signal_power[0];
-    noise_held <= noise_power;
-    signal_msb[0] <= leading_one(48'(signal_power[0]));
-    noise_msb[0] <= leading_one(48'(noise_power));
-    clean[0] <= noise_power[NoiseWidth-1] || (noise_power == '0);
+    square[0] <= square_held;
+    square[1] <= square[0];
+    isi[0] <= isi_held;
+    isi[1] <= isi[0];
+    empty <= {empty[4:0], count_empty};
+    plain <= {plain[3:0], plain_only};
+  end
+
+  // Signal and noise of both sets, all with eight fraction bits: a1^2 and 2 a2 - a1^2 for the
+  // plain moments, a1^2 + 2 i2 and 2 a2 - a1^2 for the equalized ones. The ISI that the
+  // equalizer took off is signal that the offset moved out of the decision sample.
+  always_ff @(posedge clk_i) begin
+    signal_power[0][0] <= PowerWidth'(signal_product[0]);
+    signal_power[0][1] <= PowerWidth'(signal_product[1]) + PowerWidth'({isi[1], 4'b0});
+    for (int set = 0; set < 2; set++) begin
+      noise_power[set] <= $signed(NoiseWidth'({1'b0, square[1][set], 4'b0})) -
+          $signed(NoiseWidth'(signal_product[set]));
+    end
+  end
+
+  // Leading ones of both sets
+  always_ff @(posedge clk_i) begin
+    for (int set = 0; set < 2; set++) begin
+      signal_power[1][set] <= signal_power[0][set];
+      noise_held[set] <= noise_power[set];
+      signal_msb[0][set] <= leading_one(48'(signal_power[0][set]));
+      noise_msb[0][set] <= leading_one(48'(noise_power[set]));
+      clean[0][set] <= noise_power[set][NoiseWidth-1] || (noise_power[set] == '0);
+    end
   end
 
   // Mantissas
   always_ff @(posedge clk_i) begin
     logic [47:0] signal_normalized;
     logic [47:0] noise_normalized;
-    signal_normalized = 48'(signal_power[1]) << (6'd47 - signal_msb[0]);
-    noise_normalized  = 48'(noise_held) << (6'd47 - noise_msb[0]);
-    signal_index <= TableIndexWidth'(signal_normalized >> (47 - TableIndexWidth));
-    noise_index <= TableIndexWidth'(noise_normalized >> (47 - TableIndexWidth));
-    signal_msb[1] <= signal_msb[0];
-    noise_msb[1] <= noise_msb[0];
-    clean[1] <= clean[0];
+    for (int set = 0; set < 2; set++) begin
+      signal_normalized = 48'(signal_power[1][set]) << (6'd47 - signal_msb[0][set]);
+      noise_normalized  = 48'(noise_held[set]) << (6'd47 - noise_msb[0][set]);
+      signal_index[set] <= TableIndexWidth'(signal_normalized >> (47 - TableIndexWidth));
+      noise_index[set] <= TableIndexWidth'(noise_normalized >> (47 - TableIndexWidth));
+      signal_msb[1][set] <= signal_msb[0][set];
+      noise_msb[1][set] <= noise_msb[0][set];
+      clean[1][set] <= clean[0][set];
+    end
   end
 
-  // log2 ratio in 1/64
+  // log2 ratios in 1/64
   always_ff @(posedge clk_i) begin
-    ratio_log <= ((LogWidth'(signal_msb[1]) - LogWidth'(noise_msb[1])) <<< 6) +
-        LogWidth'(LogMantissa[signal_index]) - LogWidth'(LogMantissa[noise_index]);
-    clean[2] <= clean[1];
+    for (int set = 0; set < 2; set++) begin
+      ratio_log[set] <= ((LogWidth'(signal_msb[1][set]) - LogWidth'(noise_msb[1][set])) <<< 6) +
+          LogWidth'(LogMantissa[signal_index[set]]) - LogWidth'(LogMantissa[noise_index[set]]);
+      clean[2][set] <= clean[1][set];
+    end
   end
 
-  // Quarter dB
+  // Quarter dB from the larger ratio. Each set can only read low from its own flaw, the plain one
+  // from the ISI it keeps and the equalized one from its taps' noise, so the larger is taken.
+  // The equalized set has no samples over the first four symbols.
   always_ff @(posedge clk_i) begin
+    logic signed [LogWidth-1:0] chosen;
     logic signed [LogWidth+8:0] scaled;
-    scaled = ((LogWidth + 9)'(ratio_log) <<< 7) + ((LogWidth + 9)'(ratio_log) <<< 6) +
-        (LogWidth + 9)'(ratio_log) + (LogWidth + 9)'(512);
+    logic ceiling;
+    chosen = (!plain[4] && (ratio_log[1] > ratio_log[0])) ? ratio_log[1] : ratio_log[0];
+    ceiling = clean[2][0] || (!plain[4] && clean[2][1]);
+    scaled = ((LogWidth + 9)'(chosen) <<< 7) + ((LogWidth + 9)'(chosen) <<< 6) +
+        (LogWidth + 9)'(chosen) + (LogWidth + 9)'(512);
     if (empty[5]) begin
       esn0_o <= '0;
-    end else if (clean[2]) begin
+    end else if (ceiling) begin
       esn0_o <= EsN0Width'(EsN0Ceiling);
     end else begin
       esn0_o <= EsN0Width'(scaled >>> 10);

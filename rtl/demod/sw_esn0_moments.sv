@@ -1,9 +1,12 @@
-// Decision-directed moments for the Es/N0 estimate, taken over the decision rails from the
-// symbol where frame sync reports the UW, or from later in the recover gear for a burst without
-// the preamble estimate. Each average starts as a plain mean (shift by the leading one of the
-// count) and becomes a running average over 256 symbols. A third moment detects the cross-rail
-// ISI that a carrier offset leaves after the channelizer's matched filter, so the estimate can
-// take its power out of the noise.
+// Decision-directed moments for the Es/N0 estimate. Plain moments are taken on the decision
+// rails as they come. A second set is taken on samples four symbols old, once an equalizer has
+// taken the other rail's chips and the own rail's neighbours off them, with a third moment for
+// the power of the ISI taken off. The equalizer's twelve taps learn by LMS from the UW on. The
+// moments start at the UW, or later in the recover gear for a burst without the preamble
+// estimate. Each average starts as a plain mean (shift by the leading one of the count) and
+// becomes a running average over 256 symbols. The equalizer acts and learns only while the lock
+// detector's decision activity stands at its gate, because on a constant payload the regressors
+// repeat the symbol itself and the taps would drift.
 
 module sw_esn0_moments
   import sw_pkg::*;
@@ -17,219 +20,330 @@ module sw_esn0_moments
     input  logic [ MomentCountWidth-1:0] count_i,
     input  logic [   MomentAbsWidth-1:0] abs_i,
     input  logic [MomentSquareWidth-1:0] square_i,
+    input  logic [   MomentAbsWidth-1:0] equalized_abs_i,
+    input  logic [MomentSquareWidth-1:0] equalized_square_i,
+    input  logic [MomentSquareWidth-1:0] isi_i,
     input  logic                         uw_found_i,
     input  logic                         uw_seen_i,
     input  logic                         loaded_i,
+    input  logic [LockActivityWidth-1:0] activity_i,
     output logic [ MomentCountWidth-1:0] count_o,
     output logic [   MomentAbsWidth-1:0] abs_o,
     output logic [MomentSquareWidth-1:0] square_o,
+    output logic [   MomentAbsWidth-1:0] equalized_abs_o,
+    output logic [MomentSquareWidth-1:0] equalized_square_o,
+    output logic [MomentSquareWidth-1:0] isi_o,
 
-    input  logic                                 previous_sign_q_i,
-    input  logic signed [       FreqWidth-1:0] coarse_freq_i,
-    input  logic signed [       FreqWidth-1:0] freq_i,
-    input  logic signed [MomentCrossWidth-1:0] cross_i,
-    output logic signed [MomentCrossWidth-1:0] cross_o,
-    output logic        [MomentSquareWidth-1:0] isi_o
+    input  cplx_t       [ EqualizerDelay-1:0] delayed_i,
+    input  logic        [ EqualizerDelay-2:0] past_sign_i_i,
+    input  logic        [ EqualizerDelay-1:0] past_sign_q_i,
+    input  tap_t        [  EqualizerTaps-1:0] taps_i,
+    input  logic signed [PredictionWidth-1:0] prediction_i_i,
+    input  logic signed [PredictionWidth-1:0] prediction_q_i,
+    output cplx_t       [ EqualizerDelay-1:0] delayed_o,
+    output logic        [ EqualizerDelay-2:0] past_sign_i_o,
+    output logic        [ EqualizerDelay-1:0] past_sign_q_o,
+    output tap_t        [  EqualizerTaps-1:0] taps_o
 );
 
   localparam int unsigned AbsFraction = MomentAbsWidth - RailSumWidth;
   localparam int unsigned SquareFraction = MomentSquareWidth - SquareWidth;
   localparam int unsigned ProductWidth = 2 * InterpWidth;
+  localparam int unsigned ResidualWidth = InterpWidth + 1;
+  localparam int unsigned LmsStepWidth = ResidualWidth + 1;
   localparam logic [MomentCountWidth-1:0] CountMax = MomentCountWidth'(2 ** MomentShiftMax);
-  // A burst that missed the preamble estimate restarts its averages 48 symbols after the UW,
-  // because the entry gear and the first symbols of the recover gear, whose integrator starts
-  // there, still turn the phase by a few degrees. At high Es/N0 that reads as noise.
+  localparam logic [3:0] TapShiftMax = 4'(MomentShiftMax + 1);
+  // A burst that missed the preamble estimate restarts its averages on the sample 48 symbols
+  // after the UW, because the entry gear and the first symbols of the recover gear, whose
+  // integrator starts there, still turn the phase by a few degrees. The taps go on learning.
   localparam int unsigned LateMomentStart = EntryGearSymbols + 16;
 
   logic [3:0] valid;
   logic valid_square;
-  logic [InterpWidth-1:0] magnitude_i;
-  logic [InterpWidth-1:0] magnitude_q;
-  logic [RailSumWidth-1:0] level[2];
+  logic update;
+  logic [1:0] learn;
+  logic signed [InterpWidth-1:0] equalized_i;
+  logic signed [InterpWidth-1:0] equalized_q;
+  logic signed [InterpWidth-1:0] isi_rail_i;
+  logic signed [InterpWidth-1:0] isi_rail_q;
+  logic [EqualizerTaps-1:0] signs_i;
+  logic [EqualizerTaps-1:0] signs_q;
+  logic signed [InterpWidth-1:0] raw_i;
+  logic signed [InterpWidth-1:0] raw_q;
+  logic [RailSumWidth-1:0] raw_level;
+  logic [MomentCountWidth-1:0] raw_position;
+  logic [3:0] raw_shift;
+  logic [SquareWidth-1:0] raw_power;
+  logic signed [MomentAbsWidth+1:0] raw_abs_difference;
+  logic signed [MomentSquareWidth+1:0] raw_square_difference;
+  logic signed [ProductWidth-1:0] raw_square_i_rail;
+  logic signed [ProductWidth-1:0] raw_square_q_rail;
+  logic [RailSumWidth-1:0] level;
+  logic signed [ResidualWidth-1:0] error_i;
+  logic signed [ResidualWidth-1:0] error_q;
+  logic signed [LmsStepWidth-1:0] step_sum;
+  logic signed [LmsStepWidth-1:0] step_difference;
   logic [MomentCountWidth-1:0] count[2];
   logic [MomentCountWidth-1:0] position;
+  logic [MomentCountWidth-1:0] tap_position;
   logic [3:0] shift;
+  logic [3:0] tap_shift;
   logic [SquareWidth-1:0] power;
+  logic [SquareWidth-1:0] isi_power;
   logic signed [MomentAbsWidth+1:0] abs_difference;
   logic signed [MomentSquareWidth+1:0] square_difference;
+  logic signed [MomentSquareWidth+1:0] isi_difference;
   logic signed [ProductWidth-1:0] square_i_rail;
   logic signed [ProductWidth-1:0] square_q_rail;
-
-  // A carrier offset of f cycles per symbol ahead of the channelizer's matched filter puts
-  // c (b(k) - b(k-1)) A onto I(tau), with c = -f, and further terms that bring the ISI power of
-  // each rail to 3.6 f^2 A^2 for the root-raised-cosine (0.35) pulse. The cross moment, the
-  // average of (I(tau) - a(k) A) (b(k) - b(k-1)) / 2, measures c A. It is too noisy to square,
-  // so it only confirms that the ISI is there, and the power comes from f. With the offset
-  // applied after the matched filter the moment stays near zero and nothing is taken off.
-  localparam int unsigned CrossWidth = InterpWidth + 1 + AbsFraction;
-  localparam int unsigned OffsetShift = FreqWidth - 14;
-  localparam int unsigned OffsetWidth = FreqWidth - OffsetShift;
-  localparam int unsigned OffsetProductWidth = OffsetWidth + 1 + LevelWidth;
-  localparam int unsigned GateShift = 12;
-  localparam int unsigned IsiShift = 16;
-  localparam int unsigned IsiRootWidth = OffsetProductWidth - IsiShift + 2;
-
+  logic signed [ProductWidth-1:0] isi_i_rail;
+  logic signed [ProductWidth-1:0] isi_q_rail;
   logic signed [InterpWidth:0] rail_level;
-  logic signed [InterpWidth:0] cross_term[2];
-  logic signed [CrossWidth+1:0] cross_difference;
-  logic signed [FreqWidth-1:0] total_freq;
-  logic [OffsetWidth-1:0] offset;
-  logic [CrossWidth-1:0] cross_magnitude;
-  logic cross_agrees;
-  logic signed [OffsetProductWidth-1:0] offset_product;
-  logic [IsiRootWidth-1:0] isi_root;
-  logic signed [2*IsiRootWidth:0] isi_square;
+
+  localparam logic signed [PredictionWidth+1:0] Largest = 2 ** (InterpWidth - 1) - 1;
+
+  function automatic logic signed [InterpWidth-1:0] saturate(
+      input logic signed [PredictionWidth+1:0] value);
+    if (value > Largest) return InterpWidth'(Largest);
+    if (value < -Largest) return InterpWidth'(-Largest);
+    return InterpWidth'(value);
+  endfunction
 
   function automatic logic [InterpWidth-1:0] magnitude(input logic signed [InterpWidth-1:0] value);
     return value[InterpWidth-1] ? InterpWidth'(-value) : InterpWidth'(value);
   endfunction
 
-  // The decision comes off I(tau) first, because the symbol itself would swamp the small
-  // correlation with the Q rail in any average of a few hundred symbols
-  assign rail_level = $signed({1'b0, InterpWidth'(abs_i >> (AbsFraction + 1))});
+  assign rail_level = $signed({1'b0, InterpWidth'(equalized_abs_i >> (AbsFraction + 1))});
 
-  // Rails and the place in the average
+  // Equalized samples and the place in the averages. The Q rail's last tap weighs the present
+  // I decision.
   always_ff @(posedge clk_i) begin
     logic [MomentCountWidth-1:0] previous;
-    logic signed [InterpWidth:0] residual;
+    logic [MomentCountWidth-1:0] sample;
+    logic last_negative;
+    logic [2*EqualizerTaps-1:0] signs;
+    logic signed [PredictionWidth+1:0] last_term;
+    logic active;
+    logic signed [PredictionWidth+1:0] prediction_i;
+    logic signed [PredictionWidth+1:0] prediction_q;
+    logic signed [PredictionWidth+1:0] difference_i;
+    logic signed [PredictionWidth+1:0] difference_q;
     if (measure.valid) begin
-      magnitude_i <= magnitude(measure.interp[1].i);
-      residual = (InterpWidth + 1)'(measure.interp[1].i) -
-          (measure.interp[1].i[InterpWidth-1] ? -rail_level : rail_level);
-      if (!uw_seen_i || (previous_sign_q_i == measure.interp[3].q[InterpWidth-1])) begin
-        cross_term[0] <= '0;
-      end else if (measure.interp[3].q[InterpWidth-1]) begin
-        cross_term[0] <= -residual;
-      end else begin
-        cross_term[0] <= residual;
-      end
-      magnitude_q <= magnitude(measure.interp[3].q);
-      level[0] <= RailSumWidth'(magnitude(
+      last_negative = !measure.interp[1].i[InterpWidth-1];
+      active = !uw_seen_i || (activity_i >= LockActivityWidth'(LockActivityGate));
+      prediction_i = active ? (PredictionWidth + 2)'(prediction_i_i) : '0;
+      prediction_q = active ? (PredictionWidth + 2)'(prediction_q_i) : '0;
+      last_term = active ? (PredictionWidth + 2)'(taps_i[CrossTaps-1] >>> TapFraction) : '0;
+      if (last_negative) last_term = -last_term;
+      difference_i = (PredictionWidth + 2)'(delayed_i[EqualizerDelay-1].i) - prediction_i;
+      difference_q = (PredictionWidth + 2)'(delayed_i[EqualizerDelay-1].q) - prediction_q - last_term;
+      equalized_i <= saturate(difference_i);
+      equalized_q <= saturate(difference_q);
+      isi_rail_i  <= saturate(prediction_i);
+      isi_rail_q  <= saturate(prediction_q + last_term);
+      signs = regressor_signs(delayed_i, past_sign_i_i, past_sign_q_i);
+      signs_i <= signs[EqualizerTaps-1:0];
+      signs_q <= signs[2*EqualizerTaps-1:EqualizerTaps] |
+          (EqualizerTaps'(last_negative) << (CrossTaps - 1));
+      delayed_o <= {delayed_i[EqualizerDelay-2:0], {measure.interp[3].q, measure.interp[1].i}};
+      raw_i <= measure.interp[1].i;
+      raw_q <= measure.interp[3].q;
+      raw_level <= RailSumWidth'(magnitude(
           measure.interp[1].i
       )) + RailSumWidth'(magnitude(
           measure.interp[3].q
       ));
+
       previous = (uw_found_i && uw_seen_i) ? count_i : '0;
-      if (!loaded_i && previous >= MomentCountWidth'(LateMomentStart) && previous != CountMax) begin
-        position <= previous - MomentCountWidth'(LateMomentStart);
+      sample   = previous - MomentCountWidth'(EqualizerDelay);
+      update <= previous >= MomentCountWidth'(EqualizerDelay);
+      learn[0] <= active && previous > MomentCountWidth'(EqualizerDelay);
+      raw_position <= (!loaded_i && previous >= MomentCountWidth'(LateMomentStart) &&
+                       previous != CountMax) ? previous - MomentCountWidth'(LateMomentStart) :
+          previous;
+      if (previous == CountMax) begin
+        position <= CountMax;
+        tap_position <= CountMax;
       end else begin
-        position <= previous;
+        position <= (!loaded_i && sample >= MomentCountWidth'(LateMomentStart)) ?
+            sample - MomentCountWidth'(LateMomentStart) : sample;
+        tap_position <= sample;
       end
       count[0] <= (previous == CountMax) ? CountMax : previous + 1'b1;
     end
   end
 
+  // Equalized decisions, which the regressors of later samples use
+  assign past_sign_i_o = {past_sign_i_i[EqualizerDelay-3:0], equalized_i[InterpWidth-1]};
+  assign past_sign_q_o = {past_sign_q_i[EqualizerDelay-2:0], equalized_q[InterpWidth-1]};
+
   sw_multiplier #(
       .AWidth(InterpWidth),
-      .BWidth(InterpWidth),
-      .BSigned(1'b0)
+      .BWidth(InterpWidth)
+  ) u_raw_square_i (
+      .clk_i    (clk_i),
+      .a_i      (raw_i),
+      .b_i      (raw_i),
+      .product_o(raw_square_i_rail)
+  );
+
+  sw_multiplier #(
+      .AWidth(InterpWidth),
+      .BWidth(InterpWidth)
+  ) u_raw_square_q (
+      .clk_i    (clk_i),
+      .a_i      (raw_q),
+      .b_i      (raw_q),
+      .product_o(raw_square_q_rail)
+  );
+
+  sw_multiplier #(
+      .AWidth(InterpWidth),
+      .BWidth(InterpWidth)
   ) u_square_i (
       .clk_i    (clk_i),
-      .a_i      ($signed(magnitude_i)),
-      .b_i      (magnitude_i),
+      .a_i      (equalized_i),
+      .b_i      (equalized_i),
       .product_o(square_i_rail)
   );
 
   sw_multiplier #(
       .AWidth(InterpWidth),
-      .BWidth(InterpWidth),
-      .BSigned(1'b0)
+      .BWidth(InterpWidth)
   ) u_square_q (
       .clk_i    (clk_i),
-      .a_i      ($signed(magnitude_q)),
-      .b_i      (magnitude_q),
+      .a_i      (equalized_q),
+      .b_i      (equalized_q),
       .product_o(square_q_rail)
   );
 
+  sw_multiplier #(
+      .AWidth(InterpWidth),
+      .BWidth(InterpWidth)
+  ) u_isi_i (
+      .clk_i    (clk_i),
+      .a_i      (isi_rail_i),
+      .b_i      (isi_rail_i),
+      .product_o(isi_i_rail)
+  );
+
+  sw_multiplier #(
+      .AWidth(InterpWidth),
+      .BWidth(InterpWidth)
+  ) u_isi_q (
+      .clk_i    (clk_i),
+      .a_i      (isi_rail_q),
+      .b_i      (isi_rail_q),
+      .product_o(isi_q_rail)
+  );
+
+  // Level, decision errors and shifts
   always_ff @(posedge clk_i) begin
     logic [5:0] msb;
-    msb = leading_one(48'(position) + 48'd1);
-    shift <= (msb > 6'(MomentShiftMax)) ? 4'(MomentShiftMax) : 4'(msb);
-    level[1] <= level[0];
-    cross_term[1] <= cross_term[0];
-    count[1] <= count[0];
+    logic [5:0] tap_msb;
+    if (valid[0]) begin
+      level <= RailSumWidth'(magnitude(equalized_i)) + RailSumWidth'(magnitude(equalized_q));
+      error_i <= ResidualWidth'(equalized_i) -
+          ResidualWidth'(equalized_i[InterpWidth-1] ? -rail_level : rail_level);
+      error_q <= ResidualWidth'(equalized_q) -
+          ResidualWidth'(equalized_q[InterpWidth-1] ? -rail_level : rail_level);
+      msb = leading_one(48'(raw_position) + 48'd1);
+      raw_shift <= (msb > 6'(MomentShiftMax)) ? 4'(MomentShiftMax) : 4'(msb);
+      msb = leading_one(48'(position) + 48'd1);
+      shift <= (msb > 6'(MomentShiftMax)) ? 4'(MomentShiftMax) : 4'(msb);
+      tap_msb = leading_one(48'(tap_position) + 48'd1) + 6'd1;
+      tap_shift <= (tap_msb < 6'(TapShiftMin)) ? 4'(TapShiftMin) :
+          (tap_msb > 6'(TapShiftMax)) ? TapShiftMax : 4'(tap_msb);
+      learn[1] <= learn[0];
+      count[1] <= count[0];
+    end
+  end
+
+  // Both rails' errors combine into four possible steps
+  always_ff @(posedge clk_i) begin
+    if (valid[1]) begin
+      step_sum <= LmsStepWidth'(error_i) + LmsStepWidth'(error_q);
+      step_difference <= LmsStepWidth'(error_i) - LmsStepWidth'(error_q);
+    end
+  end
+
+  // Tap update. A tap whose two regressors agree moves by the sum of the errors, otherwise by
+  // their difference.
+  always_ff @(posedge clk_i) begin
+    logic signed [LmsStepWidth-1:0] step;
+    if (valid[2]) begin
+      for (int tap = 0; tap < EqualizerTaps; tap++) begin
+        step = (signs_i[tap] == signs_q[tap]) ? step_sum : step_difference;
+        if (signs_i[tap]) step = -step;
+        if (!uw_found_i) begin
+          taps_o[tap] <= '0;
+        end else if (learn[1]) begin
+          taps_o[tap] <= taps_i[tap] + TapWidth'(((LmsStepWidth + TapFraction)'(step) <<< TapFraction) >>>
+                                                tap_shift);
+        end else begin
+          taps_o[tap] <= taps_i[tap];
+        end
+      end
+    end
   end
 
   // Average update over three stages: differences, scaled steps, sums
   always_ff @(posedge clk_i) begin
     if (valid[2]) begin
+      raw_power <= SquareWidth'(raw_square_i_rail + raw_square_q_rail);
+      raw_abs_difference <= $signed({2'b0, raw_level, AbsFraction'(0)}) - $signed({2'b0, abs_i});
       power <= SquareWidth'(square_i_rail + square_q_rail);
-      abs_difference <= $signed({2'b0, level[1], AbsFraction'(0)}) - $signed({2'b0, abs_i});
-      cross_difference <= ((CrossWidth + 2)'(cross_term[1]) <<< AbsFraction) -
-          (CrossWidth + 2)'(cross_i);
+      isi_power <= SquareWidth'(isi_i_rail + isi_q_rail);
+      abs_difference <= $signed({2'b0, level, AbsFraction'(0)}) - $signed({2'b0, equalized_abs_i});
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid[3]) begin
-      square_difference <= $signed({2'b0, power, SquareFraction'(0)}) - $signed({2'b0, square_i});
+      square_difference <= $signed(
+          {2'b0, power, SquareFraction'(0)}
+      ) - $signed(
+          {2'b0, equalized_square_i}
+      );
+      isi_difference <= $signed({2'b0, isi_power, SquareFraction'(0)}) - $signed({2'b0, isi_i});
+      raw_square_difference <= $signed(
+          {2'b0, raw_power, SquareFraction'(0)}
+      ) - $signed(
+          {2'b0, square_i}
+      );
       count_o <= uw_found_i ? count[1] : '0;
       abs_o <= uw_found_i ? MomentAbsWidth'($signed(
           {2'b0, abs_i}
-      ) + (abs_difference >>> shift)) : '0;
-      cross_o <= uw_found_i ? MomentCrossWidth'((CrossWidth + 2)'(cross_i) +
-                                               (cross_difference >>> shift)) : '0;
+      ) + (raw_abs_difference >>> raw_shift)) : '0;
+      if (!uw_found_i) begin
+        equalized_abs_o <= '0;
+      end else if (update) begin
+        equalized_abs_o <=
+            MomentAbsWidth'($signed({2'b0, equalized_abs_i}) + (abs_difference >>> shift));
+      end else begin
+        equalized_abs_o <= equalized_abs_i;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_square) begin
-      square_o <= uw_found_i ?
-          MomentSquareWidth'($signed({2'b0, square_i}) + (square_difference >>> shift)) : '0;
-    end
-  end
-
-  // ISI power from the offset, once the cross moment has the sign of c and half its size
-  always_ff @(posedge clk_i) begin
-    total_freq <= coarse_freq_i + freq_i;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (measure.valid) begin
-      offset <= OffsetWidth'((total_freq[FreqWidth-1] ? -total_freq : total_freq) >> OffsetShift);
-      cross_magnitude <= cross_i[MomentCrossWidth-1] ? CrossWidth'(-cross_i) : CrossWidth'(cross_i);
-      cross_agrees <= (cross_i != '0) && (cross_i[MomentCrossWidth-1] != total_freq[FreqWidth-1]);
-    end
-  end
-
-  // |f| 2^14 times 32 A, with A from the a1 moment because the offset costs the data symbols
-  // 0.4 dB more than the constant preamble
-  sw_multiplier #(
-      .AWidth(OffsetWidth + 1),
-      .BWidth(LevelWidth),
-      .BSigned(1'b0)
-  ) u_offset_level (
-      .clk_i    (clk_i),
-      .a_i      ($signed({1'b0, offset})),
-      .b_i      (LevelWidth'(abs_i >> (MomentAbsWidth - LevelWidth))),
-      .product_o(offset_product)
-  );
-
-  // sqrt(7.2) is taken as 2 + 1/2 + 1/8 + 1/16
-  always_ff @(posedge clk_i) begin
-    logic [IsiRootWidth-1:0] root;
-    if (valid[2]) begin
-      root = IsiRootWidth'(offset_product >>> IsiShift);
-      if (cross_agrees && (CrossWidth'(offset_product >>> GateShift) < cross_magnitude)) begin
-        isi_root <= (root << 1) + (root >> 1) + (root >> 3) + (root >> 4);
+      square_o <= uw_found_i ? MomentSquareWidth'($signed(
+          {2'b0, square_i}
+      ) + (raw_square_difference >>> raw_shift)) : '0;
+      if (!uw_found_i) begin
+        equalized_square_o <= '0;
+        isi_o <= '0;
+      end else if (update) begin
+        equalized_square_o <= MomentSquareWidth'($signed(
+            {2'b0, equalized_square_i}
+        ) + (square_difference >>> shift));
+        isi_o <= MomentSquareWidth'($signed({2'b0, isi_i}) + (isi_difference >>> shift));
       end else begin
-        isi_root <= '0;
+        equalized_square_o <= equalized_square_i;
+        isi_o <= isi_i;
       end
     end
   end
-
-  sw_multiplier #(
-      .AWidth(IsiRootWidth + 1),
-      .BWidth(IsiRootWidth),
-      .BSigned(1'b0)
-  ) u_isi_square (
-      .clk_i    (clk_i),
-      .a_i      ($signed({1'b0, isi_root})),
-      .b_i      (isi_root),
-      .product_o(isi_square)
-  );
-
-  assign isi_o = MomentSquareWidth'(isi_square >>> 1);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -30,9 +30,22 @@ package sw_demod_pkg;
   localparam int unsigned MomentAbsWidth = RailSumWidth + 8;
   localparam int unsigned SquareWidth = 2 * (InterpWidth - 1) + 1;
   localparam int unsigned MomentSquareWidth = SquareWidth + 5;
-  localparam int unsigned MomentCrossWidth = InterpWidth + 9;
   localparam int unsigned TimingIntegratorWidth = 24;
   localparam int unsigned SymbolCountWidth = 8;
+
+  // Es/N0 equalizer. A sample is equalized four symbols after it was taken, once the decisions
+  // of the other rail's chips up to 3.5 symbols after it are known. Taps 0 to 7 weigh the other
+  // rail's chips 3.5 to 0.5 symbols before and 0.5 to 3.5 symbols after the sample, taps 8 to 11
+  // the own rail's symbols 2 and 1 before and 1 and 2 after it.
+  localparam int unsigned EqualizerDelay = 4;
+  localparam int unsigned CrossTaps = 8;
+  localparam int unsigned EqualizerTaps = CrossTaps + 4;
+  localparam int unsigned TapFraction = 8;
+  localparam int unsigned TapWidth = InterpWidth - 2 + TapFraction;
+  localparam int unsigned TapShiftMin = 5;
+  localparam int unsigned PredictionWidth = TapWidth + 4 - TapFraction;
+
+  typedef logic signed [TapWidth-1:0] tap_t;
 
   // Loop schedule in tracked symbols. The first symbol sets the NCO quadrant, the phase gear
   // runs without integrator, then the pull-in and settle gears run until the freeze.
@@ -149,8 +162,13 @@ package sw_demod_pkg;
     logic signed [InterpWidth-1:0] previous_half_i;
     logic previous_sign_i;
     logic previous_sign_q;
-    logic signed [MomentCrossWidth-1:0] moment_cross;
-    logic [MomentSquareWidth-1:0] isi_power;
+    logic [MomentAbsWidth-1:0] equalized_abs;
+    logic [MomentSquareWidth-1:0] equalized_square;
+    logic [MomentSquareWidth-1:0] equalized_isi;
+    cplx_t [EqualizerDelay-1:0] delayed;
+    logic [EqualizerDelay-2:0] past_sign_i;
+    logic [EqualizerDelay-1:0] past_sign_q;
+    tap_t [EqualizerTaps-1:0] taps;
     score_t score;
     logic loaded;
   } carrier_ctx_t;
@@ -160,6 +178,40 @@ package sw_demod_pkg;
     return count > SymbolCountWidth'(EstimateStartSymbol) &&
         count <= SymbolCountWidth'(LoadSymbol) &&
         count[EstimateBlockShift-1:0] == EstimateBlockShift'(EstimateStartSymbol);
+  endfunction
+
+  // Signs of the equalizer's regressors for the sample four symbols back, 1 for -1, Q rail in
+  // the upper half. The other rail's chips enter the Q rail negated. The Q rail's last chip is
+  // the I decision of the present symbol, which only the back end has, so it is left 0 here.
+  function automatic logic [2*EqualizerTaps-1:0] regressor_signs(
+      input cplx_t [EqualizerDelay-1:0] delayed, input logic [EqualizerDelay-2:0] past_sign_i,
+      input logic [EqualizerDelay-1:0] past_sign_q);
+    return {
+      delayed[1].q[InterpWidth-1],
+      delayed[2].q[InterpWidth-1],
+      past_sign_q[0],
+      past_sign_q[1],
+      1'b0,
+      !delayed[0].i[InterpWidth-1],
+      !delayed[1].i[InterpWidth-1],
+      !delayed[2].i[InterpWidth-1],
+      !delayed[3].i[InterpWidth-1],
+      !past_sign_i[0],
+      !past_sign_i[1],
+      !past_sign_i[2],
+      delayed[1].i[InterpWidth-1],
+      delayed[2].i[InterpWidth-1],
+      past_sign_i[0],
+      past_sign_i[1],
+      delayed[0].q[InterpWidth-1],
+      delayed[1].q[InterpWidth-1],
+      delayed[2].q[InterpWidth-1],
+      delayed[3].q[InterpWidth-1],
+      past_sign_q[0],
+      past_sign_q[1],
+      past_sign_q[2],
+      past_sign_q[3]
+    };
   endfunction
 
   // Position of the leading one, 0 for a zero input
