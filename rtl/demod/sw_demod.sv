@@ -252,7 +252,7 @@ module sw_demod
     end
   end
 
-  // The first symbol of a burst starts with empty moments, as ctx does
+  // The first symbol of a burst starts with empty moments and no taps, as ctx does
   sw_esn0 u_esn0 (
       .clk_i             (clk_i),
       .load_i            (issue.valid),
@@ -271,7 +271,7 @@ module sw_demod
       .delayed_i     (issue.ctx.carrier.delayed),
       .past_sign_i_i (issue.ctx.carrier.past_sign_i),
       .past_sign_q_i (issue.ctx.carrier.past_sign_q),
-      .taps_i        (issue.ctx.carrier.taps),
+      .taps_i        ((issue.first && !issue.flush) ? '0 : issue.ctx.carrier.taps),
       .prediction_i_o(prediction_i),
       .prediction_q_o(prediction_q)
   );
