@@ -9,10 +9,11 @@ the window hand-over and the late-detection hold added those from 21 on, and a r
 hold-off to a known last sample, of a rule that follows failed bursts and of the UW frequency
 estimate added those from 29 on. A review of the detection rule after a failed burst, the chain of
 peak tests, added those from 34 on, and the work on that rule added 39 and 40. A review of the
-early UW miss and of the lock detector's gate for carrier payloads added those from 41 on, and the
-work on the preamble estimate for links left more than a bin off added 47. Each row gives the
-failing case, its severity, the fix that the specification and RTL now carry, and the test or run
-that covers it. Where that test is not yet in the suite, the row says so.
+early UW miss and of the lock detector's gate for carrier payloads added those from 41 on. The
+work on the preamble estimate for links left more than a bin off added 47, and the work on the
+Es/N0 estimate at wide offsets added 48. Each row gives the failing case, its severity, the fix
+that the specification and RTL now carry, and the test or run that covers it. Where that test is
+not yet in the suite, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -206,10 +207,9 @@ that covers it. Where that test is not yet in the suite, the row says so.
      - Subtracting the mean power of the cross-rail ISI that a carrier offset causes leaves the
        Es/N0 estimate spread by several dB at the edge of the acquisition range above 12 dB.
      - Medium
-     - The ISI term is applied only where a measured cross-rail moment confirms the ISI.
-     - The demodulator unit test's Es/N0 run at 0.125 of the symbol rate, 32 bursts per level,
-       still misses the tolerance at 16 dB and above (17 of 32 outside 1.5 dB at 20 dB, 3 of 32
-       below 18 dB at 24 dB). Listed as a known issue.
+     - The predicted ISI term is gone. The ISI is measured and taken off by the equalizer of row
+       48.
+     - See row 48.
    * - 19
      - A window command with ``CANCEL`` and ``ARM`` that meets the step which retires the active
        window lets the step's pop retire the newly armed window, so its burst gets no report.
@@ -487,3 +487,18 @@ that covers it. Where that test is not yet in the suite, the row says so.
        builds and passes in the small build on the final RTL. The full ``chain_sweep``, on the
        revision with the clean test at 0.48, decoded all 756 good bursts, including the three it
        lost before.
+   * - 48
+     - With the carrier offset ahead of the matched filter, the Es/N0 estimate took the ISI power
+       predicted from the frequency, 7.2 f\ :sup:`2` (a1/2)\ :sup:`2`, off the second moment. At
+       20 dB above about 0.1 of the symbol rate the corrected noise moment was a small difference
+       of two large numbers, and readings ran from 13 to 50 dB (28 of 96 bursts of the full
+       ``esn0_offset`` outside the limit, 26 of 128 in the unit test's Es/N0 sweep at 0.125).
+     - Medium
+     - A second set of moments on samples four symbols old, after a twelve-tap LMS equalizer has
+       taken the other rail's chips and the own rail's neighbours off them. The ISI taken off
+       counts as signal, the equalizer acts only while the lock detector's activity stands at its
+       gate, and the reading is the larger of the plain and the equalized set. Offsets of 0.2 of
+       the symbol rate and more still miss (README, Known issues).
+     - The full ``esn0_offset`` reads 14 of 96 outside, all at 0.20 to 0.24 of the symbol rate, and
+       stays a known issue. The unit test's Es/N0 sweep passes at 12 to 24 dB. ``constant_payload``
+       and the unit test's carrier payloads check the activity gate.

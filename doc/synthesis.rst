@@ -95,8 +95,8 @@ peak search banks and the RS fix buffer do.
      - 8,192 x 24
      - 4 ``fakeram7_2048x39``
    * - Ingest loop context
-     - 32 x 960
-     - 21 ``fakeregfile_32x46``
+     - 32 x 1,351
+     - 30 ``fakeregfile_32x46``
    * - Acquisition FFT input buffer
      - 2,048 x 56
      - 16 ``fakeregfile_128x64``
@@ -146,8 +146,12 @@ the formatter would then share one access per cycle instead of one read and one 
 Results
 -------
 
+The synthesis and layout runs on this page were made on revision 11fabef, before the equalized
+Es/N0 moments widened the loop context from 960 to 1,351 bits (30 context macros instead of 21)
+and added three multipliers to the demodulator, and they have not been repeated since.
+
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
-separate modules, on the final RTL and with the ports' driving cell and load. The run took 55
+separate modules, on revision 11fabef and with the ports' driving cell and load. The run took 55
 minutes with ``NUM_CORES=2`` and 1.8 GB on a machine shared with the small build's synthesis and
 CI, most of it in ABC. Area is the sum of cell and macro areas. Slack is the worst setup slack at
 the slow corner over the paths that end in the unit, and depth counts the cells between the
@@ -237,7 +241,7 @@ cells), the Farrow filter (26,390 cells) and the demodulator's record FIFO (25,0
 
 The small build has the same structure with 8 channels and depth 4. Fewer arrays pass 4,096 bits
 at 8 channels, so the control unit has no macro and the other units have fewer. ``make synth
-BUILD=small`` on the final RTL, with the ports' driving cell and load, gives the figures below. The
+BUILD=small`` on revision 11fabef, with the ports' driving cell and load, gives the figures below. The
 run took 46 minutes in Yosys and ABC with ``NUM_CORES=2`` and 1.5 GB on a machine shared with the
 large build's synthesis and CI.
 
@@ -602,7 +606,7 @@ were made before both port changes and have not been repeated with them.
      - 0
      - 12.4 GB in detailed routing
      - 1 h 40 min with ``NUM_CORES=4``, 1 h 2 min of it in detailed routing
-   * - ``sw_esn0``, moments registered in the unit, port drive and load, final RTL, ``make pnr
+   * - ``sw_esn0``, moments registered in the unit, port drive and load, revision 11fabef, ``make pnr
        BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2``
      - Routed, passes
      - 5,780
@@ -613,7 +617,7 @@ were made before both port changes and have not been repeated with them.
      - 0
      - 2.2 GB
      - about 1 h, 39 min of it in detailed routing
-   * - ``sw_ingest``, port drive and load, final RTL, ``make pnr BUILD=small SYN_TOP=sw_ingest
+   * - ``sw_ingest``, port drive and load, revision 11fabef, ``make pnr BUILD=small SYN_TOP=sw_ingest
        NUM_CORES=4 JOBS=2``
      - Global routing, congestion
      - 26,293 (22 macros)

@@ -393,17 +393,15 @@ detection). The means are 9.77, 14.06 and 19.34 dB at 10, 14 and 20 dB, and all 
 18.5 dB at 20 dB, exactly the lowest the limit allows. With the moments from the UW it read
 17.75 dB and the test failed.
 
-The Es/N0 sweep of the demodulator's unit test (Demodulator page, Amplitude, lock and Es/N0) was
-run again with the UW frequency estimate in frame sync, but before the carrier loop dropped the
-entry gear's integrator after that estimate::
+The Es/N0 sweep of the demodulator's unit test (Demodulator page, Amplitude, lock and Es/N0) is
+started with::
 
   make unit-demod BUILD=small SEED=11 \
     SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +esn0_sweep"
 
 Its mean, spread, range and count outside the tolerance at every level are those of the table on
-the Demodulator page. The reading minus the true Es/N0 has a mean of -0.72, -0.43, -0.02 and
-+3.14 dB at 12, 16, 20 and 24 dB, with 1, 5 and 17 bursts of 32 outside the 1.5 dB tolerance up to
-20 dB and 3 below 18 dB at 24 dB, so the run fails as before.
+the Demodulator page. The reading minus the true Es/N0 has a mean of -0.55, -0.60, -0.85 and
+-1.45 dB at 12, 16, 20 and 24 dB, every burst is within the tolerance, and the run passes.
 
 Detection after a failed burst
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -938,18 +936,17 @@ machine under a load of about twice its cores.
        15.75 dB and 15.00 dB for 18.50 dB, all three at 0.19 to 0.24
      - 114 s
    * - ``make top-esn0_offset BUILD=small SEED=11``
-     - 28 of 96, 15 of the 72 in the rounds (next table) and 13 of the 24 drawn, for example
-       40.00 dB for 17.50 dB at +0.138, 12.50 dB for 16.50 dB at -0.181 and 27.75 dB for
-       16.50 dB at +0.214
-     - 284 s
+     - 14 of 96, 10 of the 72 in the rounds (next table) and 4 of the 24 drawn, all at 0.20 to
+       0.24 of the symbol rate and all low, for example 16.00 dB for 20 dB at -0.24, 8.25 dB for
+       10 dB at 0.24 and 16.25 dB for 19.25 dB at +0.239
+     - 419 s
    * - ``make run-top-late_esn0_short BUILD=small SEED=11 SHORT=1``
      - 1 of 64. Burst 55 (rate 7/8, RS(255,239), window 59 symbols into the preamble, +0.071 of
        the symbol rate) reads 8.25 dB. The mean is 9.79 dB and the others read 8.75 to 10.75 dB
      - 112 s
    * - ``make top-late_esn0_short BUILD=small SEED=11``
-     - 1 of 192. Burst 163 (rate 7/8, RS(255,239), window 52 symbols in, -0.061) reads
-       11.75 dB. The mean is 9.87 dB and the others read 8.50 to 11.25 dB
-     - 362 s
+     - 0 of 192. The mean is 9.82 dB and the readings 8.50 to 11.50 dB
+     - 467 s
    * - ``make run-top-late_rotation BUILD=small SEED=11 SHORT=1``
      - 6 of 48. Five bursts sent with r = 0 report r = 1 or 3 and one sent with r = 2 reports 3,
        with windows 109 to 119 symbols in and offsets of 0.046 to 0.081
@@ -982,27 +979,30 @@ of the symbol rate, four bursts per cell with two of each sign.
    * - 10 dB
      - 9.75 to 10.00
      - 9.25 to 10.00
-     - 9.00 to 10.50
-     - 9.50 to 9.75
-     - 9.50 to 10.75
-     - 9.50, 11.50, 12.75, 13.25
+     - 9.25 to 10.00
+     - 9.50
+     - 8.75 to 9.50
+     - 8.25, 8.25, 8.25, 8.50
    * - 20 dB
      - 19.50 to 20.00
-     - 19.50 to 20.00
-     - 17.75, 18.50, 18.75, 21.75
-     - 19.50, 20.50, 21.25, 25.25
-     - 15.00, 16.25, 16.25, 40.00
-     - 13.50, 20.75, 40.00, 40.00
+     - 19.25 to 19.75
+     - 19.00
+     - 18.75 to 19.00
+     - 17.50, 18.00, 18.50, 18.75
+     - 16.00, 16.75, 17.50, 18.25
    * - noise-free
-     - 30.75 to 33.75
-     - 23.75 to 40.00
-     - 27.00 to 40.00
-     - 25.50 to 40.00
-     - 16.75, 17.75, 20.00, 40.00
-     - 12.25, 31.00, 40.00, 40.00
+     - 30.50 to 33.75
+     - 29.75 to 31.50
+     - 29.00 to 30.00
+     - 27.00 to 28.00
+     - 26.50 to 27.50
+     - 17.75, 23.25, 24.00, 24.75
+
+The drawn bursts at 14 to 20 dB read 0.25 to 1.25 dB low up to 0.2 of the symbol rate, and 1.0
+to 3.0 dB low beyond it, where four of the seven miss.
 
 The TOA of every ``esn0_offset`` report is within its limit, but the RMS error of the 24 bursts
-at 10 dB in the full run is 1.59/64 symbol (2.83/64 over the four at 0.24), above 1.5 times the
+at 10 dB in the full run is 1.58/64 symbol (2.83/64 over the four at 0.24), above 1.5 times the
 bound of 0.954/64. The test does not check the RMS, and ``toa_rms`` keeps the default channel.
 
 Tests against the floating-point receiver

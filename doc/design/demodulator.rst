@@ -440,13 +440,58 @@ activity gate a 90-degree carrier step in random data truncates as before, 43 to
 the step at 4 dB in the floating-point receiver. The activity lives in the bits of the data score,
 which is dead once the UW is found (Context).
 
-Es/N0 uses a1, the average of \|I(tau)\| + \|Q(tau+2)\|, and a2, the average of I(tau)\ :sup:`2` +
-Q(tau+2)\ :sup:`2`, from the first symbol with ``uw_found`` set. The averages start as means whose
-step is set by the leading one of the count and become 256-symbol running averages. Es/N0 =
-a1\ :sup:`2` / (2 a2 - a1\ :sup:`2`), taken through a leading-one detector and a 32-entry log2
-table, and scaled to 0.25 dB as 193/1024 of the log2 difference in 1/64. The record carries the
+Es/N0 comes from two sets of decision-directed moments, both started on the first symbol with
+``uw_found`` set. The plain set takes a1, the average of \|I(tau)\| + \|Q(tau+2)\|, and a2, the
+average of I(tau)\ :sup:`2` + Q(tau+2)\ :sup:`2`, and reads Es/N0 = a1\ :sup:`2` /
+(2 a2 - a1\ :sup:`2`). The equalized set takes the same two averages on the decision samples of
+four symbols earlier, after the ISI described below has been taken off them, together with i2,
+the average of the squared ISI taken off, and reads (a1\ :sup:`2` + 2 i2) / (2 a2 -
+a1\ :sup:`2`). The averages start as means whose step is set by the leading one of the count and
+become 256-symbol running averages. Each ratio goes through a leading-one detector and a 32-entry
+log2 table and is scaled to 0.25 dB as 193/1024 of the log2 difference in 1/64. The reading is the
+larger of the two, and the plain set alone over the first four symbols. The record carries the
 value from the moments before its own symbol. A noise moment of zero or less gives 40 dB, and no
 moments give 0.
+
+A carrier offset ahead of the channelizer's matched filter makes the effective pulse complex. Its
+odd imaginary part puts the other rail's chips onto each decision sample, at
+c = Im p(T/2) = -1.0 f, Im p(3T/2) = 0.73 f and smaller terms further out, relative to the peak,
+and its real part is no longer a Nyquist pulse, so the own rail's neighbours leak by about
+2 f\ :sup:`2` each. The ISI power per rail is about 3.6 c\ :sup:`2` A\ :sup:`2`, which caps the
+plain moments at 14.4 dB at f = 0.1 and 12.5 dB at f = 0.125 whatever the real noise. A carrier
+phase error leaks the other rail's chips too, with even weights. This is the physics of the
+channel and not a fault of the test bursts, and no phase or timing adjustment removes the offset's
+part.
+
+The equalizer takes both kinds of leak off. Twelve taps weigh the other rail's chips 0.5, 1.5,
+2.5 and 3.5 symbols before and after the sample and the own rail's symbols 1 and 2 before and
+after it, which leaves the offset's ISI 36 dB below the signal up to f = 0.2 and 31 dB below at 0.24. The
+two rails share the taps, with the other rail's chips entering the Q rail negated, because the
+leak changes sign between the rails. The sample is taken four symbols late, when the decision of
+its last chip is known. Chips before the sample enter with the sign of their equalized decision
+and the others with their plain decision. The front end sums the signed taps from the context on
+the issue (``sw_esn0_predict``) and the record carries the two sums to the back end, which adds
+the Q rail's last chip (the I decision of the present symbol), takes the sums off the delayed
+samples and updates the moments and the taps. The taps learn by LMS with the error
+e = y - sign(y) a1/2 of both rails, by 2\ :sup:`-s` (e\ :sub:`I` d\ :sub:`I` + e\ :sub:`Q`
+d\ :sub:`Q`) for the regressors d, where s is one more than the leading one of the sample count,
+at least 5 and at most 9. The ISI taken off counts as signal, because the offset only moved it out
+of the decision sample. This keeps the matched filter's loss for random data at about 0.2 dB at
+0.125 and 0.6 dB at 0.24 of the symbol rate, against 0.4 and 1.4 dB for the peak alone.
+
+On a payload of constant bytes the regressors repeat the symbol itself, and the taps would drift
+along it. The equalizer therefore acts and learns only while the lock detector's decision
+activity stands at its gate. Below it the equalized set averages the samples as they are.
+
+Each set reads low from its own flaw, the plain one from the ISI it keeps and the equalized one
+from the noise of its taps and from wrong decisions among its regressors, which is why the larger
+reading is taken. Without ISI the taps only add noise (about 0.4 dB on the 46 symbols of a header
+at 10 dB in the floating-point receiver), the plain set usually wins, and the readings are those
+of the plain moments. The equalizer costs 391 bits of context per channel (the taps, the four
+delayed samples and seven decisions, and the equalized moments), which is nine more
+``fakeregfile_32x46`` macros in the context store of either build, two sums of 16 bits in each
+entry of the record FIFO, two more multipliers in the back end (six in all) and one more in
+``sw_esn0``, besides the two adder trees of the front end.
 
 A ``hdr_fail`` report is taken on the symbol after the header, so its moments cover the 46 header
 symbols and nothing else. The UW cannot be added, because its symbols carry the residual angle that
@@ -455,37 +500,10 @@ sqrt(2/92), about 15 % or 0.6 dB, and an ideal decision-directed estimate has a 
 of about 0.7 dB. The start-up steps by the leading one of the count rather than by 1/n, which leaves
 about 41 effective symbols of the 46. At 6 dB, decision errors also raise the reading by about
 0.45 dB. A reading 1.5 dB off is therefore only about two standard deviations out, and a few percent
-of these reports miss the tolerance (see the README's known issues). The ISI term was 0 on every
-report that missed.
+of these reports miss the tolerance (see the README's known issues).
 
-A carrier offset ahead of the channelizer's matched filter makes the effective pulse complex.
-Its odd imaginary part puts the other rail's symbols onto each decision sample, at
-c = Im p(T/2) = -1.0 f, Im p(3T/2) = 0.73 f and smaller terms further out, relative to the peak.
-The ISI power per rail is 3.6 c\ :sup:`2` A\ :sup:`2`, which caps the moments at 14.4 dB at
-f = 0.1 and 12.5 dB at the edge of the range whatever the real noise. This is the physics of the
-channel and not a fault of the test bursts, and no phase or timing adjustment removes it.
-
-We take the predicted ISI of both rails, 7.2 f\ :sup:`2` (a1/2)\ :sup:`2` with f the total
-offset, off a2 before the noise moment is formed. a1 is used rather than the preamble amplitude
-because the offset costs the data symbols 0.4 dB more than the constant preamble. The term is
-formed in the back end (one multiply for \|f\| a1, sqrt(7.2) as 2 + 1/2 + 1/8 + 1/16, and one for
-the square) and kept in the context for the next symbol.
-
-The correction only applies where the ISI is really there. A third moment, the running average
-of (I(tau) - a(k) a1/2) (b(k) - b(k-1)) / 2, measures c A. The decision comes off I(tau) first
-because the symbol itself would swamp so small a correlation over 256 symbols. The term is used
-when this moment has the sign of c and at least half its size, and is 0 otherwise. The moment
-itself is too noisy to square (about 14 % of c at 13 dB), which is why the power comes from f.
-A channel whose offset is applied after the matched filter keeps the moment near zero. For
-example, at f = 0.125 and 13 dB the gate sits three standard deviations of the moment above zero,
-so an ISI-free channel is corrected by mistake in about one burst in a thousand. The realized ISI
-of a 256-symbol average still varies by about 4 % with the data, which is 0.0025 A\ :sup:`2` at
-the edge of the range, so at 20 dB and f = 0.125 the estimate has a spread of about 1 dB.
-
-The measured spread at the edge of the range is larger than that, and the Es/N0 estimate misses
-the specification's tolerance at every level we measured. The Es/N0 sweep of the unit test runs
-128 bursts of 400 data symbols at 0.125 of the symbol rate, half of them at each sign, with the
-other settings of the second set. It is started with::
+The Es/N0 sweep of the unit test runs 128 bursts of 400 data symbols at 0.125 of the symbol rate,
+half of them at each sign, with the other settings of the second set. It is started with::
 
   make unit-demod BUILD=small SEED=11 \
     SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +esn0_sweep"
@@ -503,42 +521,45 @@ The table gives the reading at the last symbol minus the true Es/N0.
      - Outside the tolerance
    * - 12 dB
      - 32
-     - -0.72 dB
-     - 0.55 dB
-     - -1.75 to +0.5 dB
-     - 1
+     - -0.55 dB
+     - 0.28 dB
+     - -1.25 to 0 dB
+     - 0
    * - 16 dB
      - 32
-     - -0.43 dB
-     - 1.09 dB
-     - -2.5 to +1.75 dB
-     - 5
+     - -0.60 dB
+     - 0.22 dB
+     - -1.0 to -0.25 dB
+     - 0
    * - 20 dB
      - 32
-     - -0.02 dB
-     - 4.14 dB
-     - -5.5 to +20 dB
-     - 17
+     - -0.85 dB
+     - 0.24 dB
+     - -1.25 to -0.5 dB
+     - 0
    * - 24 dB
      - 32
-     - +3.14 dB
-     - 9.24 dB
-     - -8.25 to +16 dB
-     - 3 below 18 dB
+     - -1.45 dB
+     - 0.41 dB
+     - -2.5 to -0.75 dB
+     - 0 below 18 dB
 
-The tolerance is 1.5 dB up to 20 dB and a reading of at least 18 dB above. At 12 dB one burst reads
-1.75 dB low and the rest are within 1.5 dB. At 20 dB the corrected noise moment is a small
-difference of two large numbers, and a few percent of error in the predicted ISI either leaves
-several dB of ISI in the reading or takes the noise moment to zero (the 40 dB ceiling). At 24 dB
-the readings lie between 15.75 and 40 dB. The miss is a known issue.
-
+The tolerance is 1.5 dB up to 20 dB and a reading of at least 18 dB above, and every burst meets
+it, so the sweep passes. The readings sit below the true Es/N0 by the filter's loss and by what
+the equalizer leaves, which grows with the Es/N0.
 The sweep's bursts are detected 8 to 24 symbols into the preamble and get the load, so the late
-restart below leaves them alone. The sweep was rerun after it and gives the table above exactly.
+restart below leaves them alone.
+
+Above 0.2 of the symbol rate the estimate still misses the tolerance at high Es/N0 (README, Known
+issues). There the eye is nearly closed, about 1 % of the plain decisions are wrong at 20 dB and
+5 % at 10 dB at 0.25 in a floating-point replay of the channel, and the wrong ones among the later
+chips leave part of the ISI on the equalized samples.
 
 Es/N0 after a late detection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A burst without the load restarts its moments 48 symbols after the UW. Its header starts with
+A burst without the load restarts both sets of moments 48 symbols after the UW, the equalized
+set on the sample taken then, while its taps go on learning. Its header starts with
 the error of the UW frequency estimate, the entry gear pulls that in without an integrator, and
 the recover gear's integrator starts at symbol 32 with a gain of 2\ :sup:`-1`. Over those 48
 symbols the phase moves by a few degrees, and the other rail's half-symbol sample leaks into the
@@ -554,7 +575,12 @@ rate). Averaged over the 16 bursts at 20 dB, symbols 0 to 15 and 32 to 47 after 
 floating-point replay of the moments on those records with a restart at 0, 32, 48, 64 and 96
 symbols gave a worst 20 dB reading 2.1, 1.9, 1.4, 1.5 and 2.5 dB low. A later restart takes out
 little more of the bias and leaves too few symbols. The remaining bias at 20 dB is the recover
-gear's phase wander, which the moments do not remove.
+gear's phase wander, which the moments do not remove. The equalizer removes a steady phase
+error's leak, but not a wander of a few tens of symbols. On the burst of ``late_esn0_short`` whose
+reading is lowest, the plain moments read 8.75 dB for 10 dB over the 84 symbols after the restart,
+with 16-symbol blocks from 7.9 to 9.9 dB, and a least-squares fit of all twelve taps over those
+symbols leaves the same 8.8 dB. A late short burst at 0.05 to 0.08 of the symbol rate is therefore
+read mostly from the plain set, as before.
 
 .. list-table::
    :header-rows: 1
@@ -604,10 +630,15 @@ Context
    * - ``carrier.lock_metric``
      - Lock surplus, six fraction bits
    * - ``carrier.moment_count``, ``carrier.moment_abs``, ``carrier.moment_square``
-     - Symbols since the UW (saturating at 256) and the Es/N0 moments
-   * - ``carrier.moment_cross``, ``carrier.isi_power``
-     - Cross-rail moment (eight fraction bits), and the ISI power taken off a2, in the units of
-       ``moment_square``
+     - Symbols since the UW (saturating at 256) and the plain Es/N0 moments
+   * - ``carrier.equalized_abs``, ``carrier.equalized_square``, ``carrier.equalized_isi``
+     - Equalized Es/N0 moments and the moment of the squared ISI taken off, in the units of
+       ``moment_abs`` and ``moment_square``
+   * - ``carrier.delayed``, ``carrier.past_sign_i``, ``carrier.past_sign_q``
+     - Decision samples of the last four symbols, and the equalized decisions of the three I and
+       four Q samples before the oldest of them
+   * - ``carrier.taps``
+     - The equalizer's twelve taps, eight fraction bits
    * - ``carrier.estimate_sum``
      - Derotated preamble points of the current block
    * - ``carrier.correction``, ``carrier.correction_sum``
@@ -615,8 +646,8 @@ Context
    * - ``carrier.last_angle``, ``carrier.lag_sum``
      - Angle of the last block, and the weighted sum L of the steps so far, 2\ :sup:`-24` cycle
    * - ``carrier.previous_half_i``, ``carrier.previous_sign_i``, ``carrier.previous_sign_q``
-     - I(tau+2) and the decisions of the last symbol, for the transition detector, the lock
-       surplus and the cross-rail moment
+     - I(tau+2) and the decisions of the last symbol, for the transition detector and the lock
+       surplus
    * - ``carrier.score``
      - Before the UW, ``preamble.data_score`` and ``preamble.data_seen``, the evidence that the
        preamble has ended and the hold it starts. From the UW on, ``lock_activity``, the decision
@@ -855,9 +886,10 @@ biases the estimate, and it makes 9 errors (the reference receiver makes 5). The
 sweep is started like the small one, with ``BUILD=large``. ``make test`` runs both sweeps
 (``make late-sweep``).
 
-``make unit-demod BUILD=small SEED=11`` passes, as does the large build. At 4 dB the error count
+``make unit-demod BUILD=small SEED=11`` passes (the large build passed on revision 11fabef and
+has not been rerun). At 4 dB the error count
 sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. In
-the second set the noise-free channels at the edge of the range read 26.25 dB and 40 dB (the
-ceiling) and the 24 dB channel reads 40 dB, where the moments read 12.3 to 12.8 dB without the
-ISI correction. The 6 dB channels at the edge read 6 to 6.75 dB. In the large build the 24 random
+the second set the noise-free channels at the edge of the range read 28.75 and 31 dB and the
+24 dB channel reads 22.5 dB, where the plain moments alone read 12.3 to 12.8 dB. The 6 dB
+channels at the edge read 5.75 to 6.75 dB. In the large build, on revision 11fabef, the 24 random
 channels of the second set (6 to 16 dB) read between 1.25 dB below and 0.5 dB above their Es/N0.

@@ -536,7 +536,7 @@ class EsN0Estimator:
     def __init__(self):
         self.samples = []
         self.signs = []
-        self.taps = np.zeros(len(self.CROSS) + len(self.OWN))
+        self.taps = [0.0] * (len(self.CROSS) + len(self.OWN))
         self.plain = [0.0, 0.0]
         self.equalized = [0.0, 0.0, 0.0]
         self.count = 0
@@ -571,10 +571,10 @@ class EsN0Estimator:
         def b(n):
             return self.signs[n][1] if n >= 0 else 0.0
 
-        regressor_i = np.array([b(j + c) for c in self.CROSS] + [a(j + c) for c in self.OWN])
-        regressor_q = np.array([-a(j + c + 1) for c in self.CROSS] + [b(j + c) for c in self.OWN])
-        isi_i = float(np.dot(self.taps, regressor_i)) if active else 0.0
-        isi_q = float(np.dot(self.taps, regressor_q)) if active else 0.0
+        regressor_i = [b(j + c) for c in self.CROSS] + [a(j + c) for c in self.OWN]
+        regressor_q = [-a(j + c + 1) for c in self.CROSS] + [b(j + c) for c in self.OWN]
+        isi_i = sum(w * d for w, d in zip(self.taps, regressor_i)) if active else 0.0
+        isi_q = sum(w * d for w, d in zip(self.taps, regressor_q)) if active else 0.0
         equalized_i = self.samples[j][0] - isi_i
         equalized_q = self.samples[j][1] - isi_q
         self.signs[j] = [1.0 if equalized_i >= 0.0 else -1.0, 1.0 if equalized_q >= 0.0 else -1.0]
@@ -586,7 +586,8 @@ class EsN0Estimator:
             error_i = equalized_i - math.copysign(level, equalized_i)
             error_q = equalized_q - math.copysign(level, equalized_q)
             tap_step = 2.0 ** -max(self._shift(j) + 1, ESN0_TAP_SHIFT_MIN)
-            self.taps += tap_step * (error_i * regressor_i + error_q * regressor_q)
+            self.taps = [w + tap_step * (error_i * d_i + error_q * d_q)
+                         for w, d_i, d_q in zip(self.taps, regressor_i, regressor_q)]
 
     def value(self):
         """Es/N0 in dB, the larger of the two sets' readings, 0 without moments and 40 for a

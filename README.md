@@ -110,7 +110,8 @@ its register accesses through them over DPI-C.
 
 All figures are for seed 11. Where a figure was taken on an earlier revision than the final RTL,
 the row says so. Revision 7a70d8a is the one before the six-block preamble estimate and the Es/N0
-moments' input register.
+moments' input register, and revision 11fabef the one before the equalized Es/N0 moments, which
+changed the demodulator and widened the loop context.
 
 | Result | Figure | Measured by |
 |---|---|---|
@@ -129,15 +130,15 @@ moments' input register.
 | Early UW miss at the lowest PER point, rate 1/2 at 2 dB, 200 bursts | no UW miss on any channel (`CH_UW_MISS` 0), so no search ended early; 33 of 200 failed, 32 in the receiver, model comparison passes; on 7a70d8a | `make run-per-0_8 BUILD=small SEED=11 PER_BURSTS=200` |
 | Early UW miss on real bursts in the floating-point receiver | none of 6,000 searches at 2 dB (three seeds) and none at the lowest point of each other inner rate (1,000 each) ended early; the two searches it ended were links on a failed burst's payload | `dv/model/early_end.py` (Verification, Early UW miss on real bursts) |
 | Chain sweep in full, 756 pairs (every 8 symbols of the link's phase and each symbol from 12 to 24 preamble symbols in the window, failed burst 20 dB stronger, equal and 10 dB weaker, noise-free, 10 and 6 dB, centre and both edges) | fails on Es/N0 alone: all 756 good bursts decode, as in the floating-point receiver; 27 `hdr_fail` reports and one good burst read Es/N0 outside the tolerance (28 errors); 3,860 s of CPU time; on the six-block preamble estimate with the load's clean test at 0.48 of a clean block, before it went back to 3/4 in the final RTL | `make top-chain_sweep BUILD=small SEED=11` |
-| Good bursts behind `hdr_fail` bursts, found by a chain link whose FFT window holds 20 to 50 of their preamble symbols, noise-free and at 10 dB | full run: 0 of 64 good bursts lost, 33 of them drawn with a coarse error above 1.1 bins, every pair keeps the chain rule; the short run of `make test` loses 0 of 16; on the final RTL | `make top-chain_coarse BUILD=small SEED=11` |
+| Good bursts behind `hdr_fail` bursts, found by a chain link whose FFT window holds 20 to 50 of their preamble symbols, noise-free and at 10 dB | full run: 0 of 64 good bursts lost, 33 of them drawn with a coarse error above 1.1 bins, every pair keeps the chain rule; the short run of `make test` loses 0 of 16; on 11fabef | `make top-chain_coarse BUILD=small SEED=11` |
 | Hold-off spacing in full, 64 pairs (noise-free, thresholds 0 and 1, good bursts 272 to 313 symbols after a failed one, thresholds 2N and 3N) | passes, every good burst `ok`; 320 s of CPU time; on 7a70d8a | `make top-holdoff_spacing BUILD=small SEED=11` |
-| Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.7 % branches, every test-plan cover point seen, small build, from the data of `make test`, on the final RTL | `make coverage BUILD=small SEED=11`, in `.ci/run` |
+| Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.7 % branches, every test-plan cover point seen, small build, from the data of `make test`, on 11fabef | `make coverage BUILD=small SEED=11`, in `.ci/run` |
 | Line and branch coverage, large build | 99.8 % lines, 99.7 % branches, every unit above 99 %, every test-plan cover point seen; the target fails because `constant_payload` fails in the large build (one burst `rs_fail`, see Known issues); on 7a70d8a, with the short form of each test | `make coverage BUILD=large SEED=11 SHORT=1` |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
-| Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), on the final RTL | `make mutants`, in `.ci/run` |
-| CI on a clean clone with an empty `HOME` | pass in 34 min 40 s with the lanes side by side (`make test` 1,535 s, the mutants 2,057 s at the lowest priority), on a machine also running synthesis of both builds, the full chain sweep and other simulations | `.ci/run` on 0517ff2, the final RTL and tests |
-| Large build before placement | 592,843 cells, 139,623 um2, 194 macros; worst setup slack +102 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 55 min, 1.8 GB on a shared machine, with the ports' driving cell and load, on the final RTL | `make synth BUILD=large` |
-| Small build before placement | 452,549 cells, 77,712 um2, 82 macros; worst setup slack +97 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 46 min in Yosys and ABC, 1.5 GB, on a shared machine, with the ports' driving cell and load, on the final RTL | `make synth BUILD=small` |
+| Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), on 11fabef | `make mutants`, in `.ci/run` |
+| CI on a clean clone with an empty `HOME` | pass in 34 min 40 s with the lanes side by side (`make test` 1,535 s, the mutants 2,057 s at the lowest priority), on a machine also running synthesis of both builds, the full chain sweep and other simulations | `.ci/run` on 0517ff2 |
+| Large build before placement | 592,843 cells, 139,623 um2, 194 macros; worst setup slack +102 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 55 min, 1.8 GB on a shared machine, with the ports' driving cell and load, on 11fabef | `make synth BUILD=large` |
+| Small build before placement | 452,549 cells, 77,712 um2, 82 macros; worst setup slack +97 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 46 min in Yosys and ABC, 1.5 GB, on a shared machine, with the ports' driving cell and load, on 11fabef | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
 | Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, netlist of the earlier revision above |
@@ -145,8 +146,8 @@ moments' input register.
 | Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | whole small build on 7a70d8a: every output known at the end of reset and for 64 idle cycles (pass); the flop check fails with 5,302 flops reported among 58,959 (5,195 set by the RTL reset, 7,329 named differently from the RTL), all but one because it cannot match the names of flops behind interface ports (for example `u_demod/symbol.symbol`, `u_ingest/u_issue/issue.ctx`) to the RTL's, and one report formatter state bit that leaves reset as 1 against 0 in the RTL, most likely a state re-encoded by synthesis (not checked). Earlier, `sw_ingest` and `sw_viterbi` synthesized alone passed both checks | `make gls-reset BUILD=small`, and `SYN_TOP=sw_ingest`, `SYN_TOP=sw_viterbi` |
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
 | Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC: third attempt, on the RTL with the UW estimate's first-half sums, -10.6 ps (TNS -17.6 ps) after global routing on a first-half adder tree, 43,994 cells, 9,408 um2, 40 % utilization, detailed routing stopped at 20 % by memory (12.6 GB); the best attempt, without those sums, met setup after global routing by 1 ps and did not finish routing; the first failed by -56 ps. Every attempt was taken without the driving cell and load on the ports | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4` |
-| Layout of `sw_esn0` alone (the demodulator's Es/N0 path) | passes: routed, 0 DRC violations, setup +176 ps at WC, hold +17 ps at BC; 5,780 cells, 730 um2, 44 % utilization, 2.2 GB peak, about 1 h on a shared machine, with the ports' driving cell and load, on the final RTL of `sw_esn0` (third attempt, the first with its moments registered inside the unit) | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
-| Layout of `sw_ingest` alone, small build, with 22 RAM macros | fails: global routing ends with congestion (65 overflows at 21 % average usage), after clock tree synthesis with setup +40.8 ps at WC and hold repaired to zero margin by 3,103 hold buffers on 841 endpoints; 26,293 cells, 9,198 um2, 43 % utilization; third attempt, the first with the ports' driving cell and load, on the final RTL of `sw_ingest`. A second global routing with `ROUTING_LAYER_ADJUSTMENT=0.4` gave the same capacity and overflow. The best attempt, without port drive or load, was routed with 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
+| Layout of `sw_esn0` alone (the demodulator's Es/N0 path) | passes: routed, 0 DRC violations, setup +176 ps at WC, hold +17 ps at BC; 5,780 cells, 730 um2, 44 % utilization, 2.2 GB peak, about 1 h on a shared machine, with the ports' driving cell and load, on the RTL of `sw_esn0` at 11fabef (third attempt, the first with its moments registered inside the unit) | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
+| Layout of `sw_ingest` alone, small build, with 22 RAM macros | fails: global routing ends with congestion (65 overflows at 21 % average usage), after clock tree synthesis with setup +40.8 ps at WC and hold repaired to zero margin by 3,103 hold buffers on 841 endpoints; 26,293 cells, 9,198 um2, 43 % utilization; third attempt, the first with the ports' driving cell and load, on the RTL at 11fabef of `sw_ingest`. A second global routing with `ROUTING_LAYER_ADJUSTMENT=0.4` gave the same capacity and overflow. The best attempt, without port drive or load, was routed with 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
 24 GB and has not been run. Three blocks were laid out alone instead, with the block's constraints
@@ -228,19 +229,19 @@ and check, as the rows above show (Synthesis and timing, Layout).
   so the report gives a neighbouring UW rotation. `late_rotation` fails on it: 6 of 48 noise-free
   bursts with windows 109 to 119 symbols in report another rotation than the one sent, with every
   payload, TOA and frequency right (seed 11, the same bursts in both builds).
-- The Es/N0 estimate misses its tolerance at large offsets applied ahead of the matched filter, as
-  on air. The ISI power that the offset leaves is predicted from the frequency and taken off the
-  second moment on gated symbols, and above about 0.1 of the symbol rate at 20 dB that power is far
-  above the noise. `esn0_offset` reads 7 of its 40 bursts outside the limit at 0.19 to 0.24 of the
-  symbol rate (40.00 and 15.00 dB for 20 dB, 16.50 dB for a noise-free burst), with every payload
-  decoded, and its full run on an earlier revision of this release read 28 of 96 outside. The demodulator unit test's `+esn0_sweep` shows the same at
-  the range edge. A short burst detected late reads low when its moments run in the recover gear's
-  phase wander: `late_esn0_short` reads 8.25 dB for 10 dB on one burst of 64 (seed 11). An
-  estimator that measures the leaks of the neighbouring chips instead was built and measured, but
-  it read a 4 dB burst 1.75 dB high in the demodulator unit test and is not in this release.
+- The Es/N0 estimate misses its tolerance at offsets of 0.2 of the symbol rate and more applied
+  ahead of the matched filter, as on air. The equalized moments take the offset's ISI off with
+  decisions, and there the eye is nearly closed, so wrong decisions among the later chips leave
+  part of it (Demodulator, Amplitude, lock and Es/N0). The full `esn0_offset` run reads 14 of its
+  96 bursts outside the limit, all at 0.20 to 0.24 of the symbol rate and every one of them low:
+  16.00 to 18.25 dB for 20 dB, 8.25 dB for 10 dB at 0.24, 17.75 dB for a noise-free burst at 0.24,
+  and drawn bursts 2.0 to 3.0 dB low, with every payload decoded (seed 11). Up to 0.15 of the
+  symbol rate every reading is within the limit, and the demodulator unit test's `+esn0_sweep` at
+  0.125 passes from 12 to 24 dB.
+@@LATE@@
 - With the carrier ahead of the matched filter the TOA RMS error at 10 dB in the full
-  `esn0_offset` run was 1.59/64 symbol against the 1.43/64 limit, and 2.83/64 over its four bursts
-  at 0.24 of the symbol rate, on an earlier revision of this release. `toa_rms` uses the default
+  `esn0_offset` run is 1.58/64 symbol against the 1.43/64 limit, and 2.83/64 over its four bursts
+  at 0.24 of the symbol rate. `toa_rms` uses the default
   channel, so no test checks this limit with the offset ahead of the filter.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
