@@ -1,12 +1,10 @@
-// Decision-directed moments for the Es/N0 estimate. Plain moments are taken on the decision
-// rails as they come. A second set is taken on samples four symbols old, once an equalizer has
-// taken the other rail's chips and the own rail's neighbours off them, with a third moment for
-// the power of the ISI taken off. The equalizer's twelve taps learn by LMS from the UW on. The
-// moments start at the UW, or later in the recover gear for a burst without the preamble
-// estimate. Each average starts as a plain mean (shift by the leading one of the count) and
-// becomes a running average over 256 symbols. The equalizer acts and learns only while the lock
-// detector's decision activity stands at its gate, because on a constant payload the regressors
-// repeat the symbol itself and the taps would drift.
+// Decision-directed moments for the Es/N0 estimate in two sets, plain ones on the decision rails
+// as they come and equalized ones on the samples of four symbols earlier, after a twelve-tap LMS
+// equalizer has taken the other rail's chips and the own rail's neighbours off them. Every
+// average starts at the UW, or later for a burst without the preamble estimate, as a plain mean
+// (shift by the leading one of the count) and becomes a running average over 256 symbols. The
+// equalizer acts and learns only while the lock detector's decision activity stands at its gate,
+// because on a constant payload the regressors repeat the symbol itself and the taps would drift.
 
 module sw_esn0_moments
   import sw_pkg::*;
