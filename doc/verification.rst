@@ -388,7 +388,7 @@ after a failed burst.
 
 ``make top-late_esn0 BUILD=small SEED=11`` passes since the moments of a burst without the
 preamble estimate restart 48 symbols after the UW (Demodulator page, Es/N0 after a late
-detection). The means are 9.77, 14.06 and 19.34 dB at 10, 14 and 20 dB, and all 48 bursts end
+detection). The means are 9.84, 14.11 and 19.38 dB at 10, 14 and 20 dB, and all 48 bursts end
 ``ok`` with every byte right. The margin is nil at this seed, because burst 21 (channel 5) reads
 18.5 dB at 20 dB, exactly the lowest the limit allows. With the moments from the UW it read
 17.75 dB and the test failed.
@@ -919,7 +919,8 @@ payload must decode with every byte right. ``make test`` runs the short form giv
        in ``make test`` (``+bursts=``)
      - reported rotation equal to the r sent, ``CH_WIN_DISCARD`` 0
 
-All three fail on the current RTL and are in the known-issues list. The table gives the runs with
+All three fail in ``make test`` and are in the known-issues list, and the full ``late_esn0_short``
+passes. The table gives the runs with
 ``SEED=11``. Every payload of every run decoded with every byte right, and every TOA and frequency
 was within its limit, so the errors are the readings listed. The CPU times were taken on the shared
 machine under a load of about twice its cores.
@@ -931,10 +932,9 @@ machine under a load of about twice its cores.
      - Reports outside the limit
      - Simulation CPU time
    * - ``make run-top-esn0_offset BUILD=small SEED=11 SHORT=1``
-     - 7 of 40. At 20 dB 15.00 and 40.00 dB at 0.20 of the symbol rate and 40.00 dB at 0.24, a
-       noise-free burst 16.75 dB at 0.20, and drawn bursts 14.75 dB for 16.75 dB, 17.50 dB for
-       15.75 dB and 15.00 dB for 18.50 dB, all three at 0.19 to 0.24
-     - 114 s
+     - 5 of 40. At 20 dB 18.00 dB at 0.20 of the symbol rate and 18.25 and 16.00 dB at 0.24, at
+       10 dB 8.25 dB at 0.24, and a drawn burst 16.25 dB for 18.50 dB at 0.20
+     - 179 s
    * - ``make top-esn0_offset BUILD=small SEED=11``
      - 14 of 96, 10 of the 72 in the rounds (next table) and 4 of the 24 drawn, all at 0.20 to
        0.24 of the symbol rate and all low, for example 16.00 dB for 20 dB at -0.24, 8.25 dB for
@@ -942,8 +942,8 @@ machine under a load of about twice its cores.
      - 419 s
    * - ``make run-top-late_esn0_short BUILD=small SEED=11 SHORT=1``
      - 1 of 64. Burst 55 (rate 7/8, RS(255,239), window 59 symbols into the preamble, +0.071 of
-       the symbol rate) reads 8.25 dB. The mean is 9.79 dB and the others read 8.75 to 10.75 dB
-     - 112 s
+       the symbol rate) reads 8.25 dB. The mean is 9.72 dB and the others read 9.00 to 10.50 dB
+     - 190 s
    * - ``make top-late_esn0_short BUILD=small SEED=11``
      - 0 of 192. The mean is 9.82 dB and the readings 8.50 to 11.50 dB
      - 467 s

@@ -588,20 +588,24 @@ read mostly from the plain set, as before.
    * - Es/N0
      - Moments from the UW (mean, range)
      - Restart at 48 symbols (mean, range)
+     - Both sets, restart at 48 symbols (mean, range)
    * - 10 dB
      - 9.80 dB, within 1.5 dB
      - 9.77 dB, 8.75 to 10.75 dB
+     - 9.84 dB, 9.0 to 10.75 dB
    * - 14 dB
      - 13.81 dB, within 1.5 dB
      - 14.06 dB, 13.0 to 15.0 dB
+     - 14.11 dB, 13.0 to 15.0 dB
    * - 20 dB
      - 19.19 dB, lowest 17.75 dB
      - 19.34 dB, 18.5 to 20.25 dB
+     - 19.38 dB, 18.5 to 20.25 dB
 
-Both columns come from ``make top-late_esn0 BUILD=small SEED=11``, 16 bursts per level, the first
-on the revision before the restart. The test
-passes with the restart, but the lowest 20 dB burst reads exactly the 18.5 dB that the limit
-allows, so another seed can fail it.
+All columns come from ``make top-late_esn0 BUILD=small SEED=11``, 16 bursts per level, the first
+on the revision before the restart and the second on the plain moments with the predicted ISI
+term. The test passes, but the lowest 20 dB burst reads exactly the 18.5 dB that the limit allows,
+so another seed can fail it.
 
 Context
 -------

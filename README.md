@@ -238,7 +238,10 @@ and check, as the rows above show (Synthesis and timing, Layout).
   and drawn bursts 2.0 to 3.0 dB low, with every payload decoded (seed 11). Up to 0.15 of the
   symbol rate every reading is within the limit, and the demodulator unit test's `+esn0_sweep` at
   0.125 passes from 12 to 24 dB.
-@@LATE@@
+- A short burst detected late reads low when its moments run in the recover gear's phase wander,
+  which the equalizer's taps cannot follow over a few tens of symbols: `late_esn0_short` reads
+  8.25 dB for 10 dB on one burst of 64 in `make test` (seed 11), while its full run reads all 192
+  bursts within the limit, from 8.50 to 11.50 dB.
 - With the carrier ahead of the matched filter the TOA RMS error at 10 dB in the full
   `esn0_offset` run is 1.58/64 symbol against the 1.43/64 limit, and 2.83/64 over its four bursts
   at 0.24 of the symbol rate. `toa_rms` uses the default
