@@ -465,11 +465,11 @@ part.
 
 The equalizer takes both kinds of leak off. Twelve taps weigh the other rail's chips 0.5, 1.5,
 2.5 and 3.5 symbols before and after the sample and the own rail's symbols 1 and 2 before and
-after it, which leaves the offset's ISI 36 dB below the signal up to f = 0.2 and 31 dB below at 0.24. The
-two rails share the taps, with the other rail's chips entering the Q rail negated, because the
-leak changes sign between the rails. The sample is taken four symbols late, when the decision of
-its last chip is known. Chips before the sample enter with the sign of their equalized decision
-and the others with their plain decision. The front end sums the signed taps from the context on
+after it, which leaves the offset's ISI 36 dB below the signal up to f = 0.2 and 31 dB below at
+0.24. The two rails share the taps, with the other rail's chips entering the Q rail negated,
+because the leak changes sign between the rails. The sample is taken four symbols late, when the
+decision of its last chip is known. Chips before the sample enter with the sign of their equalized
+decision and the others with their plain decision. The front end sums the signed taps from the context on
 the issue (``sw_esn0_predict``) and the record carries the two sums to the back end, which adds
 the Q rail's last chip (the I decision of the present symbol), takes the sums off the delayed
 samples and updates the moments and the taps. The taps learn by LMS with the error
@@ -891,8 +891,8 @@ sweep is started like the small one, with ``BUILD=large``. ``make test`` runs bo
 (``make late-sweep``).
 
 ``make unit-demod BUILD=small SEED=11`` passes (the large build passed on revision 11fabef and
-has not been rerun). At 4 dB the error count
-sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. In
+has not been rerun). At 4 dB the error count sits 10 to 20 % above the reference receiver's and
+the Es/N0 estimate reads about 1 dB high. In
 the second set the noise-free channels at the edge of the range read 28.75 and 31 dB and the
 24 dB channel reads 22.5 dB, where the plain moments alone read 12.3 to 12.8 dB. The 6 dB
 channels at the edge read 5.75 to 6.75 dB. In the large build, on revision 11fabef, the 24 random
