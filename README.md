@@ -116,7 +116,7 @@ changed the demodulator and widened the loop context.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 49 pass; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `late_rotation`); every model comparison passes, 1,634 codewords agree with reedsolo and galois; on the final RTL | `make test BUILD=small SEED=11`, in `.ci/run` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 49 pass; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `late_rotation`); every model comparison passes, 1,634 codewords agree with reedsolo and galois; on 11fabef | `make test BUILD=small SEED=11`, in `.ci/run` |
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64), on 7a70d8a | `make top-toa_rms BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
