@@ -61,7 +61,13 @@ sample per symbol. The integrator is 24 bits in 2\ :sup:`-24` sample per symbol,
 -0.5 to just under +0.5 sample per symbol (-2\ :sup:`23` to 2\ :sup:`23` - 1). It saturates at
 these limits instead of wrapping, because a wrapped integrator would throw the step from one end
 of its range to the other and lose the track. It comes off the limit as soon as the error
-reverses. The step we propose is ``advance`` = whole samples from ``base_count`` to the
+reverses. Both right shifts of the loop filter, the integral gain and the step into mu, round to
+nearest, the integral one with ties away from zero because the normalized error often has zero
+low bits. On a constant carrier the detector reads only noise and nothing pulls tau back, so a
+truncating shift, which loses half an LSB on average every symbol, would move tau by about
+N\ :sup:`2` / 4 x 2\ :sup:`-24` samples over N symbols. That is three samples over the 14,272
+constant symbols of a rate 1/2 payload of 0xFF bytes at I = 8, enough to put the parity after it
+on the wrong rails. The step we propose is ``advance`` = whole samples from ``base_count`` to the
 next tau minus 2, ``fetch_offset`` 0 and ``need`` 8, and the next mu goes into the context. Before
 the UW the step is always 4 samples with mu unchanged.
 
@@ -690,9 +696,11 @@ less than 1/8 of the rail amplitude below zero as bit 0, as the testbench reads 
 detector, which reads zero on a constant run, so the carrier coasts there at the frequency it had
 at the UW. On channel 6 of the 0xFF set (seed 11, 6.5 dB) the preamble estimate is 4.8e-4 cycle
 per symbol off, the phase walks by about 30 degrees before the track gear pulls it back, and the
-burst has 95 decision errors against 52 for the reference. The timing loop coasts through the
-whole run in the same way and is up to a sample off at its end, so timing is not measured on
-these sets.
+burst has 95 decision errors against 52 for the reference. The timing detector reads only noise
+on the run, so tau wanders there, and timing is not measured on these sets. The testbench prints
+the timing error at the last symbol of each run instead. In the small build it is within 0.58
+sample after the 8,166 constant symbols of the 0x00 set and within 0.34 sample after the 7,136 of
+the 0xFF set.
 
 A further set, run before the carrier payloads, has the coarse frequency more than a bin off, as
 a chain link can leave it (see Preamble frequency estimate), with tracking starting 20 to 50

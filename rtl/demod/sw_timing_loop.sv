@@ -32,6 +32,9 @@ module sw_timing_loop
   localparam int unsigned IntegratorSumWidth = TimingIntegratorWidth + 1;
   localparam int signed IntegratorMax = 2 ** (TimingIntegratorWidth - 1) - 1;
   localparam int signed IntegratorMin = -(2 ** (TimingIntegratorWidth - 1));
+  localparam int unsigned IntegralShift = -TimingKi;
+  // Half an LSB of the step, carried in the proportional term
+  localparam int signed StepHalf = 2 ** (ControlShift - 1);
 
   logic [3:0] valid;
   logic [2:0] tracking;
@@ -39,6 +42,7 @@ module sw_timing_loop
   logic [5:0] level_msb;
   logic signed [NormErrorWidth-1:0] norm_error;
   logic signed [ControlWidth-1:0] proportional;
+  logic integral_round;
   logic signed [MuWidth+1:0] correction;
 
   // Early-late error
@@ -54,17 +58,24 @@ module sw_timing_loop
     end
   end
 
-  // Normalize to the amplitude
+  // Normalize to the amplitude. Both shifts of the loop filter round to nearest, because a
+  // truncating shift drifts by half an LSB every symbol, and on a constant carrier, where the
+  // detector sees only noise, nothing pulls that back. The integral shift rounds ties away from
+  // zero, since the normalized error often has zero low bits.
   always_ff @(posedge clk_i) begin
-    logic signed [ShiftedWidth-1:0] shifted;
+    logic signed [  ShiftedWidth-1:0] shifted;
+    logic signed [NormErrorWidth-1:0] limited;
     shifted = (ShiftedWidth'(error) <<< 16) >>> level_msb;
     if (shifted > ShiftedWidth'(NormMax)) begin
-      norm_error <= NormErrorWidth'(NormMax);
+      limited = NormErrorWidth'(NormMax);
     end else if (shifted < -ShiftedWidth'(NormMax)) begin
-      norm_error <= -NormErrorWidth'(NormMax);
+      limited = -NormErrorWidth'(NormMax);
     end else begin
-      norm_error <= NormErrorWidth'(shifted);
+      limited = NormErrorWidth'(shifted);
     end
+    norm_error <= limited;
+    integral_round <= limited[IntegralShift-1] &&
+        (!limited[NormErrorWidth-1] || (limited[IntegralShift-2:0] != '0));
   end
 
   // Loop filter, both paths in 2^-24 samples per symbol. The integrator saturates at half a
@@ -73,7 +84,8 @@ module sw_timing_loop
     logic signed [IntegratorSumWidth-1:0] sum;
     if (valid[1]) begin
       if (tracking[1]) begin
-        sum = IntegratorSumWidth'(integrator_i) + (IntegratorSumWidth'(norm_error) >>> (-TimingKi));
+        sum = IntegratorSumWidth'(integrator_i) + (IntegratorSumWidth'(norm_error) >>> IntegralShift) +
+            IntegratorSumWidth'($signed({1'b0, integral_round}));
         if (sum > IntegratorSumWidth'(IntegratorMax)) begin
           integrator_o <= TimingIntegratorWidth'(IntegratorMax);
         end else if (sum < IntegratorSumWidth'(IntegratorMin)) begin
@@ -81,7 +93,7 @@ module sw_timing_loop
         end else begin
           integrator_o <= TimingIntegratorWidth'(sum);
         end
-        proportional <= ControlWidth'(norm_error) <<< TimingKp;
+        proportional <= (ControlWidth'(norm_error) <<< TimingKp) + ControlWidth'(StepHalf);
       end else begin
         integrator_o <= integrator_i;
         proportional <= '0;

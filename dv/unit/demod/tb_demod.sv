@@ -74,6 +74,7 @@ module tb_demod #(
     real timing_square;
     real timing_sum;
     int timing_count;
+    real run_timing;
     longint freq_error;
     int esn0;
     bit esn0_seen;
@@ -422,13 +423,17 @@ module tb_demod #(
         );
         result[channel].soft_count += 2;
         if (!record.locked) result[channel].false_drops++;
-        // A constant carrier carries no timing
+        // A constant carrier carries no timing, so the loop coasts and only its error at the end
+        // of the run is printed
         if (n - cfg[channel].data_start >= SettleSymbols && cfg[channel].run_end < 0) begin
           real error;
           error = real'(tau - cfg[channel].t0 - 4 * SampleUnit * n) / real'(SampleUnit);
           result[channel].timing_square += error * error;
           result[channel].timing_sum += error;
           result[channel].timing_count++;
+        end
+        if (n == cfg[channel].run_end - 1) begin
+          result[channel].run_timing = real'(tau - cfg[channel].t0 - 4 * SampleUnit * n) / real'(SampleUnit);
         end
         if (n == cfg[channel].symbols - 1) begin
           result[channel].esn0 = int'(record.esn0);
@@ -851,6 +856,10 @@ module tb_demod #(
     if (!result[channel].finished) begin
       fail($sformatf("channel %0d did not finish", channel));
       return;
+    end
+    if (cfg[channel].run_end >= 0) begin
+      $display("channel %0d: timing error %.3f sample at the end of the run, symbol %0d", channel,
+               result[channel].run_timing, cfg[channel].run_end - 1);
     end
     if (cfg[channel].flush >= 0) return;
     // Decision errors of a burst with a constant run are only printed, because the carrier loop
