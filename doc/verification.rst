@@ -1014,7 +1014,11 @@ burst of its channel whose true TOA lies within four symbols of the reported one
 that gets no such report counts as an error. Each test writes every burst to ``per_bursts.txt``
 (its parameters, its data bytes and the exact 12-bit samples the driver sent) and the block's
 outcomes to ``per_results.txt``. ``dv/model/per.py`` then runs the floating-point receiver on
-the same samples, so block and model are compared burst for burst.
+the same samples, so block and model are compared burst for burst. Where the two part on a
+burst, ``+trace_channel=<n>`` on the simulator command line writes a line to ``symbols.txt`` for
+every demodulator record of channel n, with tau, the UW flag, the derotated interpolants at tau
+and tau + T/2, the lock, the NCO phase and frequency after the update, mu and the timing
+integrator, to set against the receiver's own state symbol by symbol.
 
 .. list-table::
    :header-rows: 1

@@ -52,6 +52,34 @@ module tb_top #(
 
   tb_protocol_chk protocol (.bus(bus));
 
+  // Demodulator trace of one channel (+trace_channel=N), one line per symbol record in
+  // symbols.txt, for comparison with the floating-point receiver
+  int trace_channel = -1;
+  int trace_file;
+
+  initial begin
+    if ($value$plusargs("trace_channel=%d", trace_channel)) trace_file = $fopen("symbols.txt", "w");
+  end
+
+  always @(posedge clk) begin
+    sw_ctx_pkg::symbol_t record;
+    logic signed [sw_demod_pkg::InterpWidth-1:0] rails[4];
+    logic signed [sw_pkg::FreqWidth-1:0] freq;
+    logic signed [sw_demod_pkg::TimingIntegratorWidth-1:0] integrator;
+    record = dut.demod_symbol.symbol;
+    if (trace_channel >= 0 && dut.demod_symbol.valid && 32'(dut.demod_symbol.channel) == trace_channel &&
+        !record.flush) begin
+      rails = '{record.interp[1].i, record.interp[1].q, record.interp[3].i, record.interp[3].q};
+      freq = record.ctx.carrier.freq;
+      integrator = record.ctx.timing.integrator;
+      $fdisplay(trace_file, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", record.base_count,
+                record.tau_position[sw_demod_pkg::MuWidth-1:0], record.ctx.fsync.uw_found, rails[0], rails[1], rails[2],
+                rails[3], record.locked, {record.ctx.carrier.phase, record.ctx.carrier.phase_fraction}, freq,
+                record.ctx.timing.mu, integrator, record.step.advance, record.ctx.carrier.loaded,
+                record.ctx.carrier.moment_count);
+    end
+  end
+
   initial begin
     string name;
     tb_pkg::tb_env env;
