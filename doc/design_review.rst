@@ -10,9 +10,10 @@ hold-off to a known last sample, of a rule that follows failed bursts and of the
 estimate added those from 29 on. A review of the detection rule after a failed burst, the chain of
 peak tests, added those from 34 on, and the work on that rule added 39 and 40. A review of the
 early UW miss and of the lock detector's gate for carrier payloads added those from 41 on, and the
-work on the preamble estimate for links left more than a bin off added 47. Each row gives the
-failing case, its severity, the fix that the specification and RTL now carry, and the test or run
-that covers it. Where that test is not yet in the suite, the row says so.
+work on the preamble estimate for links left more than a bin off added 47. The trace of a payload
+of 0xFF bytes lost in the large build added 48. Each row gives the failing case, its severity,
+the fix that the specification and RTL now carry, and the test or run that covers it. Where that
+test is not yet in the suite, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -487,3 +488,13 @@ that covers it. Where that test is not yet in the suite, the row says so.
        builds and passes in the small build on the final RTL. The full ``chain_sweep``, on the
        revision with the clean test at 0.48, decoded all 756 good bursts, including the three it
        lost before.
+   * - 48
+     - The timing loop filter truncated its two right shifts, which loses about half an LSB every
+       symbol. On a constant carrier the detector reads only noise and nothing pulls tau back, so
+       a payload of 0xFF bytes at rate 1/2, I = 8 and k' = 223 (14,272 constant symbols before the
+       parity) ended with tau about three samples off and every codeword failed, at 6 dB in the
+       large build, where the floating-point receiver decoded it.
+     - High
+     - Both shifts round to nearest, the integral one with ties away from zero.
+     - ``constant_payload`` in the large build, and the demodulator unit test, which prints the
+       timing error at the end of every constant run.

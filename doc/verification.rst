@@ -882,6 +882,15 @@ On both runs the floating-point receiver with the surplus moving on every symbol
 the bursts the block truncated, and with the gate it decodes every burst. The short run takes about 190 s and the
 full run 1,150 s of simulation CPU time.
 
+On the current RTL ``make run-top-constant_payload BUILD=large SEED=11 SHORT=1`` passes, all 16
+bursts ``ok``, and ``per.py counts`` on its dump finds no burst failed by either side. Its longest
+payload, every byte 0xFF at rate 1/2, 6 dB, I = 8 and k' = 223, is 14,272 constant symbols before
+the parity, and a symbol trace keeps the block's tau within 0.05 sample of the floating-point
+receiver's over the whole burst. It is the burst that needs the timing loop's rounding
+(Demodulator page, Timing). With truncating shifts emulated in the receiver it fails on every
+codeword, and so do 9 of the 12 rate 1/2 payloads of 0xFF bytes with k' of 223 or 239 in the dump
+of the full large run, all of which decode with rounding.
+
 Report estimates
 ~~~~~~~~~~~~~~~~
 
@@ -1096,10 +1105,11 @@ model-compare`` compares all of their good bursts, not only the noisy ones, with
 of 2 m + 2. ``make top-late_window
 BUILD=small SEED=11`` passes with the carrier loop's late-detection rule (see the Demodulator
 page, Late detection). All 112 bursts end ``ok`` with every byte right, the 28 bursts at 10 dB
-have a TOA RMS error of 0.91/64 symbol and the worst report latency is 734 cycles. At 6 dB
+have a TOA RMS error of 0.95/64 symbol and the worst report latency is 734 cycles. At 6 dB
 neither the block nor the model fails any of the 56 bursts (``make model-compare``), and their
-TOA errors differ by 0.76/64 symbol RMS. The simulation takes 272 s. ``make top-late_window
-BUILD=large SEED=11`` gives the same figures in 407 s. The bursts are drawn alike in both builds
+TOA errors differ by 0.75/64 symbol RMS. The simulation takes 272 s. ``make top-late_window
+BUILD=large SEED=11`` gave the same figures in 407 s before the timing loop rounded its shifts and
+has not been rerun since. The bursts are drawn alike in both builds
 and only move to channels 0, 4 and so on up to 28. With the UW frequency estimate of frame sync,
 before the carrier loop dropped the entry gear's integrator after it, the small-build run gave the
 same figures, and neither the block nor the model (which applies the estimate too) failed any of

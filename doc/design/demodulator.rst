@@ -700,7 +700,8 @@ burst has 95 decision errors against 52 for the reference. The timing detector r
 on the run, so tau wanders there, and timing is not measured on these sets. The testbench prints
 the timing error at the last symbol of each run instead. In the small build it is within 0.58
 sample after the 8,166 constant symbols of the 0x00 set and within 0.34 sample after the 7,136 of
-the 0xFF set.
+the 0xFF set. In the large build the 6 dB channels end 1.15 sample off after 16,326 symbols and
+1.72 sample off after 14,272, where channel 4 of the 0xFF set then loses lock on the parity.
 
 A further set, run before the carrier payloads, has the coarse frequency more than a bin off, as
 a chain link can leave it (see Preamble frequency estimate), with tracking starting 20 to 50
@@ -842,7 +843,7 @@ of the range. It is started with::
     SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +late_sweep"
 
 Every burst passes. The noise-free bursts make no decision error. At 10 dB the bursts make up to
-14 errors, which is also the closest to its limit (16, the reference receiver makes 5 on that
+15 errors, which is also the closest to its limit (16, the reference receiver makes 5 on that
 burst). The largest mean phase error over data symbols 64 to 191 is 6.0 degrees. The frequency
 error at the UW reaches 0.0024 cycle per symbol, and the phase walk from the hold to the end of
 the UW reaches 50.0 degrees. After the preset the phase is within 10.2 degrees and the frequency
@@ -863,9 +864,11 @@ biases the estimate, and it makes 9 errors (the reference receiver makes 5). The
 sweep is started like the small one, with ``BUILD=large``. ``make test`` runs both sweeps
 (``make late-sweep``).
 
-``make unit-demod BUILD=small SEED=11`` passes, as does the large build. At 4 dB the error count
-sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads about 1 dB high. In
-the second set the noise-free channels at the edge of the range read 26.25 dB and 40 dB (the
+``make unit-demod BUILD=small SEED=11`` passes. The large build fails on two channels (see the
+README's known issues): channel 4 of the 0xFF set loses lock after its timing walk, and channel 24
+of the coarse set, 6 to 16 dB and up to 2.5 bins off, ends the preamble estimate 1.9e-2 cycle per
+symbol off. At 4 dB the error count sits 10 to 20 % above the reference receiver's and the Es/N0
+estimate reads about 1 dB high. In the second set the noise-free channels at the edge of the range read 26.25 dB and 40 dB (the
 ceiling) and the 24 dB channel reads 40 dB, where the moments read 12.3 to 12.8 dB without the
 ISI correction. The 6 dB channels at the edge read 6 to 6.75 dB. In the large build the 24 random
 channels of the second set (6 to 16 dB) read between 1.25 dB below and 0.5 dB above their Es/N0.
