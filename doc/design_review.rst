@@ -11,10 +11,10 @@ estimate added those from 29 on. A review of the detection rule after a failed b
 peak tests, added those from 34 on, and the work on that rule added 39 and 40. A review of the
 early UW miss and of the lock detector's gate for carrier payloads added those from 41 on. The
 work on the preamble estimate for links left more than a bin off added 47, the work on the
-reported UW rotation of late detections 48, and the work on the Es/N0 estimate at wide offsets
-49. Each row gives the failing case, its severity, the fix that the specification and RTL now
-carry, and the test or run that covers it. Where that test is not yet in the suite, the row
-says so.
+reported UW rotation of late detections 48, the work on the Es/N0 estimate at wide offsets 49,
+and the trace of a payload of 0xFF bytes lost in the large build 50. Each row gives the
+failing case, its severity, the fix that the specification and RTL now carry, and the test or
+run that covers it. Where that test is not yet in the suite, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -515,3 +515,13 @@ says so.
      - The full ``esn0_offset`` reads 14 of 96 outside, all at 0.20 to 0.24 of the symbol rate, and
        stays a known issue. The unit test's Es/N0 sweep passes at 12 to 24 dB. ``constant_payload``
        and the unit test's carrier payloads check the activity gate.
+   * - 50
+     - The timing loop filter truncated its two right shifts, which loses about half an LSB every
+       symbol. On a constant carrier the detector reads only noise and nothing pulls tau back, so
+       a payload of 0xFF bytes at rate 1/2, I = 8 and k' = 223 (14,272 constant symbols before the
+       parity) ended with tau about three samples off and every codeword failed, at 6 dB in the
+       large build, where the floating-point receiver decoded it.
+     - High
+     - Both shifts round to nearest, the integral one with ties away from zero.
+     - ``constant_payload`` in the large build, and the demodulator unit test, which prints the
+       timing error at the end of every constant run.

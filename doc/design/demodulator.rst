@@ -61,7 +61,13 @@ sample per symbol. The integrator is 24 bits in 2\ :sup:`-24` sample per symbol,
 -0.5 to just under +0.5 sample per symbol (-2\ :sup:`23` to 2\ :sup:`23` - 1). It saturates at
 these limits instead of wrapping, because a wrapped integrator would throw the step from one end
 of its range to the other and lose the track. It comes off the limit as soon as the error
-reverses. The step we propose is ``advance`` = whole samples from ``base_count`` to the
+reverses. Both right shifts of the loop filter, the integral gain and the step into mu, round to
+nearest, the integral one with ties away from zero because the normalized error often has zero
+low bits. On a constant carrier the detector reads only noise and nothing pulls tau back, so a
+truncating shift, which loses half an LSB on average every symbol, would move tau by about
+N\ :sup:`2` / 4 x 2\ :sup:`-24` samples over N symbols. That is three samples over the 14,272
+constant symbols of a rate 1/2 payload of 0xFF bytes at I = 8, enough to put the parity after it
+on the wrong rails. The step we propose is ``advance`` = whole samples from ``base_count`` to the
 next tau minus 2, ``fetch_offset`` 0 and ``need`` 8, and the next mu goes into the context. Before
 the UW the step is always 4 samples with mu unchanged.
 
@@ -725,9 +731,12 @@ less than 1/8 of the rail amplitude below zero as bit 0, as the testbench reads 
 detector, which reads zero on a constant run, so the carrier coasts there at the frequency it had
 at the UW. On channel 6 of the 0xFF set (seed 11, 6.5 dB) the preamble estimate is 4.8e-4 cycle
 per symbol off, the phase walks by about 30 degrees before the track gear pulls it back, and the
-burst has 95 decision errors against 52 for the reference. The timing loop coasts through the
-whole run in the same way and is up to a sample off at its end, so timing is not measured on
-these sets.
+burst has 95 decision errors against 52 for the reference. The timing detector reads only noise
+on the run, so tau wanders there, and timing is not measured on these sets. The testbench prints
+the timing error at the last symbol of each run instead. In the small build it is within 0.58
+sample after the 8,166 constant symbols of the 0x00 set and within 0.34 sample after the 7,136 of
+the 0xFF set. In the large build the 6 dB channels end 1.15 sample off after 16,326 symbols and
+1.72 sample off after 14,272, where channel 4 of the 0xFF set then loses lock on the parity.
 
 A further set, run before the carrier payloads, has the coarse frequency more than a bin off, as
 a chain link can leave it (see Preamble frequency estimate), with tracking starting 20 to 50
@@ -869,7 +878,7 @@ of the range. It is started with::
     SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +late_sweep"
 
 Every burst passes. The noise-free bursts make no decision error. At 10 dB the bursts make up to
-14 errors, which is also the closest to its limit (16, the reference receiver makes 5 on that
+15 errors, which is also the closest to its limit (16, the reference receiver makes 5 on that
 burst). The largest mean phase error over data symbols 64 to 191 is 6.0 degrees. The frequency
 error at the UW reaches 0.0024 cycle per symbol, and the phase walk from the hold to the end of
 the UW reaches 50.0 degrees. After the preset the phase is within 10.2 degrees and the frequency
@@ -890,8 +899,10 @@ biases the estimate, and it makes 9 errors (the reference receiver makes 5). The
 sweep is started like the small one, with ``BUILD=large``. ``make test`` runs both sweeps
 (``make late-sweep``).
 
-``make unit-demod BUILD=small SEED=11`` passes (the large build passed on revision 11fabef and
-has not been rerun). At 4 dB the error count sits 10 to 20 % above the reference receiver's and
+``make unit-demod BUILD=small SEED=11`` passes. The large build fails on two channels (see the
+README's known issues): channel 4 of the 0xFF set loses lock after its timing walk, and channel 24
+of the coarse set, 6 to 16 dB and up to 2.5 bins off, ends the preamble estimate 1.9e-2 cycle per
+symbol off. At 4 dB the error count sits 10 to 20 % above the reference receiver's and
 the Es/N0 estimate reads about 1 dB high. In
 the second set the noise-free channels at the edge of the range read 28.75 and 31 dB and the
 24 dB channel reads 22.5 dB, where the plain moments alone read 12.3 to 12.8 dB. The 6 dB
