@@ -1832,12 +1832,8 @@ not its word widths, CORDIC iterations or tables. The Es/N0 estimator is not mod
 design pages leave a detail open we chose as follows, so a mismatch with the block should be
 looked for here first:
 
-- The lock detector's level and surplus start as plain means and are compared with their
-  limits only once their 32-symbol and 128-symbol windows are full. The surplus counts only the
-  symbols on which it moves, so it is compared from its 128th update after the UW on, where the
-  block's average starts at 1/8 of the amplitude and is compared at once. The first symbol after
-  the UW has no decision before it and counts no change, and a value of exactly zero counts as a
-  positive decision.
+- The first symbol after the UW has no decision before it, so the lock detector's activity
+  counts no change on it, and a value of exactly zero counts as a positive decision.
 - The 6-bit window puts the symbol amplitude at 15 steps, so the UW threshold is 960.
 - Block B passes when the magnitude of its mean is at least 3/4 of the amplitude over the square
   root of 2, the value of a clean preamble block without the CORDIC gain.

@@ -481,24 +481,21 @@ def search_soft(value, amplitude):
 
 
 class LockDetector:
-    """Level and surplus averages from the first symbol after the UW. The surplus comes from
-    decision transitions, so it moves only while a decision activity, counted over earlier
-    symbols, stands at the gate or above, and its test starts once it has moved 128 times."""
+    """Level and surplus averages from the first symbol after the UW, starting at the amplitude
+    and at 1/8 of it. The surplus comes from decision transitions, so it moves only while a
+    decision activity, counted over earlier symbols, stands at the gate or above."""
 
     def __init__(self, amplitude):
         self.amplitude = amplitude
-        self.count = 0
-        self.updates = 0
-        self.level = 0.0
-        self.surplus = 0.0
+        self.level = amplitude
+        self.surplus = amplitude / 8.0
         self.activity = LOCK_ACTIVITY_LIMIT
         self.previous = None
 
     def update(self, values):
         level = abs(values[1].real) + abs(values[3].imag)
         surplus = level - abs(values[1].imag) - abs(values[3].real)
-        self.count += 1
-        self.level += (level - self.level) / min(self.count, LOCK_LEVEL_SYMBOLS)
+        self.level += (level - self.level) / LOCK_LEVEL_SYMBOLS
 
         # Activity from decision changes, taken after the gate has been read
         gate = self.activity >= LOCK_ACTIVITY_GATE
@@ -507,12 +504,8 @@ class LockDetector:
         self.activity = max(0, min(LOCK_ACTIVITY_LIMIT, self.activity + LOCK_ACTIVITY_RISE * changes - 1))
         self.previous = decisions
         if gate:
-            self.updates += 1
-            self.surplus += (surplus - self.surplus) / min(self.updates, LOCK_SURPLUS_SYMBOLS)
-
-        if self.count >= LOCK_LEVEL_SYMBOLS and self.level < LOCK_LEVEL_FRACTION * self.amplitude:
-            return False
-        return self.updates < LOCK_SURPLUS_SYMBOLS or self.surplus >= 0.0
+            self.surplus += (surplus - self.surplus) / LOCK_SURPLUS_SYMBOLS
+        return self.level >= LOCK_LEVEL_FRACTION * self.amplitude and self.surplus >= 0.0
 
 
 # Decoding
