@@ -40,6 +40,9 @@ GEARS = {
     "recover_unloaded": (6, -1),
 }
 TIMING_GAINS = (5, -6)
+# Amplitude over the first tracked symbols, a mean whose step follows the leading one of the count
+AMPLITUDE_SYMBOLS = 64
+AMPLITUDE_SHIFT_MAX = 6
 CORDIC_GAIN = 1.646760258
 ERROR_LIMIT = 2.0 ** 16
 
@@ -196,7 +199,6 @@ class Tracker:
         self.timing_integrator = 0.0
         self.count = 0
         self.after_uw = -1
-        self.amplitude_sum = 0.0
         self.amplitude = 0.0
         self.block_sum = 0j
         self.correction_sum = 0.0
@@ -230,9 +232,9 @@ class Tracker:
         i_tau, q_tau = values[1].real, values[1].imag
         i_half, q_half = values[3].real, values[3].imag
         k = self.count
-        if k < 64:
-            self.amplitude_sum += abs(i_tau) + abs(q_half)
-            self.amplitude = self.amplitude_sum / (k + 1)
+        if k < AMPLITUDE_SYMBOLS:
+            step = 2.0 ** min(int(k + 1).bit_length() - 1, AMPLITUDE_SHIFT_MAX)
+            self.amplitude += (abs(i_tau) + abs(q_half) - self.amplitude) / step
 
         # Carrier
         if self.after_uw < 0:

@@ -105,8 +105,9 @@ package sw_demod_pkg;
   localparam int TimingKp = 5;
   localparam int TimingKi = -6;
 
-  // Averages, as right shifts
-  localparam int unsigned AmplitudeShiftMax = 4;
+  // Averages, as right shifts. The amplitude's step shrinks to 1/64 by the hold, so it averages
+  // the whole 64-symbol stretch, because the lock floor scales with its noise.
+  localparam int unsigned AmplitudeShiftMax = 6;
   localparam int unsigned LockEnergyShift = 5;
   localparam int unsigned LockMetricShift = 7;
   localparam int unsigned MomentShiftMax = 8;
