@@ -408,7 +408,10 @@ Amplitude, lock and Es/N0
 
 The amplitude is the average of \|I(tau)\| + \|Q(tau+2)\| (about 2A, with the CORDIC gain of
 1.647 included) over the first 64 tracked symbols, which lie on the preamble, and is held for the
-rest of the burst. The soft decision is round(8 x / amplitude) limited to [-7, 7], so a rail
+rest of the burst. It is a running mean whose step is set by the leading one of the count, from 1
+on symbol 0 to 1/64 on symbol 63, so the last 16 symbols carry 39 % of the weight and the estimate
+is as noisy as a plain mean over 54 symbols. The lock floor below is a fixed fraction of it, so a
+noisier estimate would move the floor with it. The soft decision is round(8 x / amplitude) limited to [-7, 7], so a rail
 amplitude A gives 4. The division is a shift by the amplitude's leading one and a multiply by a
 16-entry reciprocal table of its mantissa.
 
@@ -439,6 +442,47 @@ with the surplus terms, so a carrier parked 90 degrees off read as locked at 4 d
 activity gate a 90-degree carrier step in random data truncates as before, 43 to 113 symbols after
 the step at 4 dB in the floating-point receiver. The activity lives in the bits of the data score,
 which is dead once the UW is found (Context).
+
+Both averages sit closest to their limits at low Es/N0 with the carrier ahead of the matched
+filter. Noise fills in the zero crossings of the cross rails, so at 6 dB the surplus averages
+only about 0.13 of the amplitude near zero offset. Towards the edge of the range the filter takes
+level off the data symbols but not off the preamble that set the amplitude, and the other rail's
+chips leak onto the decision and the cross rails alike, so level and surplus both drop. The table
+gives the lock terms of the floating-point receiver, which computes them as the block does, on
+the short bursts of ``toa_offset`` (rate 1/2, RS(255,239), k' up to 8) with the carrier ahead of
+the filter. Level and surplus are given as fractions of the amplitude, as the mean of their terms
+over the bursts that decode and as the lowest value that their averages reached on any such burst.
+The rows come from ``dv/model/lock_margin.py --esn0 6 --low 0 --high 0.1875 --bursts 1000``,
+``--esn0 6 --bursts 3000`` and ``--esn0 4 --bursts 1000``, each with the default seed 11.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0, offset
+     - Bursts, decoded
+     - Level, lowest
+     - Surplus, lowest
+     - Lock dropped, on decodable bursts
+   * - 6 dB, 0 to 0.1875
+     - 1,000, 1,000
+     - 0.979, 0.705
+     - 0.135, 0.042
+     - 0, 0
+   * - 6 dB, 0.1875 to 0.25
+     - 3,000, 2,952
+     - 0.916, 0.653
+     - 0.115, 0.007
+     - 6, 0
+   * - 4 dB, 0.1875 to 0.25
+     - 1,000, 822
+     - 0.934, 0.659
+     - 0.093, 0.000
+     - 15, 0
+
+So the lock test ends no burst there that would have decoded, but the margin at the edge is thin.
+At 6 dB 1 % of the bursts reach a level below 0.70 or a surplus below 0.042, and at 4 dB one
+surplus touched zero. A longer level window would widen the level's margin, but the level is also
+what detects a carrier drop, and at 64 symbols a drop would take about twice as long to truncate.
 
 Es/N0 uses a1, the average of \|I(tau)\| + \|Q(tau+2)\|, and a2, the average of I(tau)\ :sup:`2` +
 Q(tau+2)\ :sup:`2`, from the first symbol with ``uw_found`` set. The averages start as means whose
@@ -834,8 +878,8 @@ of the range. It is started with::
     SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +late_sweep"
 
 Every burst passes. The noise-free bursts make no decision error. At 10 dB the bursts make up to
-14 errors, which is also the closest to its limit (16, the reference receiver makes 5 on that
-burst). The largest mean phase error over data symbols 64 to 191 is 6.0 degrees. The frequency
+15 errors, which is also the closest to its limit (16, the reference receiver makes 5 on that
+burst). The largest mean phase error over data symbols 64 to 191 is 5.5 degrees. The frequency
 error at the UW reaches 0.0024 cycle per symbol, and the phase walk from the hold to the end of
 the UW reaches 50.0 degrees. After the preset the phase is within 10.2 degrees and the frequency
 within 1.5e-3 cycle per symbol. The largest errors are at 115 and 119 symbols, where the loop
