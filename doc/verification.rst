@@ -1041,11 +1041,10 @@ runs the receiver on the same samples. ``make test`` runs 16 bursts per Es/N0, a
      - 296 s
    * - ``make top-toa_offset BUILD=small SEED=11``
      - fails on decoding alone. The RMS is 1.915/64 at 6 dB and 1.257/64 at 10 dB, within the
-       limits, and every TOA and frequency is within its limit. Two of the 64 bursts at 6 dB do
-       not decode: burst 54 (-0.199 of the symbol rate) ends ``truncated`` and burst 62 (+0.219)
-       ``rs_fail``. The floating-point receiver on the same samples decodes burst 54 and fails
-       burst 62 as well
-     - 1,193 s
+       limits, and every TOA and frequency is within its limit. One of the 64 bursts at 6 dB does
+       not decode: burst 62 (+0.219 of the symbol rate) ends ``rs_fail``, and the floating-point
+       receiver on the same samples fails it as well
+     - 1,108 s
 
 The RMS passes over the whole range, but it grows with the offset, and above 0.125 of the symbol
 rate it is beyond the limit at 10 dB in the block and in the floating-point receiver alike. The
@@ -1068,10 +1067,10 @@ table gives the full run by quarter of the range, 16 bursts in each, in 1/64 sym
      - 1.46
      - 1.56
      - 0.79
-     - 0.68
+     - 0.67
    * - 0.125 to 0.1875
      - 1.95
-     - 2.19
+     - 2.31
      - 1.58
      - 1.57
    * - 0.1875 to 0.25

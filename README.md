@@ -117,7 +117,7 @@ moments' input register.
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
 | Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 49 pass; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `late_rotation`); every model comparison passes, 1,634 codewords agree with reedsolo and galois; on the final RTL, before `toa_offset` was added, whose short form passes alone (`make run-top-toa_offset BUILD=small SEED=11 SHORT=1`) | `make test BUILD=small SEED=11`, in `.ci/run` |
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64), on 7a70d8a | `make top-toa_rms BUILD=small SEED=11` |
-| TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.915/64 symbol at 6 dB (limit 2.27/64), 1.257/64 at 10 dB (limit 1.43/64), within 0.5/64 RMS of the floating-point receiver burst for burst; above 0.125 of the symbol rate 1.58/64 at 10 dB, beyond the limit, as in the receiver; the run fails because 2 of the 64 bursts at 6 dB do not decode, one of them in the receiver too; on the final RTL | `make top-toa_offset BUILD=small SEED=11` |
+| TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.915/64 symbol at 6 dB (limit 2.27/64), 1.257/64 at 10 dB (limit 1.43/64), within 0.5/64 RMS of the floating-point receiver burst for burst; above 0.125 of the symbol rate 1.58/64 at 10 dB, beyond the limit, as in the receiver; the run fails because 1 of the 64 bursts at 6 dB ends `rs_fail`, as it does in the receiver; on the final RTL | `make top-toa_offset BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
 | Scheduled windows opening 0 to 119 symbols into the preamble, both edges of the range, clean, 10 dB and 6 dB, 112 bursts | every burst `ok` with every byte right, TOA RMS 0.91/64 symbol at 10 dB, no 6 dB failure in the block or the model | `make top-late_window BUILD=small SEED=11` |
@@ -247,10 +247,9 @@ and check, as the rows above show (Synthesis and timing, Layout).
   behind the filter no longer is at large offsets, and a noise-free burst at 0.24 of the symbol rate
   halfway between two samples reads up to 2.3/64 late or early (Verification, TOA spread with the
   carrier ahead of the filter). A correction table per band of the coarse frequency would be the
-  next step. The full run also fails because 2 of its 64 bursts at 6 dB near the range edge do not
-  decode, where the testbench's reference model expects `ok`: burst 54 (-0.199) ends `truncated`,
-  which the receiver decodes, and burst 62 (+0.219) `rs_fail`, as in the receiver. The short run in
-  `make test` passes.
+  next step. The full run also fails because burst 62 (6 dB, +0.219 of the symbol rate) ends
+  `rs_fail` where the testbench's reference model expects `ok`, and the floating-point receiver
+  fails it too. The short run in `make test` passes.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
