@@ -1050,11 +1050,10 @@ runs the receiver on the same samples. ``make test`` runs 16 bursts per Es/N0, a
      - 296 s
    * - ``make top-toa_offset BUILD=small SEED=11``
      - fails on decoding alone. The RMS is 1.915/64 at 6 dB and 1.257/64 at 10 dB, within the
-       limits, and every TOA and frequency is within its limit. Two of the 64 bursts at 6 dB do
-       not decode: burst 54 (-0.199 of the symbol rate) ends ``truncated`` and burst 62 (+0.219)
-       ``rs_fail``. The floating-point receiver on the same samples decodes burst 54 and fails
-       burst 62 as well
-     - 1,193 s
+       limits, and every TOA and frequency is within its limit. One of the 64 bursts at 6 dB does
+       not decode: burst 62 (+0.219 of the symbol rate) ends ``rs_fail``, and the floating-point
+       receiver on the same samples fails it as well
+     - 1,108 s
 
 The RMS passes over the whole range, but it grows with the offset, and above 0.125 of the symbol
 rate it is beyond the limit at 10 dB in the block and in the floating-point receiver alike. The
@@ -1077,10 +1076,10 @@ table gives the full run by quarter of the range, 16 bursts in each, in 1/64 sym
      - 1.46
      - 1.56
      - 0.79
-     - 0.68
+     - 0.67
    * - 0.125 to 0.1875
      - 1.95
-     - 2.19
+     - 2.31
      - 1.58
      - 1.57
    * - 0.1875 to 0.25
@@ -1848,12 +1847,8 @@ not its word widths, CORDIC iterations or tables. The Es/N0 estimator is not mod
 design pages leave a detail open we chose as follows, so a mismatch with the block should be
 looked for here first:
 
-- The lock detector's level and surplus start as plain means and are compared with their
-  limits only once their 32-symbol and 128-symbol windows are full. The surplus counts only the
-  symbols on which it moves, so it is compared from its 128th update after the UW on, where the
-  block's average starts at 1/8 of the amplitude and is compared at once. The first symbol after
-  the UW has no decision before it and counts no change, and a value of exactly zero counts as a
-  positive decision.
+- The first symbol after the UW has no decision before it, so the lock detector's activity
+  counts no change on it, and a value of exactly zero counts as a positive decision.
 - The 6-bit window puts the symbol amplitude at 15 steps, so the UW threshold is 960.
 - Block B passes when the magnitude of its mean is at least 3/4 of the amplitude over the square
   root of 2, the value of a clean preamble block without the CORDIC gain.
