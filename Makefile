@@ -320,6 +320,7 @@ pnr:
 GLS_TEST ?= clean
 GLS_RESET_CYCLES ?= 8
 GLS_NETLIST ?= $(SYN_WORK)/results/asap7/$(SYN_TOP)_$(BUILD)/base/1_2_yosys.v
+GLS_CHECKPOINT ?= $(SYN_WORK)/results/asap7/$(SYN_TOP)_$(BUILD)/base/1_1_yosys_canonicalize.rtlil
 CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_UDPS := altos_latch_ altos_latch_r_ altos_latch_s_ altos_latch_sr_0 altos_latch_sr_1 altos_dff_ \
   altos_dff_err_ altos_dff_r_ altos_dff_r_err_ altos_dff_s_ altos_dff_s_err_ altos_dff_sr_0 \
@@ -381,8 +382,10 @@ GLS_RESET_QUALIFY_sw_ingest := $(addsuffix =acq.sample_valid,acq.sample acq.samp
   events.channel=events.valid acq.rearm_at=acq.rearm_known
 GLS_RESET_QUALIFY_sw_viterbi := $(addsuffix =decoded.valid,$(addprefix decoded.,channel slot marker status first data header)) \
   header.bits=header.ready
+GLS_RESET_QUALIFY_sw_control := m_axis_tdata_o=m_axis_tvalid_o report.read_channel=report.read_valid \
+  report.release_channel=report.release_valid
 GLS_RESET_QUALIFY ?= $(GLS_RESET_QUALIFY_$(SYN_TOP))
-GLS_RESET_DIR := $(OUT)/gls_reset/$(SYN_TOP)
+GLS_RESET_DIR ?= $(OUT)/gls_reset/$(SYN_TOP)
 GLS_RESET_MODELS := $(wildcard $(CELL_MODELS)/*RVT*.v) $(CELL_MODELS)/empty.v syn/models/sw_fake_macros.v
 
 $(GLS_RESET_DIR)/gls_flops.vh: $(GLS_NETLIST) dv/gls/netlist_flops.py
@@ -397,11 +400,16 @@ gls-reset: $(GLS_RESET_DIR)/gls_flops.vh
 	  hierarchy -top $(SYN_TOP); proc; flatten; memory_map; \
 	  sim -clock clk_i -resetn rst_ni -rstlen 2 -n 1 -vcd $(GLS_RESET_DIR)/reset.vcd"
 	$(PYTHON) dv/gls/netlist_flops.py reference $(GLS_RESET_DIR)/reset.vcd --out $(GLS_RESET_DIR)/reset.txt
+	rm -f $(GLS_RESET_DIR)/encodings.txt
+	yosys -q -l $(GLS_RESET_DIR)/fsm.log -p "read_rtlil $(GLS_CHECKPOINT); hierarchy -check -top $(SYN_TOP); \
+	  proc; check; opt_expr; opt_clean; check; opt -nodffe -nosdff; fsm -encfile $(GLS_RESET_DIR)/encodings.txt"
+	touch $(GLS_RESET_DIR)/encodings.txt
 	iverilog -g2012 -o $(GLS_RESET_DIR)/sim -s tb_gls_reset -DSW_RESET_CYCLES=$(GLS_RESET_CYCLES) \
 	  -I$(GLS_RESET_DIR) $(GLS_RESET_MODELS) $(GLS_NETLIST) dv/gls/tb_gls_reset.sv 2> $(GLS_RESET_DIR)/build.log
 	cd $(GLS_RESET_DIR) && vvp -n sim > sim.log; tail -2 sim.log
 	$(PYTHON) dv/gls/netlist_flops.py compare $(GLS_RESET_DIR)/flops.txt $(GLS_RESET_DIR)/reset.txt \
-	  --unreset $(GLS_RESET_DIR)/unreset.txt | tee $(GLS_RESET_DIR)/flops.log
+	  --unreset $(GLS_RESET_DIR)/unreset.txt --encodings $(GLS_RESET_DIR)/encodings.txt --top $(SYN_TOP) \
+	  | tee $(GLS_RESET_DIR)/flops.log
 	grep -q "^PASS" $(GLS_RESET_DIR)/sim.log
 	grep -q "^PASS" $(GLS_RESET_DIR)/flops.log
 

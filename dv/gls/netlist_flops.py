@@ -244,6 +244,52 @@ def register(bit):
     return bit.split('[', 1)[0]
 
 
+def read_encodings(path, top):
+    """State registers that synthesis re-encoded, from the encoding file of fsm_recode.
+
+    Each entry maps the register's flattened RTL name to its old and new codes, both written most
+    significant bit first. A one-hot code marks the bits that its decoding ignores with -."""
+    encodings = {}
+    name = None
+    with open(path) as lines:
+        for line in lines:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == '.fsm':
+                module, signal = plain(words[1]), plain(words[2])
+                path_name = module.split('$', 1)[1] if '$' in module else top
+                instance = path_name.split('.', 1)[1] if '.' in path_name else ''
+                name = '.'.join(part for part in (instance, signal) if part)
+                encodings[name] = {}
+            elif words[0] == '.map' and name is not None:
+                encodings[name][words[1]] = words[2]
+    return encodings
+
+
+def check_encoded(name, codes, rtl, flops):
+    """A re-encoded state register passes if it leaves reset in the code of the RTL's reset state."""
+    old_width = len(next(iter(codes)))
+    new_width = len(next(iter(codes.values())))
+    reset_state = ''.join(rtl.get(f'{name}[{index}]', 'x') for index in reversed(range(old_width)))
+    bits = {int(SELECT.match(bit).group(2)): (value, label) for value, bit, label in flops}
+    left = ''.join(bits.get(index, ('?', None))[0] for index in reversed(range(new_width)))
+    if any(value not in '01' for value in reset_state):
+        if all(value in '01' for value in left):
+            return 0, f'{name} re-encoded by synthesis, not set by the RTL reset, leaves it as {left}'
+        return 0, f'{name} re-encoded by synthesis, not set by the RTL reset'
+    if sorted(bits) != list(range(new_width)):
+        return 1, (f'FAIL {name} re-encoded by synthesis into {new_width} bits, but the netlist has '
+                   f'bits {",".join(str(index) for index in sorted(bits))}')
+    if reset_state not in codes:
+        return 1, f'FAIL {name} leaves the RTL reset as {reset_state}, which the encoding does not list'
+    # The other bits of a one-hot code must be 0, or a second state would decode as active
+    code = codes[reset_state].replace('-', '0')
+    if left != code:
+        return 1, f'FAIL {name} leaves reset as {left}, the code of RTL state {reset_state} is {code}'
+    return 0, f'{name} re-encoded by synthesis, leaves reset as {left}, the code of RTL state {reset_state}'
+
+
 def compare(args):
     rtl = {}
     registers = set()
@@ -268,6 +314,13 @@ def compare(args):
         print('FAIL no nets from the RTL or no flops from the netlist')
         return 1
 
+    # Re-encoded state registers are judged by their code, the rest bit by bit
+    encodings = read_encodings(args.encodings, args.top)
+    encoded = {name: [flop for flop in flops if register(flop[1]) == name] for name in encodings}
+    total = len(flops)
+    unknown_total = sum(flop[0] not in '01' for flop in flops)
+    flops = [flop for flop in flops if register(flop[1]) not in encodings]
+
     # A flop whose net the RTL leaves known is set by the reset. A flop that synthesis named
     # differently, as in memory words it merged or a register it made, is judged by its register
     # when the RTL has one with no bit that the reset sets. Any other must at least be known.
@@ -281,10 +334,14 @@ def compare(args):
     with open(args.unreset, 'w') as out:
         out.write(''.join(name + '\n' for name in unreset))
 
-    print(f'{len(flops)} flops in the netlist, {len(unknown)} unknown after reset from x')
+    print(f'{total} flops in the netlist, {unknown_total} unknown after reset from x')
     print(f'{len(reset)} flops set by the RTL reset, {len(unnamed)} named differently from the RTL, '
           f'{len(unreset)} registers without reset ({args.unreset})')
     status = 0
+    for name, codes in encodings.items():
+        failed, message = check_encoded(name, codes, rtl, encoded[name])
+        print(message)
+        status |= failed
     for value, bit, label in wrong:
         print(f'FAIL {label} leaves reset as {value}, {bit} in the RTL as {rtl[bit]}')
         status = 1
@@ -316,6 +373,8 @@ def main():
     verdict.add_argument('flops')
     verdict.add_argument('reference')
     verdict.add_argument('--unreset', required=True)
+    verdict.add_argument('--encodings', required=True, help='encoding file of fsm_recode')
+    verdict.add_argument('--top', required=True)
     args = parser.parse_args()
     if args.command == 'list':
         write_list(args)
