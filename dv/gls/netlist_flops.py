@@ -19,6 +19,7 @@ class Module:
         self.cells = []
         self.ports = []
         self.ranges = {}
+        self.scalars = set()
         self.connections = {}
 
 
@@ -49,6 +50,8 @@ def read_netlist(path):
                 kind, msb, lsb, name = match.groups()
                 bounds = (0, 0) if msb is None else (int(msb), int(lsb))
                 current.ranges[plain(name)] = bounds
+                if msb is None:
+                    current.scalars.add(plain(name))
                 if kind != 'wire':
                     current.ports.append((kind, name, abs(bounds[0] - bounds[1]) + 1))
                 continue
@@ -85,6 +88,10 @@ def expand(module, expression):
             low = high if select.group(3) is None else int(select.group(3))
             step = 1 if high >= low else -1
             bits += [bit_name(name, index) for index in range(high, low - step, -step)]
+            continue
+        # Split nets are scalars named after their bit (\\issue.ctx[12])
+        if item in module.scalars:
+            bits.append(item if select else bit_name(item, 0))
             continue
         if item in module.ranges:
             high, low = module.ranges[item]
