@@ -248,7 +248,9 @@ def write_reference(args):
 # Verdict
 
 def register(bit):
-    return bit.split('[', 1)[0]
+    """Register of a bit, keeping the indices of generate blocks in its path."""
+    path, dot, name = bit.rpartition('.')
+    return path + dot + name.split('[', 1)[0]
 
 
 def read_encodings(path, top):
@@ -299,15 +301,17 @@ def check_encoded(name, codes, rtl, flops):
 
 def compare(args):
     rtl = {}
-    registers = set()
-    known_registers = set()
+    register_values = {}
     with open(args.reference) as lines:
         for line in lines:
             bit, value = line.split()
             rtl[bit] = value
-            registers.add(register(bit))
-            if value in '01':
-                known_registers.add(register(bit))
+            register_values.setdefault(register(bit), set()).add(value)
+    registers = set(register_values)
+    known_registers = {name for name, values in register_values.items() if values & {'0', '1'}}
+    uniform = {name: value for name, (value,) in
+               ((name, values) for name, values in register_values.items() if len(values) == 1)
+               if value in '01'}
     flops = []
     with open(args.flops) as dump:
         for line in dump:
@@ -329,12 +333,16 @@ def compare(args):
     flops = [flop for flop in flops if register(flop[1]) not in encodings]
 
     # A flop whose net the RTL leaves known is set by the reset. A flop that synthesis named
-    # differently, as in memory words it merged or a register it made, is judged by its register
-    # when the RTL has one with no bit that the reset sets. Any other must at least be known.
+    # differently, as in memory words it merged or a register it made, is judged by its register.
+    # It must leave reset with the register's value when the reset sets every bit of the register
+    # alike, may stay unknown when the reset sets no bit of it, and must otherwise be known.
     reset = [(value, bit, label) for value, bit, label in flops if rtl.get(bit, 'x') in '01']
     wrong = [(value, bit, label) for value, bit, label in reset if value != rtl[bit]]
     unnamed = [(value, bit, label) for value, bit, label in flops if bit not in rtl]
+    alike = [(value, bit, label) for value, bit, label in unnamed if register(bit) in uniform]
+    wrong += [(value, bit, label) for value, bit, label in alike if value != uniform[register(bit)]]
     unjudged = [(value, bit, label) for value, bit, label in unnamed if value not in '01' and
+                register(bit) not in uniform and
                 (register(bit) in known_registers or register(bit) not in registers)]
     unknown = [flop for flop in flops if flop[0] not in '01']
     unreset = sorted({register(bit) for _, bit, _ in unknown} - {register(bit) for _, bit, _ in reset})
@@ -342,7 +350,8 @@ def compare(args):
         out.write(''.join(name + '\n' for name in unreset))
 
     print(f'{total} flops in the netlist, {unknown_total} unknown after reset from x')
-    print(f'{len(reset)} flops set by the RTL reset, {len(unnamed)} named differently from the RTL, '
+    print(f'{len(reset)} flops set by the RTL reset, {len(unnamed)} named differently from the RTL '
+          f'({len(alike)} of them in registers that the reset sets alike), '
           f'{len(unreset)} registers without reset ({args.unreset})')
     status = 0
     for name, codes in encodings.items():
@@ -350,7 +359,8 @@ def compare(args):
         print(message)
         status |= failed
     for value, bit, label in wrong:
-        print(f'FAIL {label} leaves reset as {value}, {bit} in the RTL as {rtl[bit]}')
+        expected = rtl[bit] if bit in rtl else f'{uniform[register(bit)]} in every bit'
+        print(f'FAIL {label} leaves reset as {value}, {bit} in the RTL as {expected}')
         status = 1
     for value, bit, label in unjudged:
         print(f'FAIL {label} is not named in the RTL, may be set by reset and leaves it unknown')
