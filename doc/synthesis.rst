@@ -370,34 +370,43 @@ Two things must hold.
 The RTL decides which flops the reset sets. Yosys reads the same sources and defines as synthesis,
 flattens them, maps memories to flops so that their words carry names as in the netlist, and
 simulates one clock cycle with ``rst_ni`` low from an all-X state, with every other input at X
-(``sim -resetn``). It writes every named net to a VCD. A register bit that this
-leaves known is set by a reset block of the RTL, because nothing else could make it known. The
-netlist names each flop after the net it drives (``issue.valid$_SDFF_PN0_``). When that net is an
-output of a module that synthesis kept, the script follows the instance's connection up to the
-parent, because the flattened RTL names the net only there (an interface signal such as
-``issue.valid`` inside ``u_issue``). A flop that the RTL leaves at X is a datapath or pipeline
-register without reset, and the test lists its register in ``unreset.txt``.
+(``sim -resetn``). It writes every named net to a VCD. A register bit that this leaves known is set
+by a reset block of the RTL, because nothing else could make it known. A flop that the RTL leaves
+at X is a datapath or pipeline register without reset, and the test lists its register in
+``unreset.txt``.
 
-Synthesis renames a few flops, for example when it merges the words of a small array or makes a
-register of its own, and those cannot be found by name. Such a flop passes if the RTL has a
-register of the same name with no bit set by reset, or if the flop leaves reset known, although
-its value then cannot be compared. Any other flop without an RTL name fails the test, so a flop
-that may be set by reset never stays unknown unseen.
+The netlist names each flop after the register it implements (``issue.valid$_SDFF_PN0_``). When
+that register is an output of a module that synthesis kept, the script follows the instance's
+connection up to the parent, because the flattened RTL names the net only there (an interface
+signal such as ``issue.valid`` inside ``u_issue``). Between kept modules synthesis splits such nets
+into one net per bit and names each after its bit (``\demod_symbol.symbol[1355]``).
 
-The method replaces an earlier one that took a flop to be set by reset when it left reset with the
-same value from all zeros and from all ones. Datapath flops such as multiplier products give the
-same value from both uniform states, so 8,800 flops of the small build were wrongly counted as
-reset flops and the test failed on its own method.
+Synthesis renames a few flops, for example when it merges the words of a small array (the FFT
+delay lines, the descriptor store's slot flags) or makes a register of its own, and those cannot
+be found by name. Such a flop is judged by the RTL register of its name. If the reset sets every
+bit of that register to the same value, the flop must leave reset with that value. If the reset
+sets no bit of it, the flop may stay unknown. Otherwise, and when the RTL has no register of that
+name, the flop must at least be known, although its value then cannot be compared.
+
+Synthesis also re-encodes a state register that it takes for a state machine, after which the
+register's bits no longer match the RTL's. In this design that is the report formatter's state,
+which the RTL codes in 3 bits and the netlist as 8 one-hot bits with idle in bit 0. The reset test
+therefore runs the state machine pass of the flow's first synthesis step again, on the flow's own
+checkpoint (``1_1_yosys_canonicalize.rtlil``) after the same preparation, and has it write its
+encoding file (``encodings.txt``, one line per old and new code). A re-encoded register passes
+only if it leaves reset in exactly the new code of the RTL's reset state, with the bits that the
+one-hot decode ignores at 0, because a second hot bit would make two states active at once. The
+flow runs the pass again after flattening, and a state machine found only then would not be in
+the file, so its flops would be compared bit by bit. In the small build no other register with a
+reset has more flops in the netlist than bits in the RTL, apart from merged arrays.
 
 Results
 ~~~~~~~
 
 The unit runs used the small build's netlist from ``make synth BUILD=small`` on an earlier
-revision, with seed 11. The reset test ran on the netlists of ``sw_ingest`` and ``sw_viterbi``
-synthesized alone and then on the whole small build of revision 7a70d8a, before the six-block
-preamble estimate and the Es/N0 input register. The ingest
-netlist is the synthesis step of its layout below, and ``make synth BUILD=small
-SYN_TOP=sw_viterbi NUM_CORES=1`` took 12 minutes and 0.53 GB.
+revision, with seed 11. The reset test ran on revision 11fabef, on the whole small build and on
+``sw_ingest``, ``sw_viterbi`` and ``sw_control`` synthesized alone (``make synth BUILD=small
+SYN_TOP=<module> NUM_CORES=1`` took 3 to 9 minutes and at most 0.54 GB in Yosys).
 
 .. list-table::
    :header-rows: 1
@@ -419,31 +428,61 @@ SYN_TOP=sw_viterbi NUM_CORES=1`` took 12 minutes and 0.53 GB.
      - Pass. 264 bursts over 1,298,973 cycles, every TOA, phase and header check within its limit
      - 24 min to build, 4 min to run
    * - ``make gls-reset BUILD=small SYN_TOP=sw_ingest``
-     - Pass. Every output known at the end of reset and for 64 idle cycles. Of 4,196 flops, 1,075
-       are set by the RTL reset and leave reset with the RTL's value, 3,010 are unknown from X,
+     - Pass. Every output known at the end of reset and for 64 idle cycles. Of 4,216 flops, 1,075
+       are set by the RTL reset and leave reset with the RTL's value, 3,030 are unknown from X,
        and 3 were renamed by synthesis (the merged words of ``index_tag_q``, which has no reset)
-     - under a minute
+     - 1 min, 0.6 GB
    * - ``make gls-reset BUILD=small SYN_TOP=sw_viterbi``
      - Pass. Every output known at the end of reset and for 64 idle cycles. Of 4,582 flops, 1,482
        are set by the RTL reset and leave reset with the RTL's value, 3,099 are unknown from X,
        and 1 was made by synthesis in the ACS unit and leaves reset known
+     - 1 min, 1.1 GB
+   * - ``make gls-reset BUILD=small SYN_TOP=sw_control``
+     - Pass. Every output known at the end of reset and for 64 idle cycles. Of 11,103 flops, 2,347
+       are set by the RTL reset and leave reset with the RTL's value and 7,952 are unknown from X.
+       The formatter's state leaves reset as ``00000001``, the one-hot code of its idle state
      - under a minute
-   * - ``make gls-reset BUILD=small``, whole block, revision 7a70d8a
-     - Fails. Every output is known at the end of reset and for 64 idle cycles. Of 58,959 flops,
-       51,352 are unknown from X, 5,195 are set by the RTL reset and 7,329 are named differently
-       from the RTL. The flop check reports 5,302 flops. All but one are flops behind the interface
-       ports between units whose netlist names the script does not follow to the RTL's (1,330 in
-       ``u_demod/symbol.symbol``, 940 each in ``u_ingest/u_issue/issue.ctx`` and
-       ``u_frame_sync/writeback.ctx``, 774 in the FFT stages and so on). The last is bit 0 of the
-       report formatter's state, which leaves reset as 1 against 0 in the RTL, most likely a state
-       that synthesis re-encoded (not checked)
-     - netlist from ``make synth BUILD=small`` (55 min), then about 10 min
+   * - ``make gls-reset BUILD=small``, whole block
+     - Pass. Every output known at the end of reset and for 64 idle cycles. Of 59,406 flops, 5,627
+       are set by the RTL reset and leave reset with the RTL's value, 51,799 are unknown from X
+       and 2,359 are named differently from the RTL besides the formatter's state, which leaves
+       reset in the code of its idle state. Of those, 109 lie in registers that the reset sets
+       alike and match them, 2,238 are merged words of datapath registers without reset, and 12
+       are known but cannot be compared (6 merged words of the event counters' kind register,
+       whose reset sets only some of it, 3 of ``index_tag_q`` and 3 made by synthesis). The RTL
+       has 977 registers without reset
+     - 10 min, 5.4 GB (Icarus compiling the netlist), beside other jobs. The netlist took 53 min
+       and 1.4 GB in ``make synth BUILD=small``
+
+To see that the test can fail, we applied each fault below to its own copy of the ``sw_control``
+netlist and ran the test on the copy (``GLS_NETLIST`` and ``GLS_RESET_DIR`` name the copy and its
+folder). Every fault failed the test, two of them only in the flop check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault in the copy
+     - Output check
+     - Flop check
+   * - Formatter state bit 0 takes bit 1's next value, so the state leaves reset as ``00000000``
+     - Pass
+     - Fails on the state, against the idle code ``00000001``
+   * - Formatter state bit 1 takes bit 0's next value, so the state leaves reset as ``00000011``
+     - Fails, 314 unknown values
+     - Fails on the state, against the idle code ``00000001``
+   * - ``release_valid_o`` of the formatter holds its own output, so it stays unknown
+     - Fails, 130 unknown values
+     - Fails on that flop, unknown where the RTL gives 0
+   * - ``release_valid_o`` of the formatter takes a constant 1
+     - Fails, 65 unknown values
+     - Fails on that flop, 1 where the RTL gives 0
+   * - A merged word of the descriptor store's slot flags (``used[0][5]``) takes a constant 1
+     - Pass
+     - Fails on that flop, 1 where the register's reset gives 0 in every bit
 
 The 33 registers without reset in the ingest netlist are the sample, issue and event payloads, the
 input and write-back pipeline registers, the acquisition results and the issue unit's collect
-registers. To see that the test can fail, we tied the data input of one reset flop
-(``acq.fresh[1]``) to its own output in a copy of the netlist. The port check then failed on
-``acq.fresh`` and the flop check on that flop, unknown where the RTL gives 0.
+registers.
 
 The whole block did not run under ``clean``. Verilator worked on the 427,421-cell netlist for
 39 minutes and had reached 4 GB when the shared machine ran out of memory and ended it, before any

@@ -142,7 +142,7 @@ moments' input register.
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
 | Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, netlist of the earlier revision above |
 | Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11`, netlist of the earlier revision above |
-| Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | whole small build on 7a70d8a: every output known at the end of reset and for 64 idle cycles (pass); the flop check fails with 5,302 flops reported among 58,959 (5,195 set by the RTL reset, 7,329 named differently from the RTL), all but one because it cannot match the names of flops behind interface ports (for example `u_demod/symbol.symbol`, `u_ingest/u_issue/issue.ctx`) to the RTL's, and one report formatter state bit that leaves reset as 1 against 0 in the RTL, most likely a state re-encoded by synthesis (not checked). Earlier, `sw_ingest` and `sw_viterbi` synthesized alone passed both checks | `make gls-reset BUILD=small`, and `SYN_TOP=sw_ingest`, `SYN_TOP=sw_viterbi` |
+| Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | pass on the whole small build: every output known at the end of reset and for 64 idle cycles; of 59,406 flops, the 5,627 that the RTL reset sets leave it with the RTL's value, the report formatter's state, which synthesis re-encodes as one-hot, leaves it in the code of its idle state, 109 flops renamed by synthesis match their uniformly reset registers and 51,799 stay unknown from X; 10 min and 5.4 GB on a shared machine, on 11fabef. `sw_ingest`, `sw_viterbi` and `sw_control` synthesized alone also pass | `make gls-reset BUILD=small`, and `SYN_TOP=sw_ingest`, `SYN_TOP=sw_viterbi`, `SYN_TOP=sw_control` |
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
 | Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC: third attempt, on the RTL with the UW estimate's first-half sums, -10.6 ps (TNS -17.6 ps) after global routing on a first-half adder tree, 43,994 cells, 9,408 um2, 40 % utilization, detailed routing stopped at 20 % by memory (12.6 GB); the best attempt, without those sums, met setup after global routing by 1 ps and did not finish routing; the first failed by -56 ps. Every attempt was taken without the driving cell and load on the ports | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4` |
 | Layout of `sw_esn0` alone (the demodulator's Es/N0 path) | passes: routed, 0 DRC violations, setup +176 ps at WC, hold +17 ps at BC; 5,780 cells, 730 um2, 44 % utilization, 2.2 GB peak, about 1 h on a shared machine, with the ports' driving cell and load, on the final RTL of `sw_esn0` (third attempt, the first with its moments registered inside the unit) | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
