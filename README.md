@@ -253,9 +253,5 @@ and check, as the rows above show (Synthesis and timing, Layout).
   at WC by -10.6 ps after global routing on a first-half adder tree, after three attempts, all
   taken without port drive or load, and splitting those adder trees over two stages would remove
   the path.
-- `make gls-reset BUILD=small` on the whole block leaves every output known after reset, but its
-  flop check fails on its method. It cannot match the netlist names of flops behind interface ports
-  to the RTL's, and synthesis appears to re-encode the report formatter's state, whose bit 0 leaves
-  reset as 1. The check passed on `sw_ingest` and `sw_viterbi` synthesized alone. The whole netlist
-  has not been run under a top-level test, because its Verilator build did not fit in memory beside
-  the other jobs of a shared 24 GB machine (one attempt).
+- The whole netlist has not been run under a top-level test, because its Verilator build did not
+  fit in memory beside the other jobs of a shared 24 GB machine (one attempt).
