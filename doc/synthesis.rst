@@ -480,6 +480,12 @@ folder). Every fault failed the test, two of them only in the flop check.
      - Pass
      - Fails on that flop, 1 where the register's reset gives 0 in every bit
 
+Two faults in one copy of the whole block's netlist check the flops behind interface ports. The
+demodulator's ``symbol.valid`` took a constant 1 and the issue unit's ``issue.valid`` held its own
+output. The flop check reported both under their RTL names (``demod_symbol.valid`` as 1 and
+``issue.valid`` as unknown, both 0 in the RTL), and the output check failed with 145 unknown
+values in the idle cycles.
+
 The 33 registers without reset in the ingest netlist are the sample, issue and event payloads, the
 input and write-back pipeline registers, the acquisition results and the issue unit's collect
 registers.
