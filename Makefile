@@ -330,13 +330,27 @@ GLS_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(CELL_MODELS)/*RVT*.
 
 .PHONY: gls gls-reset
 
-$(OUT)/gls/obj/tb_top: $(GLS_NETLIST) syn/models/sw_fake_macros.v dv/gls/sw_gls_dff.v $(TB_SOURCES)
-	mkdir -p $(OUT)/gls
-	verilator --binary --timing --assert -j $(JOBS) --output-groups 0 --x-assign unique --x-initial unique \
-	  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND $(addprefix -D_udp_def_,$(GLS_UDPS)) \
-	  $(TB_CFLAGS) -Mdir $(OUT)/gls/obj -GNumChannels=$(CHANNELS) -GMaxDepth=$(DEPTH) \
-	  $(GLS_CELLS) syn/models/sw_fake_macros.v $(GLS_NETLIST) -f dv/tb/tb.f $(TB_C_SOURCES) \
-	  --top-module tb_top -o tb_top
+# Verilator inlines every cell instance into its module, and on our netlists the time this takes
+# grows with about the cube of the cell count (4 s for 19,000 cells, 2 min for 61,000), so the
+# whole block never got through it. Yosys flattens the cells into the netlist's own modules first.
+# Its parser does not take the conditional paths of the cells' specify blocks, which carry no
+# function, so it reads copies without them. The C++ is compiled at -O0, which needs about a fifth
+# of the CPU time of -O1 on these netlists.
+$(OUT)/gls/netlist.v: $(GLS_NETLIST) dv/gls/sw_gls_dff.v
+	mkdir -p $(OUT)/gls/cells
+	for cells in $(filter $(CELL_MODELS)/%,$(GLS_CELLS)); do \
+	  sed '/^\s*specify/,/^\s*endspecify/d' $$cells > $(OUT)/gls/cells/$$(basename $$cells); done
+	yosys -q -l $(OUT)/gls/flatten.log -p "read_verilog $(addprefix -D_udp_def_,$(GLS_UDPS)) \
+	  $(OUT)/gls/cells/*.v dv/gls/sw_gls_dff.v; read_verilog -lib syn/models/sw_fake_macros.v; \
+	  read_verilog $(GLS_NETLIST); hierarchy -top $(SYN_TOP); proc; flatten -noscopeinfo; opt_clean -purge; \
+	  write_verilog -noattr $@"
+
+$(OUT)/gls/obj/tb_top: $(OUT)/gls/netlist.v syn/models/sw_fake_macros.v $(TB_SOURCES)
+	verilator --binary --timing --assert -j $(JOBS) --output-groups 0 --output-split-cfuncs 2000 \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --x-assign unique --x-initial unique --stats \
+	  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND $(TB_CFLAGS) -Mdir $(OUT)/gls/obj \
+	  -GNumChannels=$(CHANNELS) -GMaxDepth=$(DEPTH) syn/models/sw_fake_macros.v $(OUT)/gls/netlist.v \
+	  -f dv/tb/tb.f $(TB_C_SOURCES) --top-module tb_top -o tb_top
 
 gls: $(OUT)/gls/obj/tb_top
 	mkdir -p $(OUT)/gls/$(GLS_TEST)

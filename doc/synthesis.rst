@@ -342,6 +342,14 @@ skipped through their guard macros. Icarus reads the cell models as they are, so
 sees the platform's own X behaviour. Verilator runs start from random values
 (``+verilator+rand+reset+2``), like the RTL tests.
 
+For the whole block, Yosys first flattens the cells into the netlist's own modules, and Verilator
+reads the result (``build/<build>/gls/netlist.v``). Left to itself, Verilator inlines every cell
+instance, and on our netlists the time this takes grows with about the cube of the cell count. It
+took 4 s for the 19,469 cells of the event counters and 2 min for the 61,295 cells of
+``sw_control``, and on the whole block it had not finished after 39 minutes. Yosys's parser
+does not take the conditional paths in the cells' specify blocks, which carry only timing, so it
+reads copies of the cell files without them. The unit runs hand Verilator the cells as they are.
+
 A unit synthesized inside the block keeps its interface signals as flat ports named after them
 (``\soft_ring.valid``). A thin module in ``dv/gls/<unit>`` carries the RTL unit's name and
 interface ports and connects them to the netlist module, so the unit bench compiles unchanged. The
