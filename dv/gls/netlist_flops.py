@@ -89,7 +89,7 @@ def expand(module, expression):
             step = 1 if high >= low else -1
             bits += [bit_name(name, index) for index in range(high, low - step, -step)]
             continue
-        # Split nets are scalars named after their bit (\\issue.ctx[12])
+        # Split nets are scalars named after their bit (\issue.ctx[12])
         if item in module.scalars:
             bits.append(item if select else bit_name(item, 0))
             continue
@@ -309,9 +309,8 @@ def compare(args):
             register_values.setdefault(register(bit), set()).add(value)
     registers = set(register_values)
     known_registers = {name for name, values in register_values.items() if values & {'0', '1'}}
-    uniform = {name: value for name, (value,) in
-               ((name, values) for name, values in register_values.items() if len(values) == 1)
-               if value in '01'}
+    uniform = {name: min(values) for name, values in register_values.items()
+               if len(values) == 1 and values <= {'0', '1'}}
     flops = []
     with open(args.flops) as dump:
         for line in dump:
@@ -340,7 +339,7 @@ def compare(args):
     wrong = [(value, bit, label) for value, bit, label in reset if value != rtl[bit]]
     unnamed = [(value, bit, label) for value, bit, label in flops if bit not in rtl]
     alike = [(value, bit, label) for value, bit, label in unnamed if register(bit) in uniform]
-    wrong += [(value, bit, label) for value, bit, label in alike if value != uniform[register(bit)]]
+    unlike = [(value, bit, label) for value, bit, label in alike if value != uniform[register(bit)]]
     unjudged = [(value, bit, label) for value, bit, label in unnamed if value not in '01' and
                 register(bit) not in uniform and
                 (register(bit) in known_registers or register(bit) not in registers)]
@@ -359,8 +358,11 @@ def compare(args):
         print(message)
         status |= failed
     for value, bit, label in wrong:
-        expected = rtl[bit] if bit in rtl else f'{uniform[register(bit)]} in every bit'
-        print(f'FAIL {label} leaves reset as {value}, {bit} in the RTL as {expected}')
+        print(f'FAIL {label} leaves reset as {value}, {bit} in the RTL as {rtl[bit]}')
+        status = 1
+    for value, bit, label in unlike:
+        print(f'FAIL {label} leaves reset as {value}, the RTL reset sets every bit of '
+              f'{register(bit)} to {uniform[register(bit)]}')
         status = 1
     for value, bit, label in unjudged:
         print(f'FAIL {label} is not named in the RTL, may be set by reset and leaves it unknown')
