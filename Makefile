@@ -345,12 +345,14 @@ $(OUT)/gls/netlist.v: $(GLS_NETLIST) dv/gls/sw_gls_dff.v
 	  read_verilog $(GLS_NETLIST); hierarchy -top $(SYN_TOP); proc; flatten -noscopeinfo; opt_clean -purge; \
 	  write_verilog -noattr $@"
 
+# The C++ is built in a second step, so that Verilator's 6 GB are free while it compiles.
 $(OUT)/gls/obj/tb_top: $(OUT)/gls/netlist.v syn/models/sw_fake_macros.v $(TB_SOURCES)
-	verilator --binary --timing --assert -j $(JOBS) --output-groups 0 --output-split-cfuncs 2000 \
-	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --x-assign unique --x-initial unique --stats \
-	  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND $(TB_CFLAGS) -Mdir $(OUT)/gls/obj \
-	  -GNumChannels=$(CHANNELS) -GMaxDepth=$(DEPTH) syn/models/sw_fake_macros.v $(OUT)/gls/netlist.v \
-	  -f dv/tb/tb.f $(TB_C_SOURCES) --top-module tb_top -o tb_top
+	verilator --main --exe --timing --assert -j $(JOBS) --output-groups 0 --output-split-cfuncs 2000 \
+	  --x-assign unique --x-initial unique --stats --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	  -Wno-PINNOTFOUND $(TB_CFLAGS) -Mdir $(OUT)/gls/obj -GNumChannels=$(CHANNELS) -GMaxDepth=$(DEPTH) \
+	  syn/models/sw_fake_macros.v $(OUT)/gls/netlist.v -f dv/tb/tb.f $(TB_C_SOURCES) \
+	  --top-module tb_top -o tb_top
+	$(MAKE) -C $(OUT)/gls/obj -f Vtb_top.mk -j $(JOBS) OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 tb_top
 
 gls: $(OUT)/gls/obj/tb_top
 	mkdir -p $(OUT)/gls/$(GLS_TEST)
