@@ -348,7 +348,9 @@ instance, and on our netlists the time this takes grows with about the cube of t
 took 4 s for the 19,469 cells of the event counters and 2 min for the 61,295 cells of
 ``sw_control``, and on the whole block it had not finished after 39 minutes. Yosys's parser
 does not take the conditional paths in the cells' specify blocks, which carry only timing, so it
-reads copies of the cell files without them. The unit runs hand Verilator the cells as they are.
+reads copies of the cell files without them. The C++ is compiled at ``-O0`` after Verilator has
+exited, because ``-O1`` needs about five times the CPU time (218 against 47 s for the model of
+``sw_control``). The unit runs hand Verilator the cells as they are.
 
 A unit synthesized inside the block keeps its interface signals as flat ports named after them
 (``\soft_ring.valid``). A thin module in ``dv/gls/<unit>`` carries the RTL unit's name and
@@ -371,7 +373,8 @@ Two things must hold.
   reset and the handshake gives it no meaning without the valid. For the whole block this is
   ``m_axis_tdata_o`` under ``m_axis_tvalid_o``. For ``sw_ingest`` alone it is the payload of the
   sample, issue and event outputs under their valids, and ``acq.rearm_at`` under
-  ``acq.rearm_known``.
+  ``acq.rearm_known``. For ``sw_control`` alone it is ``m_axis_tdata_o`` and the channel of the
+  report interface's read and release requests under their valids.
 * Every flop that the RTL's reset sets leaves reset in the netlist with the value that the RTL
   gives it.
 
@@ -412,7 +415,8 @@ Results
 ~~~~~~~
 
 The unit runs used the small build's netlist from ``make synth BUILD=small`` on an earlier
-revision, with seed 11. The reset test ran on revision 11fabef, on the whole small build and on
+revision, with seed 11. The top-level test ran on the whole small build of revision 11fabef, with
+seed 11. The reset test ran on the same revision, on the whole small build and on
 ``sw_ingest``, ``sw_viterbi`` and ``sw_control`` synthesized alone (``make synth BUILD=small
 SYN_TOP=<module> NUM_CORES=1`` took 3 to 9 minutes and at most 0.54 GB in Yosys).
 
@@ -435,6 +439,10 @@ SYN_TOP=<module> NUM_CORES=1`` took 3 to 9 minutes and at most 0.54 GB in Yosys)
    * - ``make gls-unit-fsync BUILD=small``
      - Pass. 264 bursts over 1,298,973 cycles, every TOA, phase and header check within its limit
      - 24 min to build, 4 min to run
+   * - ``make gls BUILD=small GLS_TEST=clean``, whole block
+     - Pass. Three bursts on channel 2, every report, payload, TOA, frequency and Es/N0 figure
+       within the scoreboard's limits, worst report latency 486 cycles, about 500,000 cycles
+     - 1 h 35 min in all (see below), 6.0 GB at most
    * - ``make gls-reset BUILD=small SYN_TOP=sw_ingest``
      - Pass. Every output known at the end of reset and for 64 idle cycles. Of 4,216 flops, 1,075
        are set by the RTL reset and leave reset with the RTL's value, 3,030 are unknown from X,
@@ -459,8 +467,8 @@ SYN_TOP=<module> NUM_CORES=1`` took 3 to 9 minutes and at most 0.54 GB in Yosys)
        are known but cannot be compared (6 merged words of the event counters' kind register,
        whose reset sets only some of it, 3 of ``index_tag_q`` and 3 made by synthesis). The RTL
        has 977 registers without reset
-     - 10 min, 5.4 GB (Icarus compiling the netlist), beside other jobs. The netlist took 53 min
-       and 1.4 GB in ``make synth BUILD=small``
+     - 6 to 10 min, 5.4 GB (Icarus compiling the netlist), beside other jobs. The netlist took
+       53 min and 1.4 GB in ``make synth BUILD=small``
 
 To see that the test can fail, we applied each fault below to its own copy of the ``sw_control``
 netlist and ran the test on the copy (``GLS_NETLIST`` and ``GLS_RESET_DIR`` name the copy and its
@@ -498,11 +506,29 @@ The 33 registers without reset in the ingest netlist are the sample, issue and e
 input and write-back pipeline registers, the acquisition results and the issue unit's collect
 registers.
 
-The whole block did not run under ``clean``. Verilator worked on the 427,421-cell netlist for
-39 minutes and had reached 4 GB when the shared machine ran out of memory and ended it, before any
-C++ was compiled. The Viterbi netlist of 32,946 cells took 9 minutes to build and then simulated
-about 37,000 cycles per second, so the build, not the roughly 480,000 cycles of ``clean``, is what
-limits the whole block. We therefore ran the units under their own benches.
+The whole block ran under ``clean`` on a machine shared with several other builds and a layout,
+with ``JOBS=3``. The top-level test has no Icarus form, because Icarus does not compile the bench's
+classes, constrained randomization and DPI-C. Its four steps took the time and memory below, and only Yosys and Verilator need
+more than a gigabyte.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Peak memory
+   * - Yosys flattens the cells into the netlist's modules
+     - 5 to 8 min
+     - 5.9 GB
+   * - Verilator writes the model, 629 MB of C++ in 416 files
+     - 17 min (10 min of CPU)
+     - 6.0 GB
+   * - The C++ is compiled at ``-O0``, three files at a time
+     - 23 min (17 min of CPU)
+     - 1.2 GB
+   * - ``clean`` runs, at 175 cycles per second
+     - 46 min
+     - 0.1 GB
 
 Units not run: acquisition (its bench drives ``sw_acq`` and ``sw_acq_spectrum``, which need
 wrappers not yet written), the CORDIC and timing loop benches (synthesis splits their struct ports
