@@ -441,7 +441,9 @@ SYN_TOP=<module> NUM_CORES=1`` took 3 to 9 minutes and at most 0.54 GB in Yosys)
      - 24 min to build, 4 min to run
    * - ``make gls BUILD=small GLS_TEST=clean``, whole block
      - Pass. Three bursts on channel 2, every report, payload, TOA, frequency and Es/N0 figure
-       within the scoreboard's limits, worst report latency 486 cycles, about 500,000 cycles
+       within the scoreboard's limits, worst report latency 486 cycles, about 500,000 cycles. The
+       log and the codewords are identical line for line with those of the RTL under the same
+       seed (``make top-clean BUILD=small SEED=11``)
      - 1 h 35 min in all (see below), 6.0 GB at most
    * - ``make gls-reset BUILD=small SYN_TOP=sw_ingest``
      - Pass. Every output known at the end of reset and for 64 idle cycles. Of 4,216 flops, 1,075

@@ -144,7 +144,7 @@ moments' input register.
 | Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, netlist of the earlier revision above |
 | Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11`, netlist of the earlier revision above |
 | Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | pass on the whole small build: every output known at the end of reset and for 64 idle cycles; of 59,406 flops, the 5,627 that the RTL reset sets leave it with the RTL's value, the report formatter's state, which synthesis re-encodes as one-hot, leaves it in the code of its idle state, 109 flops renamed by synthesis match their uniformly reset registers and 51,799 stay unknown from X; 6 to 10 min and 5.4 GB on a shared machine, on 11fabef. `sw_ingest`, `sw_viterbi` and `sw_control` synthesized alone also pass | `make gls-reset BUILD=small`, and `SYN_TOP=sw_ingest`, `SYN_TOP=sw_viterbi`, `SYN_TOP=sw_control` |
-| Whole netlist under the `clean` top-level test (Verilator, after Yosys flattens the cells into the netlist's modules) | pass: 3 bursts, every report, payload and measurement within the scoreboard's limits, about 500,000 cycles; 1 h 35 min in all on a shared machine with `JOBS=3` (flattening 5 to 8 min and 5.9 GB, Verilator 17 min and 6.0 GB, C++ at -O0 23 min and 1.2 GB, run 46 min at 175 cycles/s), on 11fabef | `make gls BUILD=small GLS_TEST=clean SEED=11 JOBS=3` |
+| Whole netlist under the `clean` top-level test (Verilator, after Yosys flattens the cells into the netlist's modules) | pass: 3 bursts, every report, payload and measurement within the scoreboard's limits, about 500,000 cycles, log and codewords identical with the RTL's under the same seed; 1 h 35 min in all on a shared machine with `JOBS=3` (flattening 5 to 8 min and 5.9 GB, Verilator 17 min and 6.0 GB, C++ at -O0 23 min and 1.2 GB, run 46 min at 175 cycles/s), on 11fabef | `make gls BUILD=small GLS_TEST=clean SEED=11 JOBS=3` |
 | Layout of `sw_uw_correlator` alone, large build (worst setup path of the large build) | fails setup at WC: third attempt, on the RTL with the UW estimate's first-half sums, -10.6 ps (TNS -17.6 ps) after global routing on a first-half adder tree, 43,994 cells, 9,408 um2, 40 % utilization, detailed routing stopped at 20 % by memory (12.6 GB); the best attempt, without those sums, met setup after global routing by 1 ps and did not finish routing; the first failed by -56 ps. Every attempt was taken without the driving cell and load on the ports | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=4` |
 | Layout of `sw_esn0` alone (the demodulator's Es/N0 path) | passes: routed, 0 DRC violations, setup +176 ps at WC, hold +17 ps at BC; 5,780 cells, 730 um2, 44 % utilization, 2.2 GB peak, about 1 h on a shared machine, with the ports' driving cell and load, on the final RTL of `sw_esn0` (third attempt, the first with its moments registered inside the unit) | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
 | Layout of `sw_ingest` alone, small build, with 22 RAM macros | fails: global routing ends with congestion (65 overflows at 21 % average usage), after clock tree synthesis with setup +40.8 ps at WC and hold repaired to zero margin by 3,103 hold buffers on 841 endpoints; 26,293 cells, 9,198 um2, 43 % utilization; third attempt, the first with the ports' driving cell and load, on the final RTL of `sw_ingest`. A second global routing with `ROUTING_LAYER_ADJUSTMENT=0.4` gave the same capacity and overflow. The best attempt, without port drive or load, was routed with 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
