@@ -334,8 +334,7 @@ GLS_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(CELL_MODELS)/*RVT*.
 # grows with about the cube of the cell count (4 s for 19,000 cells, 2 min for 61,000), so the
 # whole block never got through it. Yosys flattens the cells into the netlist's own modules first.
 # Its parser does not take the conditional paths of the cells' specify blocks, which carry no
-# function, so it reads copies without them. The C++ is compiled at -O0, which needs about a fifth
-# of the CPU time of -O1 on these netlists.
+# function, so it reads copies without them.
 $(OUT)/gls/netlist.v: $(GLS_NETLIST) dv/gls/sw_gls_dff.v
 	mkdir -p $(OUT)/gls/cells
 	for cells in $(filter $(CELL_MODELS)/%,$(GLS_CELLS)); do \
@@ -345,7 +344,8 @@ $(OUT)/gls/netlist.v: $(GLS_NETLIST) dv/gls/sw_gls_dff.v
 	  read_verilog $(GLS_NETLIST); hierarchy -top $(SYN_TOP); proc; flatten -noscopeinfo; opt_clean -purge; \
 	  write_verilog -noattr $@"
 
-# The C++ is built in a second step, so that Verilator's 6 GB are free while it compiles.
+# The C++ is built in a second step, so that Verilator's 6 GB are free while it compiles, and at
+# -O0, which needs about a fifth of the CPU time of -O1 on these netlists.
 $(OUT)/gls/obj/tb_top: $(OUT)/gls/netlist.v syn/models/sw_fake_macros.v $(TB_SOURCES)
 	verilator --main --exe --timing --assert -j $(JOBS) --output-groups 0 --output-split-cfuncs 2000 \
 	  --x-assign unique --x-initial unique --stats --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
@@ -392,6 +392,8 @@ $(addprefix gls-unit-,$(GLS_UNITS)): gls-unit-%: $(GLS_NETLIST)
 # it. A data output given in GLS_RESET_QUALIFY is checked only while its valid is high. Yosys
 # simulates the RTL through one reset cycle from x, and the register bits that this leaves known
 # are the ones the RTL's reset sets. Each of them must leave reset in the netlist with that value.
+# Synthesis re-encodes the state machines it finds, so the flow's first FSM pass runs again on its
+# checkpoint and writes the encoding that the verdict decodes those registers with.
 GLS_RESET_QUALIFY_sw_bdm_top := m_axis_tdata_o=m_axis_tvalid_o
 GLS_RESET_QUALIFY_sw_ingest := $(addsuffix =acq.sample_valid,acq.sample acq.sample_channel acq.sample_count) \
   $(addsuffix =issue.valid,$(addprefix issue.,channel first flush base_count samples init ctx)) \
