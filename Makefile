@@ -321,6 +321,7 @@ pnr:
 GLS_TEST ?= clean
 GLS_RESET_CYCLES ?= 8
 GLS_NETLIST ?= $(SYN_WORK)/results/asap7/$(SYN_TOP)_$(BUILD)/base/1_2_yosys.v
+GLS_CHECKPOINT ?= $(SYN_WORK)/results/asap7/$(SYN_TOP)_$(BUILD)/base/1_1_yosys_canonicalize.rtlil
 CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_UDPS := altos_latch_ altos_latch_r_ altos_latch_s_ altos_latch_sr_0 altos_latch_sr_1 altos_dff_ \
   altos_dff_err_ altos_dff_r_ altos_dff_r_err_ altos_dff_s_ altos_dff_s_err_ altos_dff_sr_0 \
@@ -330,13 +331,29 @@ GLS_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(CELL_MODELS)/*RVT*.
 
 .PHONY: gls gls-reset
 
-$(OUT)/gls/obj/tb_top: $(GLS_NETLIST) syn/models/sw_fake_macros.v dv/gls/sw_gls_dff.v $(TB_SOURCES)
-	mkdir -p $(OUT)/gls
-	verilator --binary --timing --assert -j $(JOBS) --output-groups 0 --x-assign unique --x-initial unique \
-	  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND $(addprefix -D_udp_def_,$(GLS_UDPS)) \
-	  $(TB_CFLAGS) -Mdir $(OUT)/gls/obj -GNumChannels=$(CHANNELS) -GMaxDepth=$(DEPTH) \
-	  $(GLS_CELLS) syn/models/sw_fake_macros.v $(GLS_NETLIST) -f dv/tb/tb.f $(TB_C_SOURCES) \
+# Verilator inlines every cell instance into its module, and on our netlists the time this takes
+# grows with about the cube of the cell count (4 s for 19,000 cells, 2 min for 61,000), so the
+# whole block never got through it. Yosys flattens the cells into the netlist's own modules first.
+# Its parser does not take the conditional paths of the cells' specify blocks, which carry no
+# function, so it reads copies without them.
+$(OUT)/gls/netlist.v: $(GLS_NETLIST) dv/gls/sw_gls_dff.v
+	mkdir -p $(OUT)/gls/cells
+	for cells in $(filter $(CELL_MODELS)/%,$(GLS_CELLS)); do \
+	  sed '/^\s*specify/,/^\s*endspecify/d' $$cells > $(OUT)/gls/cells/$$(basename $$cells); done
+	yosys -q -l $(OUT)/gls/flatten.log -p "read_verilog $(addprefix -D_udp_def_,$(GLS_UDPS)) \
+	  $(OUT)/gls/cells/*.v dv/gls/sw_gls_dff.v; read_verilog -lib syn/models/sw_fake_macros.v; \
+	  read_verilog $(GLS_NETLIST); hierarchy -top $(SYN_TOP); proc; flatten -noscopeinfo; opt_clean -purge; \
+	  write_verilog -noattr $@"
+
+# The C++ is built in a second step, so that Verilator's 6 GB are free while it compiles, and at
+# -O0, which needs about a fifth of the CPU time of -O1 on these netlists.
+$(OUT)/gls/obj/tb_top: $(OUT)/gls/netlist.v syn/models/sw_fake_macros.v $(TB_SOURCES)
+	verilator --main --exe --timing --assert -j $(JOBS) --output-groups 0 --output-split-cfuncs 2000 \
+	  --x-assign unique --x-initial unique --stats --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	  -Wno-PINNOTFOUND $(TB_CFLAGS) -Mdir $(OUT)/gls/obj -GNumChannels=$(CHANNELS) -GMaxDepth=$(DEPTH) \
+	  syn/models/sw_fake_macros.v $(OUT)/gls/netlist.v -f dv/tb/tb.f $(TB_C_SOURCES) \
 	  --top-module tb_top -o tb_top
+	$(MAKE) -C $(OUT)/gls/obj -f Vtb_top.mk -j $(JOBS) OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 tb_top
 
 gls: $(OUT)/gls/obj/tb_top
 	mkdir -p $(OUT)/gls/$(GLS_TEST)
@@ -376,14 +393,18 @@ $(addprefix gls-unit-,$(GLS_UNITS)): gls-unit-%: $(GLS_NETLIST)
 # it. A data output given in GLS_RESET_QUALIFY is checked only while its valid is high. Yosys
 # simulates the RTL through one reset cycle from x, and the register bits that this leaves known
 # are the ones the RTL's reset sets. Each of them must leave reset in the netlist with that value.
+# Synthesis re-encodes the state machines it finds, so the flow's first FSM pass runs again on its
+# checkpoint and writes the encoding that the verdict decodes those registers with.
 GLS_RESET_QUALIFY_sw_bdm_top := m_axis_tdata_o=m_axis_tvalid_o
 GLS_RESET_QUALIFY_sw_ingest := $(addsuffix =acq.sample_valid,acq.sample acq.sample_channel acq.sample_count) \
   $(addsuffix =issue.valid,$(addprefix issue.,channel first flush base_count samples init ctx)) \
   events.channel=events.valid acq.rearm_at=acq.rearm_known
 GLS_RESET_QUALIFY_sw_viterbi := $(addsuffix =decoded.valid,$(addprefix decoded.,channel slot marker status first data header)) \
   header.bits=header.ready
+GLS_RESET_QUALIFY_sw_control := m_axis_tdata_o=m_axis_tvalid_o report.read_channel=report.read_valid \
+  report.release_channel=report.release_valid
 GLS_RESET_QUALIFY ?= $(GLS_RESET_QUALIFY_$(SYN_TOP))
-GLS_RESET_DIR := $(OUT)/gls_reset/$(SYN_TOP)
+GLS_RESET_DIR ?= $(OUT)/gls_reset/$(SYN_TOP)
 GLS_RESET_MODELS := $(wildcard $(CELL_MODELS)/*RVT*.v) $(CELL_MODELS)/empty.v syn/models/sw_fake_macros.v
 
 $(GLS_RESET_DIR)/gls_flops.vh: $(GLS_NETLIST) dv/gls/netlist_flops.py
@@ -398,11 +419,16 @@ gls-reset: $(GLS_RESET_DIR)/gls_flops.vh
 	  hierarchy -top $(SYN_TOP); proc; flatten; memory_map; \
 	  sim -clock clk_i -resetn rst_ni -rstlen 2 -n 1 -vcd $(GLS_RESET_DIR)/reset.vcd"
 	$(PYTHON) dv/gls/netlist_flops.py reference $(GLS_RESET_DIR)/reset.vcd --out $(GLS_RESET_DIR)/reset.txt
+	rm -f $(GLS_RESET_DIR)/encodings.txt
+	yosys -q -l $(GLS_RESET_DIR)/fsm.log -p "read_rtlil $(GLS_CHECKPOINT); hierarchy -check -top $(SYN_TOP); \
+	  proc; check; opt_expr; opt_clean; check; opt -nodffe -nosdff; fsm -encfile $(GLS_RESET_DIR)/encodings.txt"
+	touch $(GLS_RESET_DIR)/encodings.txt
 	iverilog -g2012 -o $(GLS_RESET_DIR)/sim -s tb_gls_reset -DSW_RESET_CYCLES=$(GLS_RESET_CYCLES) \
 	  -I$(GLS_RESET_DIR) $(GLS_RESET_MODELS) $(GLS_NETLIST) dv/gls/tb_gls_reset.sv 2> $(GLS_RESET_DIR)/build.log
 	cd $(GLS_RESET_DIR) && vvp -n sim > sim.log; tail -2 sim.log
 	$(PYTHON) dv/gls/netlist_flops.py compare $(GLS_RESET_DIR)/flops.txt $(GLS_RESET_DIR)/reset.txt \
-	  --unreset $(GLS_RESET_DIR)/unreset.txt | tee $(GLS_RESET_DIR)/flops.log
+	  --unreset $(GLS_RESET_DIR)/unreset.txt --encodings $(GLS_RESET_DIR)/encodings.txt --top $(SYN_TOP) \
+	  | tee $(GLS_RESET_DIR)/flops.log
 	grep -q "^PASS" $(GLS_RESET_DIR)/sim.log
 	grep -q "^PASS" $(GLS_RESET_DIR)/flops.log
 

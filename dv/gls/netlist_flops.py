@@ -19,6 +19,7 @@ class Module:
         self.cells = []
         self.ports = []
         self.ranges = {}
+        self.scalars = set()
         self.connections = {}
 
 
@@ -49,6 +50,8 @@ def read_netlist(path):
                 kind, msb, lsb, name = match.groups()
                 bounds = (0, 0) if msb is None else (int(msb), int(lsb))
                 current.ranges[plain(name)] = bounds
+                if msb is None:
+                    current.scalars.add(plain(name))
                 if kind != 'wire':
                     current.ports.append((kind, name, abs(bounds[0] - bounds[1]) + 1))
                 continue
@@ -85,6 +88,10 @@ def expand(module, expression):
             low = high if select.group(3) is None else int(select.group(3))
             step = 1 if high >= low else -1
             bits += [bit_name(name, index) for index in range(high, low - step, -step)]
+            continue
+        # Split nets are scalars named after their bit (\issue.ctx[12])
+        if item in module.scalars:
+            bits.append(item if select else bit_name(item, 0))
             continue
         if item in module.ranges:
             high, low = module.ranges[item]
@@ -241,20 +248,69 @@ def write_reference(args):
 # Verdict
 
 def register(bit):
-    return bit.split('[', 1)[0]
+    """Register of a bit, keeping the indices of generate blocks in its path."""
+    path, dot, name = bit.rpartition('.')
+    return path + dot + name.split('[', 1)[0]
+
+
+def read_encodings(path, top):
+    """State registers that synthesis re-encoded, from the encoding file of fsm_recode.
+
+    Each entry maps the register's flattened RTL name to its old and new codes, both written most
+    significant bit first. A one-hot code marks the bits that its decoding ignores with -."""
+    encodings = {}
+    name = None
+    with open(path) as lines:
+        for line in lines:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == '.fsm':
+                module, signal = plain(words[1]), plain(words[2])
+                path_name = module.split('$', 1)[1] if '$' in module else top
+                instance = path_name.split('.', 1)[1] if '.' in path_name else ''
+                name = '.'.join(part for part in (instance, signal) if part)
+                encodings[name] = {}
+            elif words[0] == '.map' and name is not None:
+                encodings[name][words[1]] = words[2]
+    return encodings
+
+
+def check_encoded(name, codes, rtl, flops):
+    """A re-encoded state register passes if it leaves reset in the code of the RTL's reset state."""
+    old_width = len(next(iter(codes)))
+    new_width = len(next(iter(codes.values())))
+    reset_state = ''.join(rtl.get(f'{name}[{index}]', 'x') for index in reversed(range(old_width)))
+    bits = {int(SELECT.match(bit).group(2)): (value, label) for value, bit, label in flops}
+    left = ''.join(bits.get(index, ('?', None))[0] for index in reversed(range(new_width)))
+    if any(value not in '01' for value in reset_state):
+        if all(value in '01' for value in left):
+            return 0, f'{name} re-encoded by synthesis, not set by the RTL reset, leaves it as {left}'
+        return 0, f'{name} re-encoded by synthesis, not set by the RTL reset'
+    if sorted(bits) != list(range(new_width)):
+        return 1, (f'FAIL {name} re-encoded by synthesis into {new_width} bits, but the netlist has '
+                   f'bits {",".join(str(index) for index in sorted(bits))}')
+    if reset_state not in codes:
+        return 1, f'FAIL {name} leaves the RTL reset as {reset_state}, which the encoding does not list'
+    # The other bits of a one-hot code must be 0, or a second state would decode as active
+    code = codes[reset_state].replace('-', '0')
+    if left != code:
+        return 1, f'FAIL {name} leaves reset as {left}, the code of RTL state {reset_state} is {code}'
+    return 0, f'{name} re-encoded by synthesis, leaves reset as {left}, the code of RTL state {reset_state}'
 
 
 def compare(args):
     rtl = {}
-    registers = set()
-    known_registers = set()
+    register_values = {}
     with open(args.reference) as lines:
         for line in lines:
             bit, value = line.split()
             rtl[bit] = value
-            registers.add(register(bit))
-            if value in '01':
-                known_registers.add(register(bit))
+            register_values.setdefault(register(bit), set()).add(value)
+    registers = set(register_values)
+    known_registers = {name for name, values in register_values.items() if values & {'0', '1'}}
+    uniform = {name: min(values) for name, values in register_values.items()
+               if len(values) == 1 and values <= {'0', '1'}}
     flops = []
     with open(args.flops) as dump:
         for line in dump:
@@ -268,25 +324,45 @@ def compare(args):
         print('FAIL no nets from the RTL or no flops from the netlist')
         return 1
 
+    # Re-encoded state registers are judged by their code, the rest bit by bit
+    encodings = read_encodings(args.encodings, args.top)
+    encoded = {name: [flop for flop in flops if register(flop[1]) == name] for name in encodings}
+    total = len(flops)
+    unknown_total = sum(flop[0] not in '01' for flop in flops)
+    flops = [flop for flop in flops if register(flop[1]) not in encodings]
+
     # A flop whose net the RTL leaves known is set by the reset. A flop that synthesis named
-    # differently, as in memory words it merged or a register it made, is judged by its register
-    # when the RTL has one with no bit that the reset sets. Any other must at least be known.
+    # differently, as in memory words it merged or a register it made, is judged by its register.
+    # It must leave reset with the register's value when the reset sets every bit of the register
+    # alike, may stay unknown when the reset sets no bit of it, and must otherwise be known.
     reset = [(value, bit, label) for value, bit, label in flops if rtl.get(bit, 'x') in '01']
     wrong = [(value, bit, label) for value, bit, label in reset if value != rtl[bit]]
     unnamed = [(value, bit, label) for value, bit, label in flops if bit not in rtl]
+    alike = [(value, bit, label) for value, bit, label in unnamed if register(bit) in uniform]
+    unlike = [(value, bit, label) for value, bit, label in alike if value != uniform[register(bit)]]
     unjudged = [(value, bit, label) for value, bit, label in unnamed if value not in '01' and
+                register(bit) not in uniform and
                 (register(bit) in known_registers or register(bit) not in registers)]
     unknown = [flop for flop in flops if flop[0] not in '01']
     unreset = sorted({register(bit) for _, bit, _ in unknown} - {register(bit) for _, bit, _ in reset})
     with open(args.unreset, 'w') as out:
         out.write(''.join(name + '\n' for name in unreset))
 
-    print(f'{len(flops)} flops in the netlist, {len(unknown)} unknown after reset from x')
-    print(f'{len(reset)} flops set by the RTL reset, {len(unnamed)} named differently from the RTL, '
+    print(f'{total} flops in the netlist, {unknown_total} unknown after reset from x')
+    print(f'{len(reset)} flops set by the RTL reset, {len(unnamed)} named differently from the RTL '
+          f'({len(alike)} of them in registers that the reset sets alike), '
           f'{len(unreset)} registers without reset ({args.unreset})')
     status = 0
+    for name, codes in encodings.items():
+        failed, message = check_encoded(name, codes, rtl, encoded[name])
+        print(message)
+        status |= failed
     for value, bit, label in wrong:
         print(f'FAIL {label} leaves reset as {value}, {bit} in the RTL as {rtl[bit]}')
+        status = 1
+    for value, bit, label in unlike:
+        print(f'FAIL {label} leaves reset as {value}, the RTL reset sets every bit of '
+              f'{register(bit)} to {uniform[register(bit)]}')
         status = 1
     for value, bit, label in unjudged:
         print(f'FAIL {label} is not named in the RTL, may be set by reset and leaves it unknown')
@@ -316,6 +392,8 @@ def main():
     verdict.add_argument('flops')
     verdict.add_argument('reference')
     verdict.add_argument('--unreset', required=True)
+    verdict.add_argument('--encodings', required=True, help='encoding file of fsm_recode')
+    verdict.add_argument('--top', required=True)
     args = parser.parse_args()
     if args.command == 'list':
         write_list(args)
