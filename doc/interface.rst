@@ -258,6 +258,9 @@ leaves, because a short stretch of preamble gives a wide peak and the failed pay
 the parabola. In the draws of the table, up to 1.4 % of the window positions that passed with x of
 7.5 or more were more than a bin off, and the worst was 3.7 bins off. Such a link tracks all six
 blocks of the preamble estimate on the preamble, and the estimate takes out up to 4 bins (Tracking).
+Its load needs a last block at 3/4 of a clean one, though, which a link more than about 2 bins off
+can miss with noise (1.5 % of bursts at 2.5 bins and 7.6 dB) and one more than about 3.8 bins off
+misses even noise-free. Such a burst is lost (Demodulator, Preamble frequency estimate).
 The UW search limit of 448 symbols therefore covers every link that passes with x of 7.5 or more and
 a coarse frequency less than 4 bins off. Two cases fall outside, and both come from the failed
 burst's own payload adding to the peak bin. A pass with x below 7.5 is rare (3 of the 4,000 draws),

@@ -284,9 +284,16 @@ angle, and loading it could put f far off. We therefore load only when the last 
   because it is already in the context. Counted on the symbols alone, a block wholly on the UW gives
   at most 0.12 of a clean block over the four patterns. A test at 0.48 of a clean block let a late
   burst load (``late_esn0_short``, a window 50 to 100 symbols into the preamble at 10 dB), whose
-  header then failed, so the test stays at 3/4. The cost is at the top of the range: a point that
-  the stopped loop lets turn at 3 bins keeps only 0.79 of the magnitude over 16 symbols, so at 2 to
-  4 dB noise can skip such a load, and that burst then takes the late path.
+  header then failed, so the test stays at 3/4. The cost is at the top of the range, because a
+  point that the stopped loop lets turn keeps less of its magnitude over 16 symbols (0.85 at 2.5
+  bins, 0.79 at 3 bins and 0.64 at 4 bins). Noise-free the floating-point receiver reads such a
+  last block at 0.97 of a clean one at 2.5 bins and 0.72 at 4 bins, so the load is skipped from
+  about 3.8 bins even without noise. With noise the reading spreads by about 0.085 at 7.6 dB. The
+  receiver then skips the load in 1.5 % of bursts at 2.5 bins (6 of 400), 9 % at 3 bins and 79 % at
+  4 bins, and at 2.5 bins in 0.5 % at 10 dB, 4 % at 6 dB and 17 % at 4 dB (200 noise draws each of
+  the burst described under Verification, only the offset and the level changed). The late path does not take out a
+  coarse error of that size, since the UW frequency estimate is made for the FFT's residual, so
+  such a burst is lost (see the Verification section and the README's known issues).
 * The load is skipped once ``uw_found`` is set. With detection 88 or more symbols into the preamble
   the UW is found before symbol 97, and then no block angle is requested and the NCO is not touched,
   so the rotation and residual angle from frame sync stay as they are.
@@ -901,10 +908,15 @@ sweep is started like the small one, with ``BUILD=large``. ``make test`` runs bo
 
 ``make unit-demod BUILD=small SEED=11`` passes. The large build fails on two channels (see the
 README's known issues): channel 4 of the 0xFF set loses lock after its timing walk, and channel 24
-of the coarse set, 6 to 16 dB and up to 2.5 bins off, ends the preamble estimate 1.9e-2 cycle per
-symbol off. At 4 dB the error count sits 10 to 20 % above the reference receiver's and
-the Es/N0 estimate reads about 1 dB high. In
-the second set the noise-free channels at the edge of the range read 28.75 and 31 dB and the
+of the coarse set skips the load. That burst is 2.496 bins off (-1.950e-2 cycle per symbol) at
+7.62 dB and is tracked from 49 symbols into the preamble. Its steps are right (0.325, 0.306, 0.315,
+0.299 and 0.347 cycle in the receiver, against 0.312 for the true offset), and the lag sum gives
+1.963e-2 cycle per symbol, 0.017 bin from the truth. The last block reads 0.706 of a clean block,
+though, against 0.97 noise-free, so the load is skipped. The block ends the hold 1.90e-2 cycle per
+symbol and 123 degrees off, and the receiver skips the load on the same vectors and misses the UW.
+Over 400 noise draws of this burst the receiver skips 6 loads (see Preamble frequency estimate).
+At 4 dB the error count sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads
+about 1 dB high. In the second set the noise-free channels at the edge of the range read 28.75 and 31 dB and the
 24 dB channel reads 22.5 dB, where the plain moments alone read 12.3 to 12.8 dB. The 6 dB
 channels at the edge read 5.75 to 6.75 dB. In the large build, on revision 11fabef, the 24 random
 channels of the second set (6 to 16 dB) read between 1.25 dB below and 0.5 dB above their Es/N0.

@@ -43,8 +43,9 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   run inside a failed payload gives way. A 128-point FFT over the preamble
   with parabolic interpolation for the coarse frequency, cubic Farrow timing recovery with an
   early-late gate on staggered rails, a CORDIC derotator with an OQPSK Costas loop, a data-aided
-  frequency estimate over six blocks of the preamble, unwrapped from block to block so it takes
-  out a coarse error of up to 4 FFT bins, loaded before the UW, a lock detector that
+  frequency estimate over six blocks of the preamble, unwrapped from block to block over a coarse
+  error of up to 4 FFT bins and loaded before the UW when its last block reads clean (see Known
+  issues for the top of that range), a lock detector that
   judges only modulated stretches, so payloads of constant bytes decode, and an Es/N0
   estimator. A burst whose window opens late in its preamble (up to 119 symbols in) is
   demodulated with the loop held over the UW, and frame sync measures its frequency from the two
@@ -192,11 +193,22 @@ and check, as the rows above show (Synthesis and timing, Layout).
   payload up to 0.58 sample off in the small build, and in the large build 1.15 sample off after
   16,326 symbols and 1.72 sample off after the 14,272 of a 0xFF payload. On that last channel
   (channel 4 of the 0xFF set) lock then drops on the parity, so `make unit-demod BUILD=large`
-  fails at seed 11. It also fails on channel 24 of the coarse set, whose preamble estimate is
-  1.9e-2 cycle per symbol off at the hold, which the RTL before the timing loop's rounding gives
-  as well. Holding the timing loop while the decision activity that gates the lock surplus is
+  fails at seed 11. Holding the timing loop while the decision activity that gates the lock surplus is
   below its gate would stop the walk, and is not in this release. `constant_payload` decodes
   every burst at seed 11 in the short form of both builds.
+- The preamble estimate unwraps a coarse error of up to 4 FFT bins, but its load is skipped when
+  the last block reads below 3/4 of a clean one, and a point that the stopped loop lets turn keeps
+  less of its magnitude the further the coarse frequency is off. Noise-free the load is skipped
+  from about 3.8 bins. With noise the floating-point receiver skips it in 1.5 % of bursts at 2.5
+  bins and 7.6 dB (6 of 400), 9 % at 3 bins and 79 % at 4 bins, and at 2.5 bins in 4 % at 6 dB
+  and 17 % at 4 dB. The UW frequency estimate of the late path is made for the FFT's residual, so
+  such a burst is lost (the receiver misses its UW). `make unit-demod BUILD=large` fails on one such
+  draw at seed 11, channel 24 of the coarse set (2.496 bins, 7.62 dB), whose last block reads
+  0.706 of a clean one against 0.97 noise-free. Its lag sum is right to 0.017 bin, and the block
+  and the receiver both skip the load, so the block ends the hold 1.90e-2 cycle per symbol off
+  (Demodulator, Preamble frequency estimate). A test scaled by the turn that the last angle step
+  shows would keep these loads, but it has to keep rejecting a last block that runs into the UW,
+  which a test at 0.48 of a clean block did not, and it is not in this release.
 - The full chain sweep (`make top-chain_sweep`), on the revision whose load test read the last
   block at 0.48 of a clean one, decodes all 756 good bursts, as the floating-point
   receiver does, but fails on Es/N0 readings. 27 `hdr_fail` reports (19 at 6 dB, 8 at 10 dB) read
