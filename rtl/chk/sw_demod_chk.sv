@@ -143,6 +143,18 @@ module sw_demod_chk
   ))
   else $error("lock surplus moved on a quiet stretch");
 
+  // The timing integrator holds under the same gate
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i && !symbol_i.first && !symbol_i.flush && symbol_i.ctx.fsync.uw_found &&
+      $past(
+      issue_ctx_i.carrier.uw_seen &&
+          issue_ctx_i.carrier.score.lock_activity < LockActivityWidth'(LockActivityGate),
+      Latency
+  ) |-> symbol_i.ctx.timing.integrator == $past(
+      issue_ctx_i.timing.integrator, Latency
+  ))
+  else $error("timing integrator moved on a quiet stretch");
+
   function automatic logic [LockActivityWidth-1:0] next_activity(
       input logic [LockActivityWidth-1:0] activity, input logic [1:0] changes);
     int raised;

@@ -406,6 +406,8 @@ module sw_demod
       .integrator_i(entry.ctx.timing.integrator),
       .amplitude_i (entry.ctx.carrier.amplitude),
       .uw_found_i  (entry.uw_found),
+      .uw_seen_i   (entry.ctx.carrier.uw_seen),
+      .activity_i  (entry.ctx.carrier.score.lock_activity),
       .mu_o        (loop_mu),
       .integrator_o(loop_integrator),
       .advance_o   (loop_advance)

@@ -2,7 +2,9 @@
 // quarter symbol either side of tau, the Q rail those either side of tau + T/2, each signed by
 // its own decision. The proportional-integral output moves the next tau, which gives the
 // cursor advance and the new mu. Until frame sync finds the UW the loop holds at 4 samples
-// per symbol, because the preamble carries no timing information.
+// per symbol, because the preamble carries no timing information. After it the loop also holds
+// while the lock detector's decision activity is below its gate, and tau then moves at the held
+// integrator alone.
 
 module sw_timing_loop
   import sw_pkg::*;
@@ -17,6 +19,8 @@ module sw_timing_loop
     input  logic signed [TimingIntegratorWidth-1:0] integrator_i,
     input  logic        [           LevelWidth-1:0] amplitude_i,
     input  logic                                    uw_found_i,
+    input  logic                                    uw_seen_i,
+    input  logic        [    LockActivityWidth-1:0] activity_i,
     output logic        [              MuWidth-1:0] mu_o,
     output logic signed [TimingIntegratorWidth-1:0] integrator_o,
     output logic        [            StepWidth-1:0] advance_o
@@ -40,6 +44,7 @@ module sw_timing_loop
   logic [2:0] tracking;
   logic signed [ErrorWidth-1:0] error;
   logic [5:0] level_msb;
+  logic active;
   logic signed [NormErrorWidth-1:0] norm_error;
   logic signed [ControlWidth-1:0] proportional;
   logic integral_round;
@@ -55,6 +60,9 @@ module sw_timing_loop
       error <= (measure.interp[1].i[InterpWidth-1] ? -rail_i : rail_i) +
           (measure.interp[3].q[InterpWidth-1] ? -rail_q : rail_q);
       level_msb <= leading_one(48'(amplitude_i));
+      // A constant carrier gives the detector nothing but noise, so we take the lock surplus
+      // gate of the same symbol, which reads the activity before it
+      active <= !uw_seen_i || (activity_i >= LockActivityWidth'(LockActivityGate));
     end
   end
 
@@ -83,7 +91,7 @@ module sw_timing_loop
   always_ff @(posedge clk_i) begin
     logic signed [IntegratorSumWidth-1:0] sum;
     if (valid[1]) begin
-      if (tracking[1]) begin
+      if (tracking[1] && active) begin
         sum = IntegratorSumWidth'(integrator_i) + (IntegratorSumWidth'(norm_error) >>> IntegralShift) +
             IntegratorSumWidth'($signed({1'b0, integral_round}));
         if (sum > IntegratorSumWidth'(IntegratorMax)) begin
@@ -96,7 +104,7 @@ module sw_timing_loop
         proportional <= (ControlWidth'(norm_error) <<< TimingKp) + ControlWidth'(StepHalf);
       end else begin
         integrator_o <= integrator_i;
-        proportional <= '0;
+        proportional <= ControlWidth'(StepHalf);
       end
     end
   end
