@@ -239,7 +239,7 @@ class Tracker:
             values.append(value * cmath.exp(-2j * math.pi * angle))
         return values
 
-    def update(self, values):
+    def update(self, values, timing_active=True):
         i_tau, q_tau = values[1].real, values[1].imag
         i_half, q_half = values[3].real, values[3].imag
         k = self.count
@@ -261,14 +261,18 @@ class Tracker:
         else:
             self.carrier_after_uw(values)
 
-        # Timing runs only after the UW, otherwise the step is exactly one symbol
+        # Timing runs only after the UW, otherwise the step is exactly one symbol. After it the
+        # loop holds on the lock surplus gate, and tau moves at the integrator alone.
         move = 0.0
         if self.after_uw >= 0:
-            error = (math.copysign(1.0, i_tau) * (values[2].real - values[0].real)
-                     + math.copysign(1.0, q_half) * (values[4].imag - values[2].imag))
-            scaled = normalized(error, self.amplitude)
-            self.timing_integrator += scaled * 2.0 ** (TIMING_GAINS[1] - 24)
-            move = max(-0.5, min(0.5, scaled * 2.0 ** (TIMING_GAINS[0] - 24) + self.timing_integrator))
+            proportional = 0.0
+            if timing_active:
+                error = (math.copysign(1.0, i_tau) * (values[2].real - values[0].real)
+                         + math.copysign(1.0, q_half) * (values[4].imag - values[2].imag))
+                scaled = normalized(error, self.amplitude)
+                self.timing_integrator += scaled * 2.0 ** (TIMING_GAINS[1] - 24)
+                proportional = scaled * 2.0 ** (TIMING_GAINS[0] - 24)
+            move = max(-0.5, min(0.5, proportional + self.timing_integrator))
             self.after_uw += 1
         self.advance(4.0 + move)
         self.count += 1
@@ -827,8 +831,9 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         if not tracker.fits():
             return dict(report, status="truncated"), tracker.base, False, None
         values = tracker.record()
-        esn0.update(values, tracker.loaded, lock.activity >= LOCK_ACTIVITY_GATE)
-        tracker.update(values)
+        active = lock.activity >= LOCK_ACTIVITY_GATE
+        esn0.update(values, tracker.loaded, active)
+        tracker.update(values, active)
         if not lock.update(values):
             return dict(report, status="truncated"), tracker.base, False, None
         soft += [soft_decision(values[1].real, tracker.amplitude), soft_decision(values[3].imag, tracker.amplitude)]
@@ -856,8 +861,9 @@ def follow(samples, detection, coarse, uw_select, max_depth):
             return dict(report, status="truncated"), max(last + 1, tracker.base), True, None
         values = tracker.record()
         report["esn0"] = esn0.value()
-        esn0.update(values, tracker.loaded, lock.activity >= LOCK_ACTIVITY_GATE)
-        tracker.update(values)
+        active = lock.activity >= LOCK_ACTIVITY_GATE
+        esn0.update(values, tracker.loaded, active)
+        tracker.update(values, active)
         if not lock.update(values):
             return dict(report, status="truncated"), max(last + 1, tracker.base), True, None
         soft += [soft_decision(values[1].real, tracker.amplitude), soft_decision(values[3].imag, tracker.amplitude)]
