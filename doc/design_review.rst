@@ -522,6 +522,11 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        parity) ended with tau about three samples off and every codeword failed, at 6 dB in the
        large build, where the floating-point receiver decoded it.
      - High
-     - Both shifts round to nearest, the integral one with ties away from zero.
+     - Both shifts round to nearest, the integral one with ties away from zero. The loop also
+       holds, integrator and proportional step, on the symbols whose decision activity is below
+       the lock surplus gate, so tau moves at the held integrator on a constant run, in the block
+       and in the floating-point receiver alike.
      - ``constant_payload`` in the large build, and the demodulator unit test, which prints the
-       timing error at the end of every constant run.
+       timing error at the end of every constant run (within 0.29 sample in the large build).
+       The bound checker asserts the held integrator, and the model comparisons check the
+       receiver's hold.

@@ -63,13 +63,20 @@ these limits instead of wrapping, because a wrapped integrator would throw the s
 of its range to the other and lose the track. It comes off the limit as soon as the error
 reverses. Both right shifts of the loop filter, the integral gain and the step into mu, round to
 nearest, the integral one with ties away from zero because the normalized error often has zero
-low bits. On a constant carrier the detector reads only noise and nothing pulls tau back, so a
-truncating shift, which loses half an LSB on average every symbol, would move tau by about
-N\ :sup:`2` / 4 x 2\ :sup:`-24` samples over N symbols. That is three samples over the 14,272
-constant symbols of a rate 1/2 payload of 0xFF bytes at I = 8, enough to put the parity after it
-on the wrong rails. The step we propose is ``advance`` = whole samples from ``base_count`` to the
-next tau minus 2, ``fetch_offset`` 0 and ``need`` 8, and the next mu goes into the context. Before
-the UW the step is always 4 samples with mu unchanged.
+low bits. A truncating shift would lose half an LSB on average every symbol, and where the
+detector reads only noise nothing would pull that back. The step we propose is ``advance`` =
+whole samples from ``base_count`` to the next tau minus 2, ``fetch_offset`` 0 and ``need`` 8, and
+the next mu goes into the context. Before the UW the step is always 4 samples with mu unchanged.
+
+A payload of 0x00 or 0xFF bytes codes to a constant carrier, on which the detector reads only
+noise, so tau would walk on it by a distance that grows with the run length to the power 1.5.
+After the UW the loop therefore holds on exactly the symbols on which the lock surplus holds,
+those whose context carries a decision activity below the gate (Amplitude, lock and Es/N0). The
+restart symbol at the UW always updates. A held symbol leaves the integrator as it is and takes
+no proportional step, so tau moves at the held integrator alone, the rate that the modulated
+symbols before the run left. The flag is registered with the early-late error from the same
+context fields (``carrier.uw_seen`` and ``carrier.score.lock_activity``) that the lock detector
+reads, and the floating-point receiver holds on the same symbols.
 
 Carrier
 -------
@@ -439,12 +446,12 @@ frame sync turned the NCO.
 
 Random data adds 1 to the activity per symbol on average, so it stays full. A constant run at
 4 dB loses about 0.6 per symbol and closes the gate some 28 symbols into the run, and the surplus
-then holds until data comes back. We read the gate from the earlier symbols only. A first version
-moved the surplus on the symbols whose own Q decision had changed, and that selection is correlated
-with the surplus terms, so a carrier parked 90 degrees off read as locked at 4 dB. With the
-activity gate a 90-degree carrier step in random data truncates as before, 43 to 113 symbols after
-the step at 4 dB in the floating-point receiver. The activity lives in the bits of the data score,
-which is dead once the UW is found (Context).
+then holds until data comes back, as does the timing loop (Timing). We read the gate from the
+earlier symbols only. A first version moved the surplus on the symbols whose own Q decision had
+changed, and that selection is correlated with the surplus terms, so a carrier parked 90 degrees
+off read as locked at 4 dB. With the activity gate a 90-degree carrier step in random data
+truncates as before, 43 to 113 symbols after the step at 4 dB in the floating-point receiver. The
+activity lives in the bits of the data score, which is dead once the UW is found (Context).
 
 Es/N0 comes from two sets of decision-directed moments, both started on the first symbol with
 ``uw_found`` set. The plain set takes a1, the average of \|I(tau)\| + \|Q(tau+2)\|, and a2, the
@@ -731,12 +738,11 @@ less than 1/8 of the rail amplitude below zero as bit 0, as the testbench reads 
 detector, which reads zero on a constant run, so the carrier coasts there at the frequency it had
 at the UW. On channel 6 of the 0xFF set (seed 11, 6.5 dB) the preamble estimate is 4.8e-4 cycle
 per symbol off, the phase walks by about 30 degrees before the track gear pulls it back, and the
-burst has 95 decision errors against 52 for the reference. The timing detector reads only noise
-on the run, so tau wanders there, and timing is not measured on these sets. The testbench prints
-the timing error at the last symbol of each run instead. In the small build it is within 0.58
-sample after the 8,166 constant symbols of the 0x00 set and within 0.34 sample after the 7,136 of
-the 0xFF set. In the large build the 6 dB channels end 1.15 sample off after 16,326 symbols and
-1.72 sample off after 14,272, where channel 4 of the 0xFF set then loses lock on the parity.
+burst has 95 decision errors against 52 for the reference. The timing loop holds on the run, so
+timing is not measured on these sets. The testbench prints the timing error at the last symbol of
+each run instead. In the small build it is within 0.16 sample after the 8,166 constant symbols of
+the 0x00 set and within 0.15 sample after the 7,136 of the 0xFF set, and in the large build within
+0.29 sample after 16,326 symbols and 0.27 sample after 14,272.
 
 A further set, run before the carrier payloads, has the coarse frequency more than a bin off, as
 a chain link can leave it (see Preamble frequency estimate), with tracking starting 20 to 50
@@ -899,11 +905,10 @@ biases the estimate, and it makes 9 errors (the reference receiver makes 5). The
 sweep is started like the small one, with ``BUILD=large``. ``make test`` runs both sweeps
 (``make late-sweep``).
 
-``make unit-demod BUILD=small SEED=11`` passes. The large build fails on two channels (see the
-README's known issues): channel 4 of the 0xFF set loses lock after its timing walk, and channel 24
-of the coarse set, 6 to 16 dB and up to 2.5 bins off, ends the preamble estimate 1.9e-2 cycle per
-symbol off. At 4 dB the error count sits 10 to 20 % above the reference receiver's and
-the Es/N0 estimate reads about 1 dB high. In
+``make unit-demod BUILD=small SEED=11`` passes. The large build fails on one channel (see the
+README's known issues): channel 24 of the coarse set, 6 to 16 dB and up to 2.5 bins off, ends the
+preamble estimate 1.9e-2 cycle per symbol off. At 4 dB the error count sits 10 to 20 % above
+the reference receiver's and the Es/N0 estimate reads about 1 dB high. In
 the second set the noise-free channels at the edge of the range read 28.75 and 31 dB and the
 24 dB channel reads 22.5 dB, where the plain moments alone read 12.3 to 12.8 dB. The 6 dB
 channels at the edge read 5.75 to 6.75 dB. In the large build, on revision 11fabef, the 24 random

@@ -44,11 +44,12 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   with parabolic interpolation for the coarse frequency, cubic Farrow timing recovery with an
   early-late gate on staggered rails, a CORDIC derotator with an OQPSK Costas loop, a data-aided
   frequency estimate over six blocks of the preamble, unwrapped from block to block so it takes
-  out a coarse error of up to 4 FFT bins, loaded before the UW, a lock detector that
-  judges only modulated stretches, so payloads of constant bytes decode, and an Es/N0
-  estimator. A burst whose window opens late in its preamble (up to 119 symbols in) is
-  demodulated with the loop held over the UW, and frame sync measures its frequency from the two
-  halves of the UW and reports its UW rotation against the preamble's phase, kept beside the loop.
+  out a coarse error of up to 4 FFT bins, loaded before the UW, a lock detector that judges only
+  modulated stretches, with the timing loop held alongside it, so payloads of constant bytes
+  decode, and an Es/N0 estimator. A burst whose window opens late in its preamble (up to 119
+  symbols in) is demodulated with the loop held over the UW, and frame sync measures its
+  frequency from the two halves of the UW and reports its UW rotation against the preamble's
+  phase, kept beside the loop.
 - Unique-word correlation at four timing phases and all four carrier rotations, the residual
   carrier angle of the correlation applied with the rotation, time of arrival to 1/64 symbol,
   header with CRC-8.
@@ -186,17 +187,13 @@ and check, as the rows above show (Synthesis and timing, Layout).
 - A payload of 0x00 bytes is a constant carrier, and the carrier loop's transition detector gets no
   phase error from it, so the phase walks on the residual frequency. In the floating-point
   receiver about 1 % of such payloads at 6 dB and 11 to 15 % at 4 dB slip a quadrant and end
-  `rs_fail`. The timing detector reads only noise on a constant stretch, so tau wanders there on
-  noise alone, in the block as in the receiver, by a walk that grows with the run length to the
-  power 1.5. In the demodulator unit test at 6 dB it ends the 8,166 constant symbols of a 0x00
-  payload up to 0.58 sample off in the small build, and in the large build 1.15 sample off after
-  16,326 symbols and 1.72 sample off after the 14,272 of a 0xFF payload. On that last channel
-  (channel 4 of the 0xFF set) lock then drops on the parity, so `make unit-demod BUILD=large`
-  fails at seed 11. It also fails on channel 24 of the coarse set, whose preamble estimate is
-  1.9e-2 cycle per symbol off at the hold, which the RTL before the timing loop's rounding gives
-  as well. Holding the timing loop while the decision activity that gates the lock surplus is
-  below its gate would stop the walk, and is not in this release. `constant_payload` decodes
-  every burst at seed 11 in the short form of both builds.
+  `rs_fail`. The timing loop holds on a constant stretch, as the lock surplus does, and tau moves
+  there at the held integrator. In the demodulator unit test it ends the constant runs within
+  0.16 sample in the small build and within 0.29 sample after up to 16,326 symbols in the large
+  build. `make unit-demod BUILD=large` fails at seed 11 on channel 24 of the coarse set, whose
+  preamble estimate is 1.9e-2 cycle per symbol off at the hold, which the RTL before the timing
+  loop's rounding gives as well. `constant_payload` decodes every burst at seed 11 in the short
+  form of the small build.
 - The full chain sweep (`make top-chain_sweep`), on the revision whose load test read the last
   block at 0.48 of a clean one, decodes all 756 good bursts, as the floating-point
   receiver does, but fails on Es/N0 readings. 27 `hdr_fail` reports (19 at 6 dB, 8 at 10 dB) read
