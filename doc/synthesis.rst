@@ -147,12 +147,12 @@ Results
 -------
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
-separate modules, on the final RTL and with the ports' driving cell and load. The run took 55
-minutes with ``NUM_CORES=2`` and 1.8 GB on a machine shared with the small build's synthesis and
-CI, most of it in ABC. Area is the sum of cell and macro areas. Slack is the worst setup slack at
-the slow corner over the paths that end in the unit, and depth counts the cells between the
-launching register or port and the capturing one. The control row adds the control unit's blocks
-and the top level's glue.
+separate modules, with the ports' driving cell and load, on the RTL before the UW correlator's sums
+were split over two stages (Layout, UW correlator). The run took 55 minutes with ``NUM_CORES=2`` and
+1.8 GB on a machine shared with the small build's synthesis and CI, most of it in ABC. Area is the
+sum of cell and macro areas. Slack is the worst setup slack at the slow corner over the paths that
+end in the unit, and depth counts the cells between the launching register or port and the capturing
+one. The control row adds the control unit's blocks and the top level's glue.
 
 .. list-table::
    :header-rows: 1
@@ -223,10 +223,8 @@ and the top level's glue.
 
 Every path meets 575 MHz at the slow corner. The worst, with 102 ps, runs in frame sync from a
 pipeline register into the UW peak fit. The Es/N0 square, which was the worst path before
-``sw_esn0`` registered its moments, now starts from a flop. The UW correlator, with its
-first-half sums, has 44,723 cells and no path below 102 ps here, but it failed setup by 10.6 ps
-after global routing when laid out alone (Layout). Hold slack with ideal clocks is -52 ps at
-worst, left to the hold repair after clock tree synthesis. Before buffering the worst setup slack
+``sw_esn0`` registered its moments, now starts from a flop. Hold slack with ideal clocks is -52 ps
+at worst, left to the hold repair after clock tree synthesis. Before buffering the worst setup slack
 was -703 ps, on high-fanout nets that placement will buffer.
 
 The control unit here includes its window registers (23,234 cells, two register-file macros),
@@ -237,7 +235,7 @@ cells), the Farrow filter (26,390 cells) and the demodulator's record FIFO (25,0
 
 The small build has the same structure with 8 channels and depth 4. Fewer arrays pass 4,096 bits
 at 8 channels, so the control unit has no macro and the other units have fewer. ``make synth
-BUILD=small`` on the final RTL, with the ports' driving cell and load, gives the figures below. The
+BUILD=small`` on the same RTL, with the ports' driving cell and load, gives the figures below. The
 run took 46 minutes in Yosys and ABC with ``NUM_CORES=2`` and 1.5 GB on a machine shared with the
 large build's synthesis and CI.
 
@@ -506,11 +504,11 @@ Each block was run with the command in the table on a copy of the repository. Sl
 picoseconds with propagated clocks, setup at WC and hold at BC, as ``signoff.tcl`` prints it.
 Cells exclude fill and tap cells and include the macros, and area is the placed cell and macro
 area. Peak memory and run time were taken with ``/usr/bin/time -v`` around the command, except for
-the first UW correlator run and the second ingest run, whose figures come from the flow's own
-step logs. The machine was shared with other jobs at a load of 30 to 45 on 8 cores, so the run
+the first and fourth UW correlator runs and the second ingest run, whose figures come from the
+flow's own step logs. The machine was shared with other jobs at a load of 30 to 45 on 8 cores, so the run
 times are several times what an idle machine needs. Only ``sw_esn0`` passes the check with the
-port delays against a flop's clock and the ports' driving cell and load. The UW correlator runs
-were made before both port changes and have not been repeated with them.
+port delays against a flop's clock and the ports' driving cell and load. The first three UW
+correlator runs were made before both port changes, and the fourth, with both, has not finished.
 
 .. list-table::
    :header-rows: 1
@@ -547,6 +545,17 @@ were made before both port changes and have not been repeated with them.
      - not routed
      - 12.6 GB in detailed routing
      - 2 h 6 min to that point
+   * - ``sw_uw_correlator``, sums over two stages, port drive and load, ``make pnr BUILD=large
+       SYN_TOP=sw_uw_correlator NUM_CORES=2``
+     - Global routing passes. Detailed routing had not finished
+     - 43,484 after synthesis (12 macros)
+     - 10,217
+     - 42%
+     - 232 / 0 after global routing, 284 / 0 after clock tree synthesis
+     - 19 / 0 after global routing
+     - not routed
+     - 15.5 GB in detailed routing
+     - 1 h 16 min to global routing
    * - ``sw_esn0``, ``make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2``
      - Routed, passes
      - 6,011
@@ -650,9 +659,29 @@ add four adder trees per phase. Clock tree synthesis left +2.6 ps of setup slack
 routing the worst setup slack at WC was -10.6 ps (TNS -17.6 ps) on a path from the registered
 slot mask (``slot_keep``) through a first-half adder tree into ``first_hi``. Detailed routing
 reached 12.6 GB while synthesis of the large build ran beside it, and we stopped it at 20 % to
-keep the machine alive. This is the third attempt at this block, so the miss is listed among the
-known issues with its best figure (+1 ps after global routing, second attempt, without the
-first-half sums). Splitting the first-half adder trees over two stages would remove the path.
+keep the machine alive.
+
+Every correlation sum now spans two registered stages. The 32 terms that a word adds to a metric
+(both rails) are summed in groups of eight into four registered partials, and the next cycle adds
+the partials to the running sum, or for the last word into the metric register. The two rails of a
+metric share one running sum, which starts from the current symbol's terms. The split adds no cycle
+to the metrics' latency, so ``sw_frame_sync`` sees no change at the interface, and ``make
+unit-fsync`` in both builds and the top-level tests ``clean``, ``rotation``, ``late_window``,
+``toa_rms`` and ``identity`` pass on it. Synthesized alone with ``make synth BUILD=large
+SYN_TOP=sw_uw_correlator`` the unit has 43,484 cells and 9,689 um\ :sup:`2`, and its worst setup
+slack at WC is 519 ps, from a group partial into a running sum (depth 21). The same command on the
+RTL before the split gives 43,994 cells, 9,614 um\ :sup:`2` and 159 ps, from a window word through a
+first-half adder tree into ``first_hi`` (depth 29).
+
+The fourth layout runs on this RTL, with the port delays against a flop's clock and the ports'
+driving cell and load. It had 285 ps of setup slack at WC after placement and 284 ps after clock
+tree synthesis, where hold repair added 5,044 buffers on 2,599 endpoints, the worst of them at the
+window macros' data inputs. Global routing left no overflow, and after it the worst setup slack at
+WC was 232 ps with no negative slack, on the quantizer's shift into ``current_i`` rather than an
+adder tree. The worst hold slack at BC was 19 ps, from a window word register into a window macro.
+Detailed routing reached 15.5 GB. Its first pass left 10,386 violations for the repair passes, and
+it was halfway through the second pass when these figures were written. The layout has not finished,
+so the routed check has not run on it.
 
 Es/N0 path
 ~~~~~~~~~~
