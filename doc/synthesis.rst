@@ -508,7 +508,7 @@ the first and fourth UW correlator runs and the second ingest run, whose figures
 flow's own step logs. The machine was shared with other jobs at a load of 30 to 45 on 8 cores, so the run
 times are several times what an idle machine needs. Only ``sw_esn0`` passes the check with the
 port delays against a flop's clock and the ports' driving cell and load. The first three UW
-correlator runs were made before both port changes, and the fourth, with both, has not finished.
+correlator runs were made before both port changes, and the fourth, with both, did not finish.
 
 .. list-table::
    :header-rows: 1
@@ -547,7 +547,7 @@ correlator runs were made before both port changes, and the fourth, with both, h
      - 2 h 6 min to that point
    * - ``sw_uw_correlator``, sums over two stages, port drive and load, ``make pnr BUILD=large
        SYN_TOP=sw_uw_correlator NUM_CORES=2``
-     - Global routing passes. Detailed routing had not finished
+     - Global routing passes. Detailed routing was stopped in its second pass
      - 43,484 after synthesis (12 macros)
      - 10,217
      - 42%
@@ -679,9 +679,9 @@ tree synthesis, where hold repair added 5,044 buffers on 2,599 endpoints, the wo
 window macros' data inputs. Global routing left no overflow, and after it the worst setup slack at
 WC was 232 ps with no negative slack, on the quantizer's shift into ``current_i`` rather than an
 adder tree. The worst hold slack at BC was 19 ps, from a window word register into a window macro.
-Detailed routing reached 15.5 GB. Its first pass left 10,386 violations for the repair passes, and
-it was halfway through the second pass when these figures were written. The layout has not finished,
-so the routed check has not run on it.
+Detailed routing reached 15.5 GB, and its first pass left 10,386 violations for the repair passes.
+It was stopped by a termination signal in the second pass, at 60 %, while the shared machine was
+short of memory. The layout therefore did not finish, and the routed check has not run on it.
 
 Es/N0 path
 ~~~~~~~~~~

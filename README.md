@@ -144,7 +144,7 @@ moments' input register.
 | Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11`, netlist of the earlier revision above |
 | Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | whole small build on 7a70d8a: every output known at the end of reset and for 64 idle cycles (pass); the flop check fails with 5,302 flops reported among 58,959 (5,195 set by the RTL reset, 7,329 named differently from the RTL), all but one because it cannot match the names of flops behind interface ports (for example `u_demod/symbol.symbol`, `u_ingest/u_issue/issue.ctx`) to the RTL's, and one report formatter state bit that leaves reset as 1 against 0 in the RTL, most likely a state re-encoded by synthesis (not checked). Earlier, `sw_ingest` and `sw_viterbi` synthesized alone passed both checks | `make gls-reset BUILD=small`, and `SYN_TOP=sw_ingest`, `SYN_TOP=sw_viterbi` |
 | Whole netlist under the `clean` top-level test | not run; the Verilator build of the 427,421-cell netlist was ended by the shared machine running out of memory after 39 minutes | `make gls BUILD=small GLS_TEST=clean` |
-| Layout of `sw_uw_correlator` alone, large build, with its sums over two stages | not finished: after global routing setup +232 ps at WC (TNS 0), the worst path in the quantizer and no longer an adder tree, hold +19 ps at BC, no routing overflow; 43,484 cells after synthesis, 10,217 um2, 42 % utilization; detailed routing had not finished (15.5 GB peak), so the routed check has not run. Fourth attempt, the first with the ports' driving cell and load. The third, before the split, failed setup at WC by -10.6 ps after global routing on a first-half adder tree | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=2` |
+| Layout of `sw_uw_correlator` alone, large build, with its sums over two stages | not finished: after global routing setup +232 ps at WC (TNS 0), the worst path in the quantizer and no longer an adder tree, hold +19 ps at BC, no routing overflow; 43,484 cells after synthesis, 10,217 um2, 42 % utilization; detailed routing was stopped in its second pass (15.5 GB peak), so the layout did not finish and the routed check has not run. Fourth attempt, the first with the ports' driving cell and load. The third, before the split, failed setup at WC by -10.6 ps after global routing on a first-half adder tree | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=2` |
 | Layout of `sw_esn0` alone (the demodulator's Es/N0 path) | passes: routed, 0 DRC violations, setup +176 ps at WC, hold +17 ps at BC; 5,780 cells, 730 um2, 44 % utilization, 2.2 GB peak, about 1 h on a shared machine, with the ports' driving cell and load, on the final RTL of `sw_esn0` (third attempt, the first with its moments registered inside the unit) | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
 | Layout of `sw_ingest` alone, small build, with 22 RAM macros | fails: global routing ends with congestion (65 overflows at 21 % average usage), after clock tree synthesis with setup +40.8 ps at WC and hold repaired to zero margin by 3,103 hold buffers on 841 endpoints; 26,293 cells, 9,198 um2, 43 % utilization; third attempt, the first with the ports' driving cell and load, on the final RTL of `sw_ingest`. A second global routing with `ROUTING_LAYER_ADJUSTMENT=0.4` gave the same capacity and overflow. The best attempt, without port drive or load, was routed with 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
 
@@ -251,7 +251,7 @@ and check, as the rows above show (Synthesis and timing, Layout).
   overflows. A lower utilization or hold repair after routing would be the next step. Its best
   attempt, without port drive or load, missed hold at BC by -4 ps. `sw_uw_correlator`, whose sums
   now span two stages, meets setup at WC by 232 ps and hold at BC by 19 ps after global routing, but
-  its layout has not finished detailed routing, so it has no routed check yet.
+  its detailed routing was stopped before the end, so it has no routed check yet.
 - `make gls-reset BUILD=small` on the whole block leaves every output known after reset, but its
   flop check fails on its method. It cannot match the netlist names of flops behind interface ports
   to the RTL's, and synthesis appears to re-encode the report formatter's state, whose bit 0 leaves
