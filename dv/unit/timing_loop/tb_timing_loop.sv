@@ -27,6 +27,7 @@ module tb_timing_loop #(
   logic signed [TimingIntegratorWidth-1:0] integrator;
   logic [LevelWidth-1:0] amplitude;
   logic uw_found;
+  logic [LockActivityWidth-1:0] activity;
   logic [MuWidth-1:0] mu_out;
   logic signed [TimingIntegratorWidth-1:0] integrator_out;
   logic [StepWidth-1:0] advance;
@@ -41,6 +42,8 @@ module tb_timing_loop #(
       .integrator_i(integrator),
       .amplitude_i (amplitude),
       .uw_found_i  (uw_found),
+      .uw_seen_i   (1'b1),
+      .activity_i  (activity),
       .mu_o        (mu_out),
       .integrator_o(integrator_out),
       .advance_o   (advance)
@@ -91,6 +94,18 @@ module tb_timing_loop #(
     return (value > high) ? high : (value < low) ? low : value;
   endfunction
 
+  // Both filter shifts round to nearest, the integral one with ties away from zero
+  function automatic longint round_away(longint value, int shift);
+    longint half;
+    half = 64'sd1 <<< (shift - 1);
+    return (value < 0) ? -((-value + half) >>> shift) : ((value + half) >>> shift);
+  endfunction
+
+  function automatic longint round_step(longint value);
+    return (value + (64'sd1 <<< (TimingIntegratorWidth - MuWidth - 1))) >>>
+        (TimingIntegratorWidth - MuWidth);
+  endfunction
+
   // Reference loop update of one tracked symbol
   function automatic loop_update_t reference_update(
       input cplx_t [NumInterp-1:0] points, input longint level, input longint integrator_in);
@@ -109,12 +124,10 @@ module tb_timing_loop #(
     norm = clamp((error <<< 16) >>> level_msb, -NormErrorMax, NormErrorMax);
 
     // Proportional-integral filter and step limit
-    update.integrator = clamp(integrator_in + (norm >>> (-TimingKi)), IntegratorMin, IntegratorMax);
-    update.step = clamp(
-        (update.integrator + (norm <<< TimingKp)) >>> (TimingIntegratorWidth - MuWidth),
-        -CorrectionMax,
-        CorrectionMax
-    );
+    update.integrator = clamp(integrator_in + round_away(norm, -TimingKi), IntegratorMin,
+                              IntegratorMax);
+    update.step = clamp(round_step(update.integrator + (norm <<< TimingKp)), -CorrectionMax,
+                        CorrectionMax);
     return update;
   endfunction
 
@@ -201,6 +214,7 @@ module tb_timing_loop #(
     measure.valid = 1'b0;
     measure.interp = '0;
     uw_found = 1'b0;
+    activity = '1;
     mu = '0;
     integrator = '0;
     amplitude = '0;
@@ -213,9 +227,13 @@ module tb_timing_loop #(
     // integrator beyond 3/8 sample, so the move must stop at exactly half a sample.
     for (int index = 0; index < Cases; index++) begin
       bit push;
+      bit hold;
       @(negedge clk);
       push = (index % 8 == 3);
       uw_found = (index % 8 != 7);
+      // Every other push comes with the decision activity below its gate, which holds the loop
+      hold = push && (index % 16 == 11);
+      activity = hold ? LockActivityWidth'(LockActivityGate - 1) : '1;
       mu = MuWidth'($urandom);
       measure.interp = '0;
       if (push) begin
@@ -234,8 +252,8 @@ module tb_timing_loop #(
       measure.valid = 1'b0;
       repeat (7) @(negedge clk);
 
-      step = uw_found ? (longint'(integrator) >>> (TimingIntegratorWidth - MuWidth)) : 0;
-      if (push) step = (integrator < 0) ? -CorrectionMax : CorrectionMax;
+      step = uw_found ? round_step(longint'(integrator)) : 0;
+      if (push && !hold) step = (integrator < 0) ? -CorrectionMax : CorrectionMax;
       if (step > CorrectionMax) step = CorrectionMax;
       if (step < -CorrectionMax) step = -CorrectionMax;
       expected = 4 * SampleUnit + longint'(mu) + step;
@@ -250,7 +268,7 @@ module tb_timing_loop #(
              expected - longint'(mu)
              ));
       end
-      if (!push && integrator_out != integrator) begin
+      if ((!push || hold) && integrator_out != integrator) begin
         fail($sformatf("integrator %0d came back as %0d with no error", integrator, integrator_out
              ));
       end
