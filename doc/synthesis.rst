@@ -718,6 +718,38 @@ correlator runs were made before both port changes, and the fourth, with both, d
      - not routed
      - 1.0 GB in global routing
      - about 1 h 10 min to global routing, 30 to 40 min of it there
+   * - ``sw_ingest``, 30 % utilization, revision 11fabef, ``make pnr BUILD=small SYN_TOP=sw_ingest
+       NUM_CORES=4 JOBS=2``
+     - Global routing, congestion
+     - 32,245 (22 macros) after clock tree synthesis
+     - 9,398
+     - 33%
+     - 23.6 / 0 after clock tree synthesis
+     - repaired to 0 with 5,294 buffers
+     - not routed
+     - 1.2 GB
+     - 58 min to global routing
+   * - ``sw_ingest``, 30 % utilization and 5 um macro halos, revision 11fabef, same command
+     - Detailed routing, killed by the kernel for memory at 11.7 GB beside the UW correlator layout
+     - 35,887 (22 macros) after global routing
+     - 9,512
+     - 34%
+     - 14.9 / 0 after global routing, no overflow
+     - -2.4 after global routing
+     - not routed
+     - 11.7 GB in detailed routing
+     - 1 h 31 min to that point
+   * - ``sw_ingest``, 25 % utilization and 5 um macro halos (``config.mk`` now), revision aa1f709
+       with 30 context macros, same command
+     - Detailed routing, stopped at 20 % of its first pass to free memory for the release runs
+     - 36,363 (31 macros) after global routing
+     - 10,542
+     - 27%
+     - 29.7 / 0 after global routing, no overflow
+     - 0.12 / 0 after global routing
+     - not routed
+     - 19.3 GB in detailed routing
+     - about 1 h 20 min to that point
 
 UW correlator
 ~~~~~~~~~~~~~
@@ -834,9 +866,17 @@ With the ports' driving cell and load the block no longer routes. Clock tree syn
 40.8 ps of setup slack at WC, and hold repair to zero margin fixes 841 endpoints with 3,103
 buffers, but global routing then ends with congestion (65 overflows, 21 % average usage). A
 second global routing with ``ROUTING_LAYER_ADJUSTMENT=0.4`` gave the same capacity and overflow, so
-the adjustment did not reach the platform's layer settings. A lower utilization for this block, or
-hold repair after routing instead of before it, would be the next step. This is the third attempt
-at this block, so the miss is listed among the known issues with the best figure above.
+the adjustment did not reach the platform's layer settings.
+
+The overflow sits in the corner of the core where the context macros stand. Alone, the unit
+brings both context ports to the die edge, and their nets and the hold buffers in front of the
+macro inputs must pass through the 4 um channels between the macros. At 30 % utilization the
+overflow grew (835), while 5 um halos at 30 % and then at 25 % routed globally with no overflow
+and no setup or hold violation after the repair that follows global routing. ``config.mk`` now
+sets 25 % and 5 um halos for this unit. Detailed routing of the second of those runs, on the RTL
+with 30 context macros, took 19.3 GB at 20 % of its first pass, which this 24 GB machine cannot
+give beside other work, and we stopped it. The first was killed by the kernel at 11.7 GB beside
+another layout. So the block has no routed check yet, and the miss stays among the known issues.
 
 Not run
 ~~~~~~~

@@ -53,6 +53,14 @@ ifeq ($(SW_TOP),sw_ingest)
   export CORE_ASPECT_RATIO = 2
 endif
 
+# Alone, the ingest unit brings both context ports (about 2,700 pins) and its hold buffers into the
+# channels between the context macros, and at 40 or 30 % with 2 um halos global routing overflowed
+# there. 25 % with 5 um halos routes globally with no overflow.
+ifeq ($(SW_TOP),sw_ingest)
+  export CORE_UTILIZATION = 25
+  export MACRO_PLACE_HALO = 5 5
+endif
+
 # After clock tree synthesis the ingest unit has about 2,500 hold endpoints with 0 to 5 ps of
 # slack. Repairing them to any margin runs into the resizer's buffer limit before the paths into
 # the macros are fixed, so this layout repairs hold to zero and relies on the routed check.

@@ -150,7 +150,7 @@ changed the demodulator and widened the loop context.
 | Whole netlist under the `clean` top-level test (Verilator, after Yosys flattens the cells into the netlist's modules) | pass: 3 bursts, every report, payload and measurement within the scoreboard's limits, about 500,000 cycles, log and codewords identical with the RTL's under the same seed; 1 h 35 min in all on a shared machine with `JOBS=3` (flattening 5 to 8 min and 5.9 GB, Verilator 17 min and 6.0 GB, C++ at -O0 23 min and 1.2 GB, run 46 min at 175 cycles/s), on 11fabef | `make gls BUILD=small GLS_TEST=clean SEED=11 JOBS=3` |
 | Layout of `sw_uw_correlator` alone, large build, with its sums over two stages | not finished: after global routing setup +232 ps at WC (TNS 0), the worst path in the quantizer and no longer an adder tree, hold +19 ps at BC, no routing overflow; 43,484 cells after synthesis, 10,217 um2, 42 % utilization; detailed routing was stopped in its second pass (15.5 GB peak), so the layout did not finish and the routed check has not run. Fourth attempt, the first with the ports' driving cell and load. The third, before the split, failed setup at WC by -10.6 ps after global routing on a first-half adder tree | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=2` |
 | Layout of `sw_esn0` alone (the demodulator's Es/N0 path) | passes: routed, 0 DRC violations, setup +176 ps at WC, hold +17 ps at BC; 5,780 cells, 730 um2, 44 % utilization, 2.2 GB peak, about 1 h on a shared machine, with the ports' driving cell and load, on the RTL of `sw_esn0` at 11fabef (third attempt, the first with its moments registered inside the unit) | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
-| Layout of `sw_ingest` alone, small build, with 22 RAM macros | fails: global routing ends with congestion (65 overflows at 21 % average usage), after clock tree synthesis with setup +40.8 ps at WC and hold repaired to zero margin by 3,103 hold buffers on 841 endpoints; 26,293 cells, 9,198 um2, 43 % utilization; third attempt, the first with the ports' driving cell and load, on the RTL at 11fabef of `sw_ingest`. A second global routing with `ROUTING_LAYER_ADJUSTMENT=0.4` gave the same capacity and overflow. The best attempt, without port drive or load, was routed with 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
+| Layout of `sw_ingest` alone, small build, with its RAM macros | not finished: with 25 % utilization and 5 um macro halos, on aa1f709 with 30 context macros, global routing has no overflow and setup +29.7 ps at WC and hold +0.12 ps at BC after its repair, 36,363 cells, 10,542 um2; detailed routing was stopped at 20 % of its first pass at 19.3 GB, so there is no routed check. Sixth attempt. Earlier, at 40 % and 30 % with 2 um halos and the ports' driving cell and load, global routing overflowed (65 and 835). The best routed attempt, without port drive or load, had 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
 24 GB and has not been run. Three blocks were laid out alone instead, with the block's constraints
@@ -279,8 +279,8 @@ and check, as the rows above show (Synthesis and timing, Layout).
   a RAM would not remove.
 - Of the three blocks laid out alone only `sw_esn0` passes its check, and the whole small build has
   not been laid out (Synthesis and timing, Layout). `sw_ingest`, with the ports' driving cell and
-  load, no longer routes: its hold repair adds 3,103 buffers and global routing ends with 65
-  overflows. A lower utilization or hold repair after routing would be the next step. Its best
-  attempt, without port drive or load, missed hold at BC by -4 ps. `sw_uw_correlator`, whose sums
+  load, now routes globally with no overflow and no setup or hold violation at 25 % utilization and
+  5 um macro halos, but its detailed routing needs more than 19 GB, and it was stopped, so it has no
+  routed check. Its best routed attempt, without port drive or load, missed hold at BC by -4 ps. `sw_uw_correlator`, whose sums
   now span two stages, meets setup at WC by 232 ps and hold at BC by 19 ps after global routing, but
   its detailed routing was stopped before the end, so it has no routed check yet.
