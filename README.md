@@ -249,7 +249,15 @@ and check, as the rows above show (Synthesis and timing, Layout).
   119 symbols into the preamble report another rotation than the one sent in 7.2 % of cases at
   4 dB, 2.7 % at 6 dB, 0.5 % at 10 dB and 0.2 % noise-free, and bursts detected 25 to 104 symbols
   in do so in 4.9 % at 4 dB and 0.7 % at 6 dB. The payload, TOA and frequency are not affected,
-  because the carrier preset takes the rotation of the UW peak.
+  because the carrier preset takes the rotation of the UW peak. Two causes of these misses have
+  been traced in the receiver. With the window 118 or 119 symbols in, only symbol 0 is preamble, UW
+  chips on the next symbols lie within 45 degrees and pull the reference, and the UW angle averages
+  chips seen through the turning NCO (8 of 600 noise-free bursts at windows 118 and 119, 24 of 600
+  at 10 dB, none of 1,000 noise-free at 105 to 117). And a noisy symbol 0 that sets the reference
+  more than 45 degrees off is never corrected when no later preamble symbol falls within 45 degrees
+  of it (6 of 1,000 bursts at 6 dB with windows 25 to 104 symbols in). Taking the loop's own steps
+  under the UW chips off the UW angle, and a rule that sets the reference again, would be the next
+  steps. Neither is in this release.
 - The Es/N0 estimate misses its tolerance at offsets of 0.2 of the symbol rate and more applied
   ahead of the matched filter, as on air. The equalized moments take the offset's ISI off with
   decisions, and there the eye is nearly closed, so wrong decisions among the later chips leave
@@ -259,6 +267,17 @@ and check, as the rows above show (Synthesis and timing, Layout).
   and drawn bursts 2.0 to 3.0 dB low, with every payload decoded (seed 11). Up to 0.15 of the
   symbol rate every reading is within the limit, and the demodulator unit test's `+esn0_sweep` at
   0.125 passes from 12 to 24 dB.
+- The equalizer's taps start from zero on every burst and learn only while the decision activity
+  stands at its gate, so the equalized moments read low where the taps have had few updates. With
+  the carrier ahead of the matched filter at 0.125 to 0.18 of the symbol rate, in the
+  floating-point receiver, a `hdr_fail` report (46 header symbols) is outside the limit in 60 of 60
+  bursts at 20 dB (mean 3.45 dB low), 30 of 60 at 14 dB and 35 of 100 at 10 dB, where the estimate
+  of the previous release missed 13 of 60 at 10 dB, and noise-free at 0.18 it reads about 17.3 dB.
+  A payload of 0xFF bytes at 20 dB, whose taps freeze once the constant run closes the gate, is
+  outside in 5 of 40 bursts at 0.125, 19 of 30 at 0.15 and 19 of 20 at 0.18. No test of the suite
+  draws either case. Seeding the taps from the frequency and the amplitude cut the `hdr_fail`
+  misses at 0.125 and 20 dB to 8 of 40 in the receiver, but it was built too late to be timed and
+  is not in this release.
 - A short burst detected late reads low when its moments run in the recover gear's phase wander,
   which the equalizer's taps cannot follow over a few tens of symbols: `late_esn0_short` reads
   8.25 dB for 10 dB on one burst of 64 in `make test` (seed 11), while its full run reads all 192
