@@ -12,7 +12,8 @@ peak tests, added those from 34 on, and the work on that rule added 39 and 40. A
 early UW miss and of the lock detector's gate for carrier payloads added those from 41 on. The
 work on the preamble estimate for links left more than a bin off added 47, the work on the
 reported UW rotation of late detections 48, the work on the Es/N0 estimate at wide offsets 49,
-and the trace of a payload of 0xFF bytes lost in the large build 50. Each row gives the
+the trace of a payload of 0xFF bytes lost in the large build 50, and a review of the
+rotation reference and the equalized Es/N0 moments added those from 51 on. Each row gives the
 failing case, its severity, the fix that the specification and RTL now carry, and the test or
 run that covers it. Where that test is not yet in the suite, the row says so.
 
@@ -530,3 +531,37 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        timing error at the end of every constant run (within 0.29 sample in the large build).
        The bound checker asserts the held integrator, and the model comparisons check the
        receiver's hold.
+   * - 51
+     - A window 118 or 119 symbols into the preamble leaves only symbol 0 on the preamble. UW
+       chips on the next symbols lie within 45 degrees of it and pull the preamble reference, and
+       the UW angle averages chips seen through the NCO that the phase gear turns, so the reported
+       rotation is off by one (8 of 600 noise-free bursts in the floating-point receiver).
+     - Medium
+     - None in this release. Taking the loop's own steps under the UW chips off the UW angle would
+       remove most of it (README, Known issues).
+     - ``dv/model/late_rotation.py`` with windows 118 and 119. ``late_rotation`` draws windows from
+       105 to 119 symbols and passes at seed 11.
+   * - 52
+     - A noisy symbol 0 sets the preamble reference more than 45 degrees off, and when no later
+       preamble symbol falls within 45 degrees of it the reference is never corrected (6 of 1,000
+       bursts at 6 dB with windows 25 to 104 symbols in, in the floating-point receiver).
+     - Medium
+     - None in this release. Two rules that set the reference again were tried in the receiver and
+       each made another case worse.
+     - ``dv/model/late_rotation.py`` at 6 dB, windows 25 to 104. No test of the suite.
+   * - 53
+     - With the carrier ahead of the matched filter at 0.125 to 0.18 of the symbol rate, a
+       ``hdr_fail`` report's equalized moments have had about 42 updates from zero taps and read
+       low (60 of 60 outside the limit at 20 dB, 35 of 100 at 10 dB, in the floating-point
+       receiver).
+     - Medium
+     - None in this release. Taps seeded from the frequency and the amplitude cut the 20 dB misses
+       to 8 of 40 in the receiver but were not timed (README, Known issues).
+     - Floating-point receiver runs only. No test of the suite draws the case.
+   * - 54
+     - A payload of 0xFF bytes at 20 dB and 0.125 to 0.18 of the symbol rate closes the activity
+       gate after the header, the taps freeze with about 58 updates, and the reading is low (19 of
+       30 outside the limit at 0.15 in the floating-point receiver).
+     - Medium
+     - None in this release.
+     - Floating-point receiver runs only. No test of the suite draws the case.
