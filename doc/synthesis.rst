@@ -146,17 +146,16 @@ the formatter would then share one access per cycle instead of one read and one 
 Results
 -------
 
-The synthesis and layout runs on this page were made on revision 11fabef, before the equalized
-Es/N0 moments widened the loop context from 960 to 1,351 bits (30 context macros instead of 21)
-and added three multipliers to the demodulator, and they have not been repeated since.
+The synthesis runs below were made on revision ecf3108, the released RTL, with its equalized
+Es/N0 moments and 1,351-bit loop context (30 context macros). The layout and netlist runs further
+down name their own revisions.
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
-separate modules, on revision 11fabef and with the ports' driving cell and load. The run took 55
-minutes with ``NUM_CORES=2`` and 1.8 GB on a machine shared with the small build's synthesis and
-CI, most of it in ABC. Area is the sum of cell and macro areas. Slack is the worst setup slack at
-the slow corner over the paths that end in the unit, and depth counts the cells between the
-launching register or port and the capturing one. The control row adds the control unit's blocks
-and the top level's glue.
+separate modules, on revision ecf3108 and with the ports' driving cell and load. The run took 40
+minutes with ``NUM_CORES=4`` and 3.0 GB, most of it in ABC. Area is the sum of cell and macro
+areas. Slack is the worst setup slack at the slow corner over the paths that end in the unit, and
+depth counts the cells between the launching register or port and the capturing one. The control
+row adds the control unit's blocks and the top level's glue.
 
 .. list-table::
    :header-rows: 1
@@ -169,79 +168,79 @@ and the top level's glue.
      - Depth
      - Worst path
    * - ``sw_ingest``
-     - 65,217
-     - 24,688
-     - 25
-     - 157
+     - 66,081
+     - 25,808
+     - 34
+     - 156
      - 16
      - ``s_axis_tvalid_i`` to a 48-bit sample counter
    * - ``sw_acq``
-     - 84,741
+     - 84,747
      - 17,282
      - 25
      - 255
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 105,540
-     - 14,198
+     - 137,994
+     - 18,682
      - 0
-     - 248
-     - 28
-     - Record FIFO head to the lock detector's energy
+     - 158
+     - 31
+     - Record FIFO head to the ISI difference of the Es/N0 moments
    * - ``sw_frame_sync``
-     - 98,882
-     - 17,160
+     - 110,524
+     - 19,089
      - 12
      - 102
      - 33
      - A pipeline register (``early``) to the first stage of an in-phase product of the UW peak fit
    * - ``sw_viterbi``
-     - 85,200
-     - 23,331
+     - 85,622
+     - 23,383
      - 44
-     - 303
-     - 31
+     - 357
+     - 30
      - Channel write pointer to the scheduler's grant register
    * - ``sw_rs_decoder``
-     - 68,470
-     - 30,330
+     - 68,593
+     - 30,315
      - 76
      - 313
      - 5
      - Write-back read address to the payload slot macros
    * - ``sw_control`` and top level
-     - 84,793
-     - 12,635
+     - 84,962
+     - 12,656
      - 12
-     - 358
+     - 321
      - 20
      - Acquisition's state write channel to the window-set macro
    * - Whole block
-     - 592,843
-     - 139,623
-     - 194
+     - 638,523
+     - 147,214
+     - 203
      - 102
      -
      -
 
 Every path meets 575 MHz at the slow corner. The worst, with 102 ps, runs in frame sync from a
-pipeline register into the UW peak fit. The Es/N0 square, which was the worst path before
-``sw_esn0`` registered its moments, now starts from a flop. Hold slack with ideal clocks is -52 ps
-at worst, left to the hold repair after clock tree synthesis. Before buffering the worst setup slack
-was -703 ps, on high-fanout nets that placement will buffer.
+pipeline register into the UW peak fit. The demodulator's worst path now ends in the equalized
+moments, 158 ps. Hold slack with ideal clocks is -52 ps at worst, left to the hold repair after
+clock tree synthesis. Before buffering the worst setup slack was -703 ps, on high-fanout nets that
+placement will buffer.
 
-The control unit here includes its window registers (23,234 cells, two register-file macros),
-counters (26,341 cells, seven macros), channel registers (14,414 cells) and PPS latches (11,936
-cells). The largest blocks inside the other units are the FFT (51,453 cells, most of them in the
-twenty twiddle multipliers), the Viterbi job scheduler (49,880 cells), the UW correlator (44,723
-cells), the Farrow filter (26,390 cells) and the demodulator's record FIFO (25,068 cells).
+The control unit here includes its window registers (23,412 cells, two register-file macros),
+counters (26,332 cells, seven macros), channel registers (14,414 cells) and PPS latches (11,936
+cells). The largest blocks inside the other units are the FFT (51,459 cells, most of them in the
+twenty twiddle multipliers), the Viterbi job scheduler (49,689 cells), the UW correlator (43,144
+cells), the demodulator's record FIFO (33,811 cells), the Farrow filter (26,390 cells) and the
+Es/N0 moments with their equalizer (21,849 cells).
 
 The small build has the same structure with 8 channels and depth 4. Fewer arrays pass 4,096 bits
 at 8 channels, so the control unit has no macro and the other units have fewer. ``make synth
-BUILD=small`` on revision 11fabef, with the ports' driving cell and load, gives the figures below. The
-run took 46 minutes in Yosys and ABC with ``NUM_CORES=2`` and 1.5 GB on a machine shared with the
-large build's synthesis and CI.
+BUILD=small`` on revision ecf3108, with the ports' driving cell and load, gives the figures below.
+The run took 34 minutes in Yosys and ABC with ``NUM_CORES=4`` and 2.4 GB.
 
 .. list-table::
    :header-rows: 1
@@ -254,9 +253,9 @@ large build's synthesis and CI.
      - Depth
      - Worst path
    * - ``sw_ingest``
-     - 19,759
-     - 8,541
-     - 22
+     - 20,656
+     - 9,663
+     - 31
      - 322
      - 13
      - ``s_axis_tuser_i`` to a sample counter
@@ -268,50 +267,50 @@ large build's synthesis and CI.
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 105,882
-     - 14,252
+     - 137,927
+     - 18,638
      - 0
-     - 288
-     - 28
-     - ``mean_held`` in ``sw_esn0`` to the first stage of the Es/N0 square
+     - 222
+     - 31
+     - Record FIFO head to an equalized sample of the Es/N0 moments
    * - ``sw_frame_sync``
-     - 97,116
-     - 14,094
+     - 107,998
+     - 15,918
      - 20
-     - 97
-     - 32
-     - A pipeline register (``early``) to the first stage of a quadrature product of the UW peak fit
+     - 124
+     - 30
+     - A pipeline register (``early``) to the first stage of an in-phase product of the UW peak fit
    * - ``sw_viterbi``
-     - 33,035
-     - 7,868
+     - 32,763
+     - 7,825
      - 15
-     - 597
-     - 21
+     - 600
+     - 23
      - ACS logic to a path metric register
    * - ``sw_rs_decoder``
-     - 51,968
-     - 10,584
+     - 52,167
+     - 10,578
      - 17
-     - 745
-     - 18
+     - 652
+     - 15
      - Syndrome input FIFO to the syndrome macros
    * - ``sw_control`` and top level
-     - 61,496
-     - 8,651
+     - 61,522
+     - 8,656
      - 0
      - 604
      - 25
      - A window slot's valid bit to the window-set read data
    * - Whole block
-     - 452,549
-     - 77,712
-     - 82
-     - 97
+     - 496,326
+     - 85,000
+     - 91
+     - 124
      -
      -
 
-Every path of the small build meets 575 MHz at the slow corner, the worst with 97 ps in frame sync.
-Hold slack with ideal clocks is -52 ps at worst, as for the large build.
+Every path of the small build meets 575 MHz at the slow corner, the worst with 124 ps in frame
+sync. Hold slack with ideal clocks is -52 ps at worst, as for the large build.
 
 Netlist simulation
 ------------------

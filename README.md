@@ -140,8 +140,8 @@ changed the demodulator and widened the loop context.
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), on 11fabef | `make mutants`, in `.ci/run` |
 | CI on a clean clone with an empty `HOME` | pass in 34 min 40 s with the lanes side by side (`make test` 1,535 s, the mutants 2,057 s at the lowest priority), on a machine also running synthesis of both builds, the full chain sweep and other simulations | `.ci/run` on 0517ff2 |
-| Large build before placement | 592,843 cells, 139,623 um2, 194 macros; worst setup slack +102 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 55 min, 1.8 GB on a shared machine, with the ports' driving cell and load, on 11fabef | `make synth BUILD=large` |
-| Small build before placement | 452,549 cells, 77,712 um2, 82 macros; worst setup slack +97 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 46 min in Yosys and ABC, 1.5 GB, on a shared machine, with the ports' driving cell and load, on 11fabef | `make synth BUILD=small` |
+| Large build before placement | 638,523 cells, 147,214 um2, 203 macros; worst setup slack +102 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 40 min, 3.0 GB, with the ports' driving cell and load, on ecf3108 | `make synth BUILD=large` |
+| Small build before placement | 496,326 cells, 85,000 um2, 91 macros; worst setup slack +124 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 34 min in Yosys and ABC, 2.4 GB, with the ports' driving cell and load, on ecf3108 | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
 | Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, netlist of the earlier revision above |
