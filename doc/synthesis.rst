@@ -749,6 +749,17 @@ correlator runs were made before both port changes, and the fourth, with both, d
      - not routed
      - 19.3 GB in detailed routing
      - about 1 h 20 min to that point
+   * - ``sw_esn0``, plain and equalized moment sets, port drive and load, revision ecf3108, ``make
+       pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2``
+     - Routed, passes
+     - 10,940
+     - 1,415
+     - 44%
+     - 134 / 0
+     - 15 / 0
+     - 0
+     - 3.7 GB
+     - 44 min
 
 UW correlator
 ~~~~~~~~~~~~~
