@@ -150,10 +150,11 @@ changed the demodulator and widened the loop context.
 | Whole netlist under the `clean` top-level test (Verilator, after Yosys flattens the cells into the netlist's modules) | pass: 3 bursts, every report, payload and measurement within the scoreboard's limits, about 500,000 cycles, log and codewords identical with the RTL's under the same seed; 1 h 35 min in all on a shared machine with `JOBS=3` (flattening 5 to 8 min and 5.9 GB, Verilator 17 min and 6.0 GB, C++ at -O0 23 min and 1.2 GB, run 46 min at 175 cycles/s), on 11fabef | `make gls BUILD=small GLS_TEST=clean SEED=11 JOBS=3` |
 | Layout of `sw_uw_correlator` alone, large build, with its sums over two stages | not finished: after global routing setup +232 ps at WC (TNS 0), the worst path in the quantizer and no longer an adder tree, hold +19 ps at BC, no routing overflow; 43,484 cells after synthesis, 10,217 um2, 42 % utilization; detailed routing was stopped in its second pass (15.5 GB peak), so the layout did not finish and the routed check has not run. Fourth attempt, the first with the ports' driving cell and load. The third, before the split, failed setup at WC by -10.6 ps after global routing on a first-half adder tree | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=2` |
 | Layout of `sw_esn0` alone (the demodulator's Es/N0 path, with the plain and equalized moment sets) | passes: routed, 0 DRC violations, setup +134 ps at WC, hold +15 ps at BC; 10,940 cells, 1,415 um2, 44 % utilization, 3.7 GB peak, 44 min, with the ports' driving cell and load, on ecf3108 | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
+| Layout of `sw_esn0_moments` alone (the Es/N0 moments with the LMS equalizer, the demodulator's worst path after synthesis) | passes: routed, 0 DRC violations, setup +39 ps at WC, hold +16 ps at BC; 23,990 cells, 2,973 um2, 43 % utilization, 7.0 GB peak, 1 h 46 min, with the ports' driving cell and load, on ecf3108 | `make pnr BUILD=large SYN_TOP=sw_esn0_moments NUM_CORES=2` |
 | Layout of `sw_ingest` alone, small build, with its RAM macros | not finished: with 25 % utilization and 5 um macro halos, on aa1f709 with 30 context macros, global routing has no overflow and setup +29.7 ps at WC and hold +0.12 ps at BC after its repair, 36,363 cells, 10,542 um2; detailed routing was stopped at 20 % of its first pass at 19.3 GB, so there is no routed check. Sixth attempt. Earlier, at 40 % and 30 % with 2 um halos and the ports' driving cell and load, global routing overflowed (65 and 835). The best routed attempt, without port drive or load, had 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
-24 GB and has not been run. Three blocks were laid out alone instead, with the block's constraints
+24 GB and has not been run. Four blocks were laid out alone instead, with the block's constraints
 and check, as the rows above show (Synthesis and timing, Layout).
 
 ## Known issues
