@@ -110,10 +110,12 @@ its register accesses through them over DPI-C.
 
 ## Measured results
 
-All figures are for seed 11. Where a figure was taken on an earlier revision than the final RTL,
-the row says so. Revision 7a70d8a is the one before the six-block preamble estimate and the Es/N0
-moments' input register, and revision 11fabef the one before the equalized Es/N0 moments, which
-changed the demodulator and widened the loop context.
+All figures are for seed 11. The released RTL is revision ecf3108, and later commits change only
+documents and the lists of known issues. Where a figure was taken on an earlier revision, the row
+says so. Revision 7a70d8a is the one before the six-block preamble estimate and the Es/N0 moments'
+input register, and revision 11fabef the one before the equalized Es/N0 moments, which changed the
+demodulator and widened the loop context, the UW rotation reference, the timing loop's rounding and
+hold, and the amplitude average over 64 preamble symbols.
 
 | Result | Figure | Measured by |
 |---|---|---|
@@ -165,14 +167,21 @@ and check, as the rows above show (Synthesis and timing, Layout).
   UW miss ends that link's search once six blocks of data follow the run, but when fewer than
   about 96 data symbols lie between the run and the next preamble, or a block of the data reads as
   a carrier, the search runs through the next preamble and that burst is lost. `chain_runs_end`
-  loses 3 of its 8 good bursts in `make test` (rates 5/6 and 7/8, where about 75 to 91 symbols of
-  parity follow the run), as the floating-point receiver does. A burst whose payload is a carrier
+  loses 3 of its 8 good bursts in `make test` this way (rates 5/6 and 7/8, where about 75 to 91
+  symbols of parity follow the run), as the floating-point receiver does. A burst whose payload is a carrier
   to its end has the same effect, which `chain_carrier` allows behind its `hdr_fail` carrier
   bursts. Rarely (3 of 4,000 draws of `dv/model/chain_sweep.py`) a link whose FFT window ends fewer
   than 7.5 symbols into the next preamble passes, and that burst is lost too. So is one whose link
   leaves the coarse frequency more than the 4 bins that the preamble estimate takes out, which in
   that script came only behind a failed burst 20 dB stronger (6 of about 50,000 passing window
   positions).
+- `chain_runs_end` also loses its burst 3 (channel 1, rate 7/8 at 10 dB behind a rate 1/2
+  `hdr_fail` burst whose payload ends in a run of 0x00 bytes followed by 101 data symbols), which
+  the floating-point receiver decodes. In the block every UW search of that channel runs to its
+  448-symbol limit and no detection falls on the good preamble, so this is a good burst that the
+  block alone loses. It was decoded on the revision before the UW rotation reference and the
+  equalized Es/N0 moments and is lost from the amplitude average over 64 preamble symbols on,
+  and the merges in between have not been bisected, so its cause has not been traced.
 - A `hdr_fail` report's Es/N0 comes from the 46 header symbols alone and can miss the 1.5 dB
   tolerance. It reads 12.00 dB for 10 dB at 0.125 of the symbol rate in `holdoff_hdr_fail`, 8.00 dB
   for 6 dB in `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 12.00 dB for 10 dB in
@@ -294,13 +303,19 @@ and check, as the rows above show (Synthesis and timing, Layout).
   next step. The full run also fails because burst 62 (6 dB, +0.219 of the symbol rate) ends
   `rs_fail` where the testbench's reference model expects `ok`, and the floating-point receiver
   fails it too. The short run in `make test` passes.
+- Mutant M27, which breaks the scaling of the plain Es/N0 moment set's mean, survives its test
+  (`make mutants MUTANT_IDS=M27`, on `unit-demod`). The reported Es/N0 is the larger of the plain
+  and the equalized readings, and on that bench's bursts the equalized reading stands in for the
+  broken plain one. No test that kills it has been written, and no other test has been run against
+  it. The table lists it as a known survivor.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
-- Of the three blocks laid out alone only `sw_esn0` passes its check, and the whole small build has
-  not been laid out (Synthesis and timing, Layout). `sw_ingest`, with the ports' driving cell and
-  load, now routes globally with no overflow and no setup or hold violation at 25 % utilization and
-  5 um macro halos, but its detailed routing needs more than 19 GB, and it was stopped, so it has no
-  routed check. Its best routed attempt, without port drive or load, missed hold at BC by -4 ps. `sw_uw_correlator`, whose sums
-  now span two stages, meets setup at WC by 232 ps and hold at BC by 19 ps after global routing, but
-  its detailed routing was stopped before the end, so it has no routed check yet.
+- Of the four blocks laid out alone `sw_esn0` and `sw_esn0_moments` pass their checks on the
+  released RTL, and the whole small build has not been laid out (Synthesis and timing, Layout).
+  `sw_ingest`, with the ports' driving cell and load, routes globally with no overflow and no setup
+  or hold violation at 25 % utilization and 5 um macro halos, but its detailed routing needs more
+  than 19 GB, and it was stopped, so it has no routed check. Its best routed attempt, without port
+  drive or load, missed hold at BC by -4 ps. `sw_uw_correlator`, whose sums span two stages, meets
+  setup at WC by 232 ps and hold at BC by 19 ps after global routing, but its detailed routing
+  (15.5 GB and more than 3 hours) was stopped before the end, so it has no routed check.
