@@ -120,7 +120,7 @@ hold, and the amplitude average over 64 preamble symbols.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 49 pass; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `late_rotation`); every model comparison passes, 1,634 codewords agree with reedsolo and galois; on 11fabef, before `toa_offset` was added, before the preamble reference of the UW rotation and before the equalized Es/N0 moments, after which `late_rotation` passes and leaves the list | `make test BUILD=small SEED=11`, in `.ci/run` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 51 pass; the 9 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`, `esn0_offset`, `late_esn0_short`); every model comparison passes, 1,666 codewords agree with reedsolo and galois; on ecf3108 | `make test BUILD=small SEED=11`, in `.ci/run` |
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64), on 7a70d8a | `make top-toa_rms BUILD=small SEED=11` |
 | TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.915/64 symbol at 6 dB (limit 2.27/64), 1.257/64 at 10 dB (limit 1.43/64), within 0.5/64 RMS of the floating-point receiver burst for burst; above 0.125 of the symbol rate 1.58/64 at 10 dB, beyond the limit, as in the receiver; the run fails because 1 of the 64 bursts at 6 dB ends `rs_fail`, as it does in the receiver; on the final RTL | `make top-toa_offset BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
@@ -137,11 +137,11 @@ hold, and the amplitude average over 64 preamble symbols.
 | Chain sweep in full, 756 pairs (every 8 symbols of the link's phase and each symbol from 12 to 24 preamble symbols in the window, failed burst 20 dB stronger, equal and 10 dB weaker, noise-free, 10 and 6 dB, centre and both edges) | fails on Es/N0 alone: all 756 good bursts decode, as in the floating-point receiver; 27 `hdr_fail` reports and one good burst read Es/N0 outside the tolerance (28 errors); 3,860 s of CPU time; on the six-block preamble estimate with the load's clean test at 0.48 of a clean block, before it went back to 3/4 in the final RTL | `make top-chain_sweep BUILD=small SEED=11` |
 | Good bursts behind `hdr_fail` bursts, found by a chain link whose FFT window holds 20 to 50 of their preamble symbols, noise-free and at 10 dB | full run: 0 of 64 good bursts lost, 33 of them drawn with a coarse error above 1.1 bins, every pair keeps the chain rule; the short run of `make test` loses 0 of 16; on 11fabef | `make top-chain_coarse BUILD=small SEED=11` |
 | Hold-off spacing in full, 64 pairs (noise-free, thresholds 0 and 1, good bursts 272 to 313 symbols after a failed one, thresholds 2N and 3N) | passes, every good burst `ok`; 320 s of CPU time; on 7a70d8a | `make top-holdoff_spacing BUILD=small SEED=11` |
-| Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.7 % branches, every test-plan cover point seen, small build, from the data of `make test`, on 11fabef | `make coverage BUILD=small SEED=11`, in `.ci/run` |
+| Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.6 % branches, every test-plan cover point seen, small build, from the data of `make test`, on ecf3108 | `make coverage BUILD=small SEED=11`, in `.ci/run` |
 | Line and branch coverage, large build | 99.8 % lines, 99.7 % branches, every unit above 99 %, every test-plan cover point seen; on 7a70d8a, with the short form of each test, where the target failed only because `constant_payload` lost one burst to the timing loop's truncation, since fixed; not rerun | `make coverage BUILD=large SEED=11 SHORT=1` |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
-| Mutants, 30 deliberate one-line faults | 29 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), on 11fabef | `make mutants`, in `.ci/run` |
-| CI on a clean clone with an empty `HOME` | pass in 34 min 40 s with the lanes side by side (`make test` 1,535 s, the mutants 2,057 s at the lowest priority), on a machine also running synthesis of both builds, the full chain sweep and other simulations | `.ci/run` on 0517ff2 |
+| Mutants, 30 deliberate one-line faults | 28 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), 1 known survivor (M27, see Known issues), on ecf3108 | `make mutants`, in `.ci/run` |
+| CI on a clean clone with an empty `HOME` | pass in 29 min 41 s with the lanes side by side (`make test` 1,528 s, the mutants 1,762 s at the lowest priority) | `.ci/run` on 84a32e1 |
 | Large build before placement | 638,523 cells, 147,214 um2, 203 macros; worst setup slack +102 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 40 min, 3.0 GB, with the ports' driving cell and load, on ecf3108 | `make synth BUILD=large` |
 | Small build before placement | 496,326 cells, 85,000 um2, 91 macros; worst setup slack +124 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 34 min in Yosys and ABC, 2.4 GB, with the ports' driving cell and load, on ecf3108 | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
