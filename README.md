@@ -306,8 +306,10 @@ and check, as the rows above show (Synthesis and timing, Layout).
 - Mutant M27, which breaks the scaling of the plain Es/N0 moment set's mean, survives its test
   (`make mutants MUTANT_IDS=M27`, on `unit-demod`). The reported Es/N0 is the larger of the plain
   and the equalized readings, and on that bench's bursts the equalized reading stands in for the
-  broken plain one. No test that kills it has been written, and no other test has been run against
-  it. The table lists it as a known survivor.
+  broken plain one. Of 11 top-level tests run on it in short form, only `holdoff_hdr_fail` changed,
+  with one more `hdr_fail` reading outside the limit (burst 20, 8.00 dB for 10 dB), and that test
+  already fails on the design. No test that kills it has been written, and the table lists it as a
+  known survivor.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
