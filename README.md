@@ -168,8 +168,8 @@ and check, as the rows above show (Synthesis and timing, Layout).
   about 96 data symbols lie between the run and the next preamble, or a block of the data reads as
   a carrier, the search runs through the next preamble and that burst is lost. `chain_runs_end`
   loses 3 of its 8 good bursts in `make test` this way (rates 5/6 and 7/8, where about 75 to 91
-  symbols of parity follow the run), as the floating-point receiver does. A burst whose payload is a carrier
-  to its end has the same effect, which `chain_carrier` allows behind its `hdr_fail` carrier
+  symbols of parity follow the run), as the floating-point receiver does. A burst whose payload is
+  a carrier to its end has the same effect, which `chain_carrier` allows behind its `hdr_fail` carrier
   bursts. Rarely (3 of 4,000 draws of `dv/model/chain_sweep.py`) a link whose FFT window ends fewer
   than 7.5 symbols into the next preamble passes, and that burst is lost too. So is one whose link
   leaves the coarse frequency more than the 4 bins that the preamble estimate takes out, which in
@@ -178,7 +178,7 @@ and check, as the rows above show (Synthesis and timing, Layout).
 - `chain_runs_end` also loses its burst 3 (channel 1, rate 7/8 at 10 dB behind a rate 1/2
   `hdr_fail` burst whose payload ends in a run of 0x00 bytes followed by 101 data symbols), which
   the floating-point receiver decodes. In the block every UW search of that channel runs to its
-  448-symbol limit and no detection falls on the good preamble, so this is a good burst that the
+  last candidate (tracked symbol 312 in the test's log) and no detection falls on the good preamble, so this is a good burst that the
   block alone loses. It was decoded on the revision before the UW rotation reference and the
   equalized Es/N0 moments and is lost from the amplitude average over 64 preamble symbols on,
   and the merges in between have not been bisected, so its cause has not been traced.
