@@ -271,20 +271,24 @@ errors in its last three columns.
 
 A link can also pass on a stretch of a failed payload that is itself a carrier. Bytes 0x00 and
 0xFF code to constant symbols and the format has no scrambler, so a run of such bytes passes the
-peak test like a preamble. Such a link tracks and searches for a UW. The coded data after the run
-reads as data blocks (Tracking), and six of them in a row end the search with an early UW miss,
-after which the chain goes on. The tracked preamble of the next burst ends a run of data blocks,
-so when fewer than six whole blocks of data are tracked before it, the search runs through that
-preamble and the burst can be lost. For example, a failed burst at rate 1/2 with RS(255,239),
-I = 1 and k' = 40 whose last 8 data bytes are 0x00 gives a run of about 58 constant symbols that
-ends about 139 symbols before the burst does, and a link that lands 200 to 286 symbols before the
-next preamble passes on it. Its tracking starts 150 to 64 symbols before the next preamble, and
-six data blocks take 96 symbols, so the links that land late in that range can still lose the next
-burst. A burst whose payload is a carrier to its end looks like a preamble to every link that lands
-on it. No data follows to end such a search, so it too can run through the next preamble.
-These payload runs and the rare early pass above are the residual limits of the rule. Firmware
-that can choose its data (a scrambler above the block, or no long runs of 0x00 and 0xFF) avoids
-the first.
+peak test like a preamble, and so does a payload that is a carrier to its end. Such a link tracks
+and searches for a UW, and its search ends in one of three ways (Tracking). Coded data after the
+run gives data blocks, and six of them end the search. Two to five data blocks followed by the
+next preamble end it once two blocks that are not data follow, which the guard and the first
+preamble block usually are, and the next link then lands early enough in the preamble to decode
+it. A carrier that runs on into the next preamble, as a payload that is a carrier to its end
+does, keeps the search holding past its last candidate, so the search meets the next burst's UW
+itself. For example, a failed burst at rate 1/2 with RS(255,239), I = 1 and k' = 114 whose data
+bytes 90 to 113 are 0x00 gives a run of 187 constant symbols and then 134 coded symbols. A window
+that opens on the run tracks the coded symbols as data blocks, with a few that are neither, and
+the sixth data block ends the search before the next preamble begins.
+
+The chain can still lose a burst in three cases, all rare. A link that passes with x below 7.5,
+or one whose coarse frequency is far enough off that the burst misses its UW, is described
+above. A link that tracks at most one data block between a carrier stretch and a next preamble
+on another carrier frequency can neither hold nor end early, because once the carrier loop has
+stopped updating the preamble's phase turns across each block and its blocks can read as neither
+kind. Its search then runs to tracked symbol 312 and can pass through the UW.
 
 Each link is a detection and follows the window rule (Windows), with one exception. A link taken
 at the first sample searched after a failed link, whether that failed on its peak test or as a
@@ -330,28 +334,40 @@ first 192 symbols after the UW with a wider frequency gain. A burst with the pre
 gets the residual angle alone.
 
 The UW must end within 448 symbols of D. The last candidate is taken at tracked symbol 311, and a
-search that has confirmed none by symbol 312 ends there. The burst is counted in ``CH_UW_MISS``,
-gives no report, and the channel goes on searching (Detection after a failed burst) from sample
-D + 1796, where symbol 313 would have been fetched.
+search that has confirmed none by symbol 312 ends there unless it holds. A search holds while a
+carrier block (below) ended within the last 112 tracked symbols, because a preamble that continues
+the carrier being tracked may still be followed by its UW. A search that holds takes a candidate
+at every symbol and ends on the first symbol k from 312 on at which it no longer holds, or at
+tracked symbol 32,767 at the latest. A search that ends without a UW is a UW miss. The burst is
+counted in ``CH_UW_MISS``, gives no report, and the channel goes on searching (Detection after a
+failed burst) from sample D + 544 + 4 (k + 1), where symbol k + 1 would have been fetched, which is
+D + 1796 for a miss at symbol 312.
 
 A search also ends when the symbols it tracks look like modulated data rather than a preamble.
 Each tracked symbol k has two soft decisions s\ :sub:`I` and s\ :sub:`Q`, 4-bit values from -7
 to 7, the same as the Viterbi decoder gets for the symbols after the UW. The search symbols are
 taken in blocks of 16, so block b holds symbols 16b to 16b + 15. Over a block S\ :sub:`I` is the
 sum of s\ :sub:`I`, S\ :sub:`Q` the sum of s\ :sub:`Q` and M the sum of
-\|s\ :sub:`I`\| + \|s\ :sub:`Q`\|. The block is a data block when
-2 (\|S\ :sub:`I`\| + \|S\ :sub:`Q`\|) < M, which a block with M = 0 never is. A carrier gives
-nearly the same decisions on every symbol, so \|S\ :sub:`I`\| + \|S\ :sub:`Q`\| comes close to M at
-any carrier phase, while random data and the UW keep it well below M/2.
+\|s\ :sub:`I`\| + \|s\ :sub:`Q`\|. With A = \|S\ :sub:`I`\| + \|S\ :sub:`Q`\|, the block is a data
+block when 2 A < M and a carrier block when 4 A >= 3 M and M > 0. Other blocks are neither. A
+carrier gives nearly the same decisions on every symbol, so A comes close to M at any carrier
+phase, while random data and the UW keep A well below M/2. A carrier whose phase turns across the
+block, or coded data that happens to be unbalanced, can fall in between.
 
-The search ends on the last symbol of the sixth data block in a row, unless that symbol confirms a
-UW candidate, which is then found as usual. This early UW miss is handled exactly like a miss at
-the limit. The burst is counted in ``CH_UW_MISS`` and gives no report, and the channel goes on
-searching from sample D + 544 + 4 (k + 1) with the detector state that its FFT window left. The
-earliest early miss is on symbol 95. A UW and the symbol that confirms it span at most five
-blocks, so a burst can lose its search this way only if a block of its preamble reads as data. In
-the floating-point receiver that ended none of 6,000 searches of real bursts at 2 dB
-(Verification, Early UW miss on real bursts).
+The search ends early on the last symbol of a block in two cases, unless that symbol confirms a
+UW candidate, which is then found as usual:
+
+* the block is the sixth data block since the start of the search or since the last carrier
+  block, whichever is later;
+* the block is the second block in a row that is not a data block, and at least two data blocks
+  have been seen since the start of the search.
+
+An early UW miss is handled exactly like any other UW miss. For example, a search that tracks
+blocks 0 and 1 as data and blocks 2 and 3 as a carrier ends on symbol 63, the earliest early miss.
+A UW and the symbol that confirms it span at most five blocks, and the blocks after a UW are data,
+so the first case can end the search of a real burst only if a block of its preamble reads as
+data, and the second only if two blocks of its preamble do. In the floating-point receiver neither
+ended the search of a real burst at 2 dB (Verification, Early UW miss on real bursts).
 
 The UW is found at any of the four carrier phase rotations. The header follows it. A header with a
 CRC error or an invalid field gives a ``hdr_fail`` report without bytes. Otherwise the payload is

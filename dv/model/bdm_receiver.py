@@ -59,6 +59,11 @@ SEARCH_SAMPLES = 4 * (LAST_VISIT + 2) + 8
 EARLY_UW_MISS = True
 SEARCH_BLOCK_SYMBOLS = 16
 DATA_BLOCKS_TO_MISS = 6
+DATA_BLOCKS_SEEN = 2
+QUIET_BLOCKS_TO_MISS = 2
+# Past the last candidate a search holds while a carrier block ended this many symbols ago or less
+HOLD_SYMBOLS = 112
+SEARCH_SYMBOLS_MAX = 2 ** 15 - 1
 
 # Lock detector windows and the level that drops lock
 LOCK_LEVEL_SYMBOLS = 32
@@ -430,7 +435,7 @@ class UwSearch:
             y[1, p] = -(window(rail_i, a, p - 2) + window(rail_q, b, p - 2))
         return m, y
 
-    def find(self):
+    def find(self, allowed=lambda candidate: True, end=LAST_VISIT):
         """Confirmed candidate as (visit, alignment, phase, sign, d, theta, theta of the first
         half), or None."""
         m, y = self.metrics()
@@ -438,7 +443,9 @@ class UwSearch:
         visits = m.shape[2]
         strength = np.abs(m).reshape(8, visits)
         threshold = 64.0 * WINDOW_AMPLITUDE
-        for visit in range(FIRST_VISIT, min(LAST_VISIT, visits - 1)):
+        for visit in range(FIRST_VISIT, min(end, visits - 1)):
+            if not allowed(visit):
+                continue
             choice = int(np.argmax(strength[:, visit]))
             value = strength[choice, visit]
             if value < threshold or value <= strength[:, visit + 1].max():
@@ -504,15 +511,22 @@ class PreambleReference:
 
 
 class DataBlocks:
-    """Soft-decision sums of both rails while the UW is searched, for the early UW miss. A block
-    is data when twice the magnitude of its sums falls below the sum of its magnitudes, which a
-    carrier never does at any phase the loop holds it."""
+    """Soft-decision sums of both rails while the UW is searched, for the early UW miss and the
+    hold past the last candidate. A block is data when twice the magnitude of its sums falls
+    below the sum of its magnitudes, which a carrier never does at any phase the loop holds it,
+    and a carrier block when four times the magnitude of its sums reaches three times that sum."""
 
     def __init__(self):
         self.sums = [0, 0]
         self.magnitude = 0
         self.run = 0
+        self.seen = 0
+        self.quiet = 0
+        self.last_carrier = None
         self.blocks = []
+
+    def since_carrier(self, k):
+        return math.inf if self.last_carrier is None else k - self.last_carrier
 
     def add(self, values, k, amplitude):
         """Takes tracked symbol k, with the amplitude held before it, and tells whether the
@@ -526,11 +540,21 @@ class DataBlocks:
         # Block end
         spread = abs(self.sums[0]) + abs(self.sums[1])
         data = 2 * spread < self.magnitude
+        carrier = 4 * spread >= 3 * self.magnitude and self.magnitude > 0
         self.blocks.append((self.sums[0], self.sums[1], self.magnitude, data))
-        self.run = self.run + 1 if data else 0
         self.sums = [0, 0]
         self.magnitude = 0
-        return self.run == DATA_BLOCKS_TO_MISS
+        if carrier:
+            self.last_carrier = k
+        if data:
+            self.run += 1
+            self.seen = min(self.seen + 1, DATA_BLOCKS_SEEN)
+            self.quiet = 0
+            return self.run == DATA_BLOCKS_TO_MISS
+        if carrier:
+            self.run = 0
+        self.quiet += 1
+        return self.seen == DATA_BLOCKS_SEEN and self.quiet == QUIET_BLOCKS_TO_MISS
 
 
 def search_soft(value, amplitude):
@@ -708,7 +732,7 @@ def receive(samples, threshold, acq_bins, uw_select, max_depth=8, window=None, g
     window is a scheduled window as (open, close) in samples of the stretch, and group_start the
     first sample of a group of four, where the block's search began modulo 4."""
     # Silence after the stretch lets a burst near its end finish the UW search
-    samples = np.concatenate([np.asarray(samples, dtype=complex), np.zeros(SEARCH_SAMPLES)])
+    samples = np.concatenate([np.asarray(samples, dtype=complex), np.zeros(SEARCH_SAMPLES + 4 * (HOLD_SYMBOLS + 32))])
     power = samples.real ** 2 + samples.imag ** 2
     detector = EnergyDetector(power, threshold, group_start % 4)
     opening, close = (0, None) if window is None else window
@@ -726,7 +750,7 @@ def receive_all(samples, threshold, acq_bins, uw_select, max_depth=8, window=Non
     """Every report of a stretch of one channel's samples, in order, with search resumed after
     each burst as the block does. Arguments as for receive. A list given as misses collects
     every UW miss as (D, symbol at which the search ended, whether it ended early)."""
-    samples = np.concatenate([np.asarray(samples, dtype=complex), np.zeros(SEARCH_SAMPLES)])
+    samples = np.concatenate([np.asarray(samples, dtype=complex), np.zeros(SEARCH_SAMPLES + 4 * (HOLD_SYMBOLS + 32))])
     power = samples.real ** 2 + samples.imag ** 2
     detector = EnergyDetector(power, threshold, group_start % 4)
     opening, close = (0, None) if window is None else window
@@ -767,7 +791,10 @@ def follow(samples, detection, coarse, uw_select, max_depth):
     references = []
     states = []
     early_end = None
-    for visit in range(LAST_VISIT + 2):
+    end = None
+    held = []
+    visit = 0
+    while tracker.fits():
         values = tracker.record()
         search.add(values, tracker.tau(), tracker.count)
         ending = blocks.add(values, visit, tracker.amplitude)
@@ -778,7 +805,22 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         reference.add(values[1], visit, tracker.phase - derotation)
         references.append((reference.phase, reference.usable()))
         states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded))
-    found = search.find()
+
+        # Past the last candidate the search goes on while a carrier block ended recently
+        held.append(blocks.since_carrier(visit) <= HOLD_SYMBOLS and visit < SEARCH_SYMBOLS_MAX)
+        if visit >= LAST_VISIT and not held[-1]:
+            end = visit
+            break
+        if early_end is not None and visit > early_end:
+            break
+        # A held search checks now and then whether its UW has been found, only to stop early here
+        if visit > LAST_VISIT and visit % 64 == 0 and search.find(lambda c: c < LAST_VISIT or held[c], visit) is not None:
+            end = visit
+            break
+        visit += 1
+    if end is None:
+        end = visit
+    found = search.find(lambda candidate: candidate < LAST_VISIT or held[candidate], end)
     report = dict(detection=detection, coarse=coarse)
 
     # Visit n is tracked symbol n, fetched at D + 544 + 4n. A candidate at visit n is confirmed on
@@ -788,7 +830,7 @@ def follow(samples, detection, coarse, uw_select, max_depth):
     if early_end is not None and (found is None or found[0] + 1 > early_end):
         return None, detection + TRACK_START + 4 * (early_end + 1), False, (early_end, True)
     if found is None:
-        return None, detection + TRACK_START + 4 * (LAST_VISIT + 1), False, (LAST_VISIT, False)
+        return None, detection + TRACK_START + 4 * (end + 1), False, (end, False)
 
     # Preset from the candidate, then continue from the state after the confirming visit
     visit, alignment, phase, sign, offset, theta, theta_half = found

@@ -66,6 +66,7 @@ module sw_frame_sync
     logic [15:0] payload_symbols;
     logic confirm;
     search_t search;
+    block_state_t blocks;
     logic data_run;
   } visit_t;
 
@@ -140,6 +141,7 @@ module sw_frame_sync
   // Soft block sums of the search after this symbol
   search_t search_sums;
   search_t search_next;
+  block_state_t blocks_next;
   logic data_run;
 
   // Flushed while its header job was still out
@@ -180,6 +182,7 @@ module sw_frame_sync
       incoming.ctx.fsync.uw_select = symbol.symbol.init.uw_select;
       incoming.ctx.fsync.coarse_freq = symbol.symbol.init.coarse_freq;
       incoming.ctx.fsync.sym_rate = RateWidth'(symbol.symbol.init.sym_rate);
+      incoming.ctx.fsync.blocks.since_carrier = '1;
     end
   end
 
@@ -261,28 +264,68 @@ module sw_frame_sync
   always_comb begin
     logic [BlockSumWidth-2:0] magnitude_i;
     logic [BlockSumWidth-2:0] magnitude_q;
-    logic [AbsoluteSumWidth:0] doubled;
+    logic [AbsoluteSumWidth:0] spread;
+    logic [AbsoluteSumWidth+2:0] spread_times_four;
+    logic [AbsoluteSumWidth+2:0] magnitude_times_three;
     logic block_end;
     logic data_block;
+    logic carrier_block;
+    block_state_t blocks;
 
     magnitude_i = early.search.sum_i[BlockSumWidth-1] ? (BlockSumWidth - 1)'(-early.search.sum_i) :
         (BlockSumWidth - 1)'(early.search.sum_i);
     magnitude_q = early.search.sum_q[BlockSumWidth-1] ? (BlockSumWidth - 1)'(-early.search.sum_q) :
         (BlockSumWidth - 1)'(early.search.sum_q);
-    doubled = {AbsoluteSumWidth'(magnitude_i) + AbsoluteSumWidth'(magnitude_q), 1'b0};
+    spread = (AbsoluteSumWidth + 1)'(magnitude_i) + (AbsoluteSumWidth + 1)'(magnitude_q);
+    spread_times_four = {spread, 2'b00};
+    magnitude_times_three = (AbsoluteSumWidth + 3)'(early.search.absolute_sum) +
+        (AbsoluteSumWidth + 3)'({early.search.absolute_sum, 1'b0});
     block_end = early.ctx.fsync.symbol_count[BlockWidth-1:0] == BlockWidth'(BlockSymbols - 1);
-    data_block = doubled < {1'b0, early.search.absolute_sum};
+    data_block = {spread, 1'b0} < (AbsoluteSumWidth + 2)'(early.search.absolute_sum);
+    carrier_block = (spread_times_four >= magnitude_times_three) && (early.search.absolute_sum != '0);
 
+    blocks = early.ctx.fsync.blocks;
     search_next = early.search;
     data_run = 1'b0;
+
+    // Symbols since the last carrier block, saturating above the hold
+    if (block_end && carrier_block) begin
+      blocks.since_carrier = '0;
+    end else if (blocks.since_carrier != '1) begin
+      blocks.since_carrier = blocks.since_carrier + 1'b1;
+    end
+
     if (block_end) begin
       search_next.sum_i = '0;
       search_next.sum_q = '0;
       search_next.absolute_sum = '0;
-      search_next.data_blocks = data_block ? early.search.data_blocks + 1'b1 : '0;
-      data_run = data_block && (early.search.data_blocks == RunWidth'(DataBlocks - 1));
+      if (data_block) begin
+        search_next.data_blocks = early.search.data_blocks + 1'b1;
+        blocks.quiet = '0;
+        if (blocks.data_seen != SeenWidth'(SeenBlocks)) begin
+          blocks.data_seen = blocks.data_seen + 1'b1;
+        end
+        data_run = early.search.data_blocks == RunWidth'(DataBlocks - 1);
+      end else begin
+        if (carrier_block) begin
+          search_next.data_blocks = '0;
+        end
+        if (blocks.quiet != QuietWidth'(QuietBlocks)) begin
+          blocks.quiet = blocks.quiet + 1'b1;
+        end
+        data_run = (early.ctx.fsync.blocks.quiet == QuietWidth'(QuietBlocks - 1)) &&
+            (early.ctx.fsync.blocks.data_seen == SeenWidth'(SeenBlocks));
+      end
     end
+    blocks_next = blocks;
   end
+
+  // A search past its last candidate holds while a carrier block ended recently
+  function automatic logic search_held(input logic [15:0] count,
+                                       input logic [SinceWidth-1:0] since_carrier);
+    return (count <= 16'(LastCandidate)) ||
+        ((since_carrier <= SinceWidth'(HoldSymbols)) && (count < 16'(SearchSymbolsMax)));
+  endfunction
 
   // Early segment, t = 0 to 7
   always_ff @(posedge clk_i) begin
@@ -295,6 +338,7 @@ module sw_frame_sync
       if (stage[1]) begin
         early.freq_total <= freq_total;
         early.search <= search_next;
+        early.blocks <= blocks_next;
         early.data_run <= data_run;
       end
       if (stage[2]) begin
@@ -362,7 +406,7 @@ module sw_frame_sync
             middle.ctx.fsync.half_history[offset+NumPhases] :
             metric_half[offset-(HalfHistory-NumPhases)];
       end
-      if (count >= 16'(FirstCandidate) && count <= 16'(LastCandidate)) begin
+      if (count >= 16'(FirstCandidate) && search_held(count, middle.blocks.since_carrier)) begin
         middle.ctx.fsync.peak_magnitude <= best_magnitude;
       end else begin
         middle.ctx.fsync.peak_magnitude <= '0;
@@ -487,7 +531,7 @@ module sw_frame_sync
           fsync.uw_found = 1'b1;
           fsync.symbol_count = '0;
           fsync.fetch_offset = '0;
-        end else if ((fsync.symbol_count > 16'(LastCandidate)) || late.data_run) begin
+        end else if (!search_held(fsync.symbol_count, late.blocks.since_carrier) || late.data_run) begin
           decision.miss = 1'b1;
           decision.mode = ModeSearch;
           decision.rearm_wait = 1'b1;
@@ -498,6 +542,7 @@ module sw_frame_sync
           fsync.symbol_count = fsync.symbol_count + 1'b1;
           fsync.progress.search = late.search;
           fsync.progress.search.preamble = reference_next;
+          fsync.blocks = late.blocks;
         end
       end
 

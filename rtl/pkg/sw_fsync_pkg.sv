@@ -56,15 +56,34 @@ package sw_fsync_pkg;
   localparam int unsigned RateWidth = 20;
 
   // Early UW miss. A block of 16 search symbols is data when twice |S_I| + |S_Q| of its soft
-  // sums is below the sum of its soft magnitudes, which no carrier meets at any phase. The search
-  // gives up on the last symbol of the sixth data block in a row.
+  // sums is below the sum of its soft magnitudes M, which no carrier meets at any phase, and a
+  // carrier block when four times |S_I| + |S_Q| reaches 3 M. Blocks in between neither count nor
+  // break a run. The search gives up on the sixth data block without a carrier block among them,
+  // and on the second non-data block in a row once two data blocks have been seen.
   localparam int unsigned BlockSymbols = 16;
   localparam int unsigned DataBlocks = 6;
+  localparam int unsigned SeenBlocks = 2;
+  localparam int unsigned QuietBlocks = 2;
   localparam int unsigned DecisionLimit = 2 ** (SoftWidth - 1) - 1;
   localparam int unsigned BlockWidth = $clog2(BlockSymbols);
   localparam int unsigned BlockSumWidth = $clog2(BlockSymbols * DecisionLimit + 1) + 1;
   localparam int unsigned AbsoluteSumWidth = $clog2(2 * BlockSymbols * DecisionLimit + 1);
   localparam int unsigned RunWidth = $clog2(DataBlocks);
+  localparam int unsigned SeenWidth = $clog2(SeenBlocks + 1);
+  localparam int unsigned QuietWidth = $clog2(QuietBlocks + 1);
+
+  // Past the last candidate a search goes on while a carrier block ended within HoldSymbols, so a
+  // preamble that continues a carrier still meets its UW. Symbols since the last carrier block
+  // saturate above the hold, and a search never holds past SearchSymbolsMax tracked symbols.
+  localparam int unsigned HoldSymbols = 112;
+  localparam int unsigned SinceWidth = $clog2(HoldSymbols + 2);
+  localparam int unsigned SearchSymbolsMax = 2 ** 15 - 1;
+
+  typedef struct packed {
+    logic [SeenWidth-1:0] data_seen;
+    logic [QuietWidth-1:0] quiet;
+    logic [SinceWidth-1:0] since_carrier;
+  } block_state_t;
 
   // Payload count and report frequency, both written when the header passes
   typedef struct packed {
@@ -114,6 +133,7 @@ package sw_fsync_pkg;
     logic uw_found;
     logic [15:0] symbol_count;
     progress_t progress;
+    block_state_t blocks;
     logic slot;
     logic [1:0] uw_select;
     logic [2:0] fetch_offset;
