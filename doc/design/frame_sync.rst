@@ -179,29 +179,45 @@ Early UW miss
 -------------
 
 A link can pass its peak test on a run of 0x00 or 0xFF bytes inside a failed payload, because
-those bytes code to a constant carrier. Left alone, its search would run to the limit and through
-the next burst's preamble. We therefore end a search early once it has tracked modulated data for
-clearly longer than a UW lasts.
+those bytes code to a constant carrier, and so can a payload that is a carrier to its end. Left
+alone, its search would run to the limit and through the next burst's preamble. We therefore
+classify the tracked blocks and end the search once it has clearly tracked modulated data, or
+tracked data and then a carrier again. While a carrier lasts past the last candidate, we keep
+the search going instead, because that carrier may be the next preamble and its UW may follow.
 
 The test uses the soft decisions s_I and s_Q of each record (-7 to 7, the values that go to the
 soft ring after the UW). The tracked symbols fall into blocks of 16 (block b holds symbols 16b to
-16b + 15). Over a block we sum s_I into S_I, s_Q into S_Q and \|s_I\| + \|s_Q\| into M, and the
-block is a data block when 2 (\|S_I\| + \|S_Q\|) < M. On the last symbol of the sixth data block
-in a row the visit leaves exactly as a miss at the limit does, with ``EventUwMiss`` and
-``rearm_wait`` and the cursor on the sample where the next symbol would have been fetched. A
-candidate confirmed on that same visit wins, and the UW is found. The earliest early miss is on
-symbol 95.
+16b + 15). Over a block we sum s_I into S_I, s_Q into S_Q and \|s_I\| + \|s_Q\| into M. With
+A = \|S_I\| + \|S_Q\|, the block is a data block when 2 A < M and a carrier block when
+4 A >= 3 M with M > 0. The run of data blocks counts up on a data block and clears on a carrier
+block, so a block that is neither, such as an unbalanced stretch of coded data, does not restart
+it. A second count, ``quiet``, counts non-data blocks in a row, and ``data_seen`` counts data
+blocks up to two. The visit leaves exactly as a miss at the limit does, with ``EventUwMiss`` and
+``rearm_wait`` and the cursor on the sample where the next symbol would have been fetched, on the
+last symbol of a sixth data block in the run, or of a second quiet block once two data blocks have
+been seen. A candidate confirmed on that same visit wins, and the UW is found. The earliest early
+miss is on symbol 63.
 
-A carrier gives nearly the same pair of decisions on every symbol, so \|S_I\| + \|S_Q\| stays
-close to M whatever angle the loop holds it at. A count of sign changes of the hard decisions
-would depend on that angle. A preamble held 45 degrees off the preamble point puts one rail on
-noise around zero, and at 2 dB the chatter on that rail makes some of its blocks look like data
-to such a count. The sums see the same block as a carrier on the other rail, with
-\|S_I\| + \|S_Q\| near M. Random data gives sums near zero. So does the UW,
-whose every 16-symbol span has \|S_I\| + \|S_Q\| of at most 10 in units of one symbol, against
-an M of 32. A UW and its confirming symbol touch at most five blocks, so after a tracked preamble
-they never complete a sixth data block. A block with M = 0, such as one quantized from silence,
-is not a data block and ends a run.
+A carrier gives nearly the same pair of decisions on every symbol, so A stays close to M
+whatever angle the loop holds it at. A count of sign changes of the hard decisions would depend
+on that angle. A preamble held 45 degrees off the preamble point puts one rail on noise around
+zero, and at 2 dB the chatter on that rail makes some of its blocks look like data to such a
+count. The sums see the same block as a carrier on the other rail, with A near M. Random data
+gives sums near zero. So does the UW, whose every 16-symbol span has A of at most 10 in units of
+one symbol, against an M of 32. A UW and its confirming symbol touch at most five blocks and the
+header after it is data, so after a tracked preamble they complete neither a sixth data block
+nor a quiet pair. At 2 dB about one preamble block in ten reads as neither kind in the
+floating-point receiver, which is why such blocks leave the run alone.
+
+Past the last candidate (symbol 311) the search holds while ``since_carrier``, the number of
+symbols since the last carrier block ended, is at most 112. A UW begins at most 16 symbols after
+the last full preamble block and its last symbol comes 64 symbols later, and we allow one more
+block for a preamble block that reads as neither, so a UW that follows a tracked carrier is always
+a candidate before the hold lapses. While the search holds, the peak unit keeps its candidates
+past symbol 311, and the search ends on the first visit from symbol 312 on that no longer holds.
+The count saturates at 127 and starts saturated, so a search that has seen no carrier block never
+holds. The hold also lapses at tracked symbol 32,767, which keeps ``symbol_count`` from wrapping
+under a carrier that never ends.
 
 The search view of ``progress`` in the frame sync context holds S_I and S_Q in 8 bits each (-112
 to 112), M in 8 bits (0 to 224) and the run of data blocks in 3 bits, 27 bits in all, beside
@@ -209,13 +225,15 @@ the preamble reference of the reported rotation (21 bits, see Reported rotation)
 view holds the payload count ``remaining`` and the report frequency ``freq_hz``. Both are written
 on the visit that posts the payload and read only from then on, because a ``hdr_fail`` report and
 a truncation before the payload take the frequency of their own record. The two views share 48
-bits of the context. The block position is the low four bits of
+bits of the context. ``data_seen``, ``quiet`` and ``since_carrier`` (2, 2 and 7 bits) sit in the
+context beside them in ``blocks``. The block position is the low four bits of
 ``symbol_count``, which equals the tracked symbol number while the channel searches. The record's
 decisions are there from t = 0, so we add them to the sums at t = 0. At t = 1 a block end compares
-and clears the sums, updates the run and sets ``data_run`` in the record, which keeps the adds and
-the compare in separate cycles. The outcome at t = 19 only adds ``data_run`` to the miss
-condition, and only a search visit that goes on writes the sums back. The sums rely on decisions
-of -7 to 7, and the checker asserts that a search never sees -8.
+and clears the sums, updates the counts and sets ``data_run`` in the record, which keeps the adds
+and the compare in separate cycles. The outcome at t = 19 adds ``data_run`` to the miss
+condition and takes the hold from the record's ``since_carrier``, and only a search visit that
+goes on writes the sums and counts back. The sums rely on decisions of -7 to 7, and the checker
+asserts that a search never sees -8.
 
 TOA and timing preset
 ---------------------

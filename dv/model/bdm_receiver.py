@@ -837,6 +837,10 @@ def follow(samples, detection, coarse, uw_select, max_depth):
     rotation = {(0, 1.0): 0, (1, 1.0): 1, (0, -1.0): 2, (1, -1.0): 3}[(alignment, sign)]
     uw_end = search.taus[visit] + phase - 2 - 2 * alignment + offset
     tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded = states[visit + 1]
+    # A UW past the last candidate follows a preamble that began after tracking, so the preamble
+    # estimate came from another carrier and the UW path stands in for it
+    if visit >= LAST_VISIT:
+        tracker.loaded = False
     tracker.count = visit + 2
     move = uw_end + 4.0 - tracker.tau()
     tracker.phase += rotation / 4.0 + theta / (2.0 * math.pi) + (coarse + tracker.freq) * move / 4.0

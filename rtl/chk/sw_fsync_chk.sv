@@ -5,6 +5,9 @@ module sw_fsync_chk
   import sw_fsync_pkg::LastCandidate, sw_fsync_pkg::BlockSymbols, sw_fsync_pkg::DataBlocks;
   import sw_fsync_pkg::BlockWidth, sw_fsync_pkg::RunWidth, sw_fsync_pkg::search_t;
   import sw_fsync_pkg::fsync_state_e, sw_fsync_pkg::FsPreamble;
+  import sw_fsync_pkg::SeenBlocks, sw_fsync_pkg::QuietBlocks, sw_fsync_pkg::SeenWidth;
+  import sw_fsync_pkg::QuietWidth, sw_fsync_pkg::SinceWidth, sw_fsync_pkg::HoldSymbols;
+  import sw_fsync_pkg::SearchSymbolsMax, sw_fsync_pkg::block_state_t;
 #(
     parameter int unsigned NumChannels = 32,
     localparam int unsigned ChannelIndexWidth = $clog2(NumChannels)
@@ -62,7 +65,8 @@ module sw_fsync_chk
     input logic         [ChannelIndexWidth-1:0] record_channel_i,
     input soft_t                                record_decision_i,
     input fsync_state_e                         writeback_state_i,
-    input search_t                              writeback_search_i
+    input search_t                              writeback_search_i,
+    input block_state_t                         writeback_blocks_i
 );
 
   localparam int unsigned Latency = 24;
@@ -255,13 +259,21 @@ module sw_fsync_chk
   shadow_t shadow_sum_q[NumChannels];
   shadow_t shadow_absolute[NumChannels];
   logic [RunWidth:0] shadow_run[NumChannels];
+  logic [1:0] shadow_seen[NumChannels];
+  logic [1:0] shadow_quiet[NumChannels];
+  logic [7:0] shadow_since[NumChannels];
   logic block_end;
   shadow_t block_sum_i;
   shadow_t block_sum_q;
   shadow_t block_absolute;
   logic data_block;
+  logic carrier_block;
   logic [RunWidth:0] run_next;
+  logic [1:0] seen_next;
+  logic [1:0] quiet_next;
+  logic [7:0] since_next;
   logic data_run;
+  logic held;
 
   always_comb begin
     logic first_symbol;
@@ -280,12 +292,33 @@ module sw_fsync_chk
     magnitude_i = block_sum_i < 0 ? -block_sum_i : block_sum_i;
     magnitude_q = block_sum_q < 0 ? -block_sum_q : block_sum_q;
     data_block = 2 * (magnitude_i + magnitude_q) < block_absolute;
+    carrier_block = 4 * (magnitude_i + magnitude_q) >= 3 * block_absolute && block_absolute > 0;
     block_end = search_count_i[BlockWidth-1:0] == BlockWidth'(BlockSymbols - 1);
     run_next = first_symbol ? '0 : shadow_run[record_channel_i];
-    if (block_end) begin
-      run_next = data_block ? run_next + 1'b1 : '0;
+    seen_next = first_symbol ? '0 : shadow_seen[record_channel_i];
+    quiet_next = first_symbol ? '0 : shadow_quiet[record_channel_i];
+    since_next = first_symbol ? 8'd255 : shadow_since[record_channel_i];
+    data_run = 1'b0;
+    if (block_end && carrier_block) begin
+      since_next = '0;
+    end else if (since_next != 8'd255) begin
+      since_next = since_next + 1'b1;
     end
-    data_run = run_next == (RunWidth + 1)'(DataBlocks);
+    if (block_end) begin
+      if (data_block) begin
+        run_next = run_next + 1'b1;
+        data_run = run_next == (RunWidth + 1)'(DataBlocks);
+        seen_next = (seen_next == 2'(SeenBlocks)) ? seen_next : seen_next + 1'b1;
+        quiet_next = '0;
+      end else begin
+        if (carrier_block) run_next = '0;
+        quiet_next = (quiet_next == 2'(QuietBlocks)) ? quiet_next : quiet_next + 1'b1;
+        data_run = quiet_next == 2'(QuietBlocks) && seen_next == 2'(SeenBlocks) &&
+            shadow_quiet[record_channel_i] != 2'(QuietBlocks);
+      end
+    end
+    held = search_count_i <= 16'(LastCandidate) ||
+        (since_next <= 8'(HoldSymbols) && search_count_i < 16'(SearchSymbolsMax));
   end
 
   always_ff @(posedge clk_i) begin
@@ -295,12 +328,18 @@ module sw_fsync_chk
         shadow_sum_q[channel] <= '0;
         shadow_absolute[channel] <= '0;
         shadow_run[channel] <= '0;
+        shadow_seen[channel] <= '0;
+        shadow_quiet[channel] <= '0;
+        shadow_since[channel] <= '0;
       end
     end else if (writeback_valid_i && search_visit_i) begin
       shadow_sum_i[record_channel_i] <= block_end ? '0 : block_sum_i;
       shadow_sum_q[record_channel_i] <= block_end ? '0 : block_sum_q;
       shadow_absolute[record_channel_i] <= block_end ? '0 : block_absolute;
       shadow_run[record_channel_i] <= run_next;
+      shadow_seen[record_channel_i] <= seen_next;
+      shadow_quiet[record_channel_i] <= quiet_next;
+      shadow_since[record_channel_i] <= since_next;
     end
   end
 
@@ -318,7 +357,7 @@ module sw_fsync_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       writeback_valid_i && search_visit_i && !confirm_i &&
-      search_count_i <= 16'(LastCandidate) && !data_run |->
+      held && !data_run |->
       writeback_mode_i == ModeTrack && !$past(
       event_valid_i
   ))
@@ -333,12 +372,12 @@ module sw_fsync_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       event_valid_i |-> search_visit_i && !confirm_i &&
-      (search_count_i > 16'(LastCandidate) || data_run))
+      (!held || data_run))
   else $error("UW miss without its cause");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      event_valid_i && search_count_i <= 16'(LastCandidate) |->
-      block_end && search_count_i >= 16'(DataBlocks * BlockSymbols - 1))
+      event_valid_i && held |->
+      block_end && search_count_i >= 16'((SeenBlocks + QuietBlocks) * BlockSymbols - 1))
   else $error("early UW miss off a block end");
 
   // The sums that a search carries on, in the bits it shares with the payload view
@@ -346,6 +385,10 @@ module sw_fsync_chk
       writeback_valid_i && writeback_mode_i == ModeTrack && writeback_state_i == FsPreamble |->
       search_visit_i && writeback_search_i.data_blocks < RunWidth'(DataBlocks) &&
       {1'b0, writeback_search_i.data_blocks} == run_next &&
+      writeback_blocks_i.data_seen == SeenWidth'(seen_next) &&
+      writeback_blocks_i.quiet == QuietWidth'(quiet_next) &&
+      (since_next > 8'(HoldSymbols) ? writeback_blocks_i.since_carrier > SinceWidth'(HoldSymbols) :
+       writeback_blocks_i.since_carrier == SinceWidth'(since_next)) &&
       ShadowWidth'(writeback_search_i.sum_i) == (block_end ? '0 : block_sum_i) &&
       ShadowWidth'(writeback_search_i.sum_q) == (block_end ? '0 : block_sum_q) &&
       ShadowWidth'(writeback_search_i.absolute_sum) == (block_end ? '0 : block_absolute))
@@ -393,7 +436,7 @@ bind sw_frame_sync sw_fsync_chk #(
     .divide_start_i     (u_peak.divide_start),
     .divide_busy_i      (u_peak.u_divider.busy_o),
     .divide_in_range_i  (u_peak.numerator < u_peak.denominator),
-    .uw_estimate_i      (outcome.found && !late.ctx.carrier.loaded),
+    .uw_estimate_i      (outcome.found && !preamble_loaded),
     .record_freq_i      (late.ctx.carrier.freq),
     .writeback_freq_i   (writeback.ctx.carrier.freq),
     .search_visit_i     (late.ctx.fsync.state == FsPreamble && !late.flush),
@@ -404,5 +447,6 @@ bind sw_frame_sync sw_fsync_chk #(
     .record_channel_i   (late.channel),
     .record_decision_i  (late.decision),
     .writeback_state_i  (writeback.ctx.fsync.state),
-    .writeback_search_i (writeback.ctx.fsync.progress.search)
+    .writeback_search_i (writeback.ctx.fsync.progress.search),
+    .writeback_blocks_i (writeback.ctx.fsync.blocks)
 );

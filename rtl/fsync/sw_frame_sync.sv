@@ -144,6 +144,10 @@ module sw_frame_sync
   block_state_t blocks_next;
   logic data_run;
 
+  // A UW confirmed past the last candidate belongs to a preamble that began after tracking did,
+  // so the preamble estimate was taken on some other carrier and the UW path stands in for it
+  logic preamble_loaded;
+
   // Flushed while its header job was still out
   logic holding;
 
@@ -428,6 +432,9 @@ module sw_frame_sync
     end
   end
 
+  assign preamble_loaded = late.ctx.carrier.loaded &&
+      (late.ctx.fsync.symbol_count <= 16'(LastCandidate + 1));
+
   sw_uw_reference u_reference (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -448,7 +455,7 @@ module sw_frame_sync
       .confirm_phase_i    (late.ctx.fsync.progress.search.preamble.phase),
       .confirm_closed_i   (late.ctx.fsync.progress.search.preamble.closed),
       .confirm_age_i      (late.ctx.fsync.progress.search.preamble.score),
-      .loaded_i           (late.ctx.carrier.loaded),
+      .loaded_i           (preamble_loaded),
       .rotation_o         (reported_rotation)
   );
 
@@ -492,7 +499,7 @@ module sw_frame_sync
       .rotation_i     (late.ctx.fsync.rotation),
       .angle_i        (angle),
       .first_angle_i  (first_angle),
-      .estimate_i     (!late.ctx.carrier.loaded),
+      .estimate_i     (!preamble_loaded),
       .loop_freq_i    (late.ctx.carrier.freq),
       .advance_o      (preset_advance),
       .mu_o           (preset_mu),
@@ -794,6 +801,7 @@ module sw_frame_sync
         ctx.timing.mu = preset_mu;
         ctx.carrier.phase = preset_phase;
         ctx.carrier.freq = preset_freq;
+        ctx.carrier.loaded = preamble_loaded;
         ctx.fsync.rotation = reported_rotation;
         step.advance = preset_advance;
         step.fetch_offset = '0;
