@@ -187,6 +187,8 @@ SHORT_ARGS_constant_payload := +short
 SHORT_ARGS_esn0_offset := +rounds=1 +drawn=4
 SHORT_ARGS_late_esn0_short := +bursts=64
 SHORT_ARGS_late_rotation := +bursts=48
+SHORT_ARGS_esn0_hdr_offset := +bursts=16
+SHORT_ARGS_late_rotation_noise := +bursts=64
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it
 run-top-%:

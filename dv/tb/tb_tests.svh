@@ -78,7 +78,8 @@ class tb_tests;
       "chain_coarse": tb_chain_coarse::start(env, name);
       "constant_payload": tb_constant_tests::start(env);
       "esn0_offset": tb_esn0_offset::start(env);
-      "late_esn0_short", "late_rotation": tb_late_estimates::start(env, name);
+      "esn0_hdr_offset": tb_esn0_hdr_offset::start(env);
+      "late_esn0_short", "late_rotation", "late_rotation_noise": tb_late_estimates::start(env, name);
       "per", "per_short", "sweep": begin
         tb_per_tests extra = new(env);
         extra.run(name);

@@ -49,7 +49,7 @@ class tb_esn0_offset;
   endfunction
 
   // Every offset with both signs at each level, then offsets and levels drawn between 14 and 20 dB
-  function void plan();
+  virtual function void plan();
     int slot = 0;
     int sign;
     for (int s = 0; s < active; s++) begin
@@ -108,10 +108,14 @@ class tb_esn0_offset;
   endfunction
 
   task esn0_offset();
-    real sigma;
-    tb_burst b;
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("drawn=%d", drawn));
+    run();
+  endtask
+
+  task run();
+    real sigma;
+    tb_burst b;
     active = env.channels < 8 ? env.channels : 8;
     plan();
     for (int s = 0; s < active; s++) env.configure(channel_of[s]);
@@ -132,6 +136,74 @@ class tb_esn0_offset;
 
 endclass
 
+// hdr_fail reports at 0.125 to 0.18 of the symbol rate, whose Es/N0 is read over the 46 header
+// symbols alone
+class tb_esn0_hdr_offset extends tb_esn0_offset;
+
+  int bursts = 96;
+
+  // A hdr_fail report's latency counts from the last sample its burst used, which the bench
+  // does not know
+  function new(tb_env env);
+    super.new(env);
+    env.scoreboard.check_latency = 0;
+  endfunction
+
+  static task start(tb_env env);
+    tb_esn0_hdr_offset test = new(env);
+    test.esn0_hdr_offset();
+  endtask
+
+  // Any inner rate and RS code, k' = 1 to 20, with the header's CRC byte broken
+  function void add_failed(int slot, int level_qdb, int freq_micro);
+    tb_burst b = env.new_burst(channel_of[slot]);
+    if (!b.randomize() with {
+          depth == 1;
+          kprime inside {[1 : 20]};
+          noise_free == 0;
+          amplitude == Amplitude;
+        }) begin
+      env.fail_now("burst randomize failed");
+    end
+    b.esn0_qdb = level_qdb;
+    b.freq_micro = freq_micro;
+    b.header_fault = HeaderBadCrc;
+    b.lead_symbols = $urandom_range(300, 200);
+    b.carrier_before_filter = 1;
+    env.plan_burst(b, channel_of[slot]);
+  endfunction
+
+  // Levels from 14 to 20 dB, alternately positive and negative offsets
+  virtual function void plan();
+    int sign;
+    for (int s = 0; s < active; s++) begin
+      channel_of[s] = s * env.channels / active;
+      env.set_channel(channel_of[s], SymbolRate, $urandom_range(3, 0), Bins);
+    end
+    for (int k = 0; k < bursts; k++) begin
+      sign = (k + k / active) % 2 == 0 ? 1 : -1;
+      add_failed(k % active, $urandom_range(80, 56), sign * $urandom_range(180000, 125000));
+    end
+  endfunction
+
+  task esn0_hdr_offset();
+    real error;
+    real sum = 0.0;
+    int reports = 0;
+    void'($value$plusargs("bursts=%d", bursts));
+    run();
+    foreach (expects[k]) begin
+      if (expects[k].received == null) continue;
+      error = expects[k].received.esn0_qdb() / 4.0 - expects[k].burst.esn0_db();
+      sum += error;
+      reports++;
+    end
+    $display("ESN0 HDR OFFSET: %0d hdr_fail reports, mean reading %0.2f dB from the sent Es/N0", reports,
+             reports == 0 ? 0.0 : sum / reports);
+  endtask
+
+endclass
+
 // Late windows over short bursts or over the first UW chips, held to every report check
 class tb_late_estimates extends tb_late_tests;
 
@@ -143,8 +215,11 @@ class tb_late_estimates extends tb_late_tests;
 
   static task start(tb_env env, string name);
     tb_late_estimates test = new(env);
-    if (name == "late_rotation") test.late_rotation();
-    else test.late_esn0_short();
+    case (name)
+      "late_rotation": test.late_rotation();
+      "late_rotation_noise": test.late_rotation_noise();
+      default: test.late_esn0_short();
+    endcase
   endtask
 
   function void setup_channels();
@@ -200,10 +275,46 @@ class tb_late_estimates extends tb_late_tests;
     end
   endfunction
 
+  // Rate 1/2 at 4.5 to 7 dB. Each channel alternates a window 25 to 104 symbols into the
+  // preamble with one 105 to 119 symbols in, and turns the rotation once every two bursts, so both
+  // kinds of window see every rotation.
+  function void plan_noisy();
+    tb_burst b;
+    int slot;
+    int round;
+    setup_channels();
+    for (int k = 0; k < count; k++) begin
+      slot = k % active;
+      round = k / active;
+      b = env.new_burst(channel_of[slot]);
+      if (!b.randomize() with {
+            rate == 0;
+            depth == 1;
+            kprime inside {[1 : 8]};
+            noise_free == 0;
+            esn0_qdb inside {[18 : 28]};
+            amplitude inside {[amplitude_low[slot] : amplitude_low[slot] + amplitude_low[slot] / 8]};
+          }) begin
+        env.fail_now("burst randomize failed");
+      end
+      b.freq_micro = ($urandom_range(1, 0) ? 1 : -1) * $urandom_range(80000, 0);
+      b.uw_rotation = (round / 2 + slot) % 4;
+      quarter_of[b.id] = (k + round) % 4;
+      offset_of[b.id] = round % 2 == 0 ? $urandom_range(104, 25) : $urandom_range(119, 105);
+      slot_of[b.id] = slot;
+      env.plan_burst(b, channel_of[slot]);
+      bursts[slot].push_back(b);
+    end
+  endfunction
+
   task run_late(bit turned, int first, int last);
     active = env.channels < 8 ? env.channels : 8;
-    outcomes.check_rotation = turned;
     plan_late(turned, first, last);
+    run_planned(turned);
+  endtask
+
+  task run_planned(bit turned);
+    outcomes.check_rotation = turned;
     for (int s = 0; s < active; s++) begin
       thresholds[s] = env.threshold(channel_of[s]);
       env.regs.sw_threshold(channel_of[s], thresholds[s]);
@@ -223,9 +334,9 @@ class tb_late_estimates extends tb_late_tests;
   endtask
 
   function string stimulus(tb_burst b);
-    return $sformatf("burst %0d ch %0d window %0d symbols f %0d ppm timing %0d/1024 quarter %0d rate %0d rs %0d k' %0d",
+    return $sformatf("burst %0d ch %0d window %0d symbols f %0d ppm timing %0d/1024 quarter %0d rate %0d rs %0d k' %0d %s",
                      b.id, b.channel, offset_of[b.id], b.freq_micro, b.timing_step, quarter_of[b.id], b.rate,
-                     b.rs_code, b.kprime);
+                     b.rs_code, b.kprime, b.noise_free ? "noise-free" : $sformatf("%0.2f dB", b.esn0_db()));
   endfunction
 
   // k' = 1 and I = 1 at 10 dB, windows opening 50 to 100 symbols into the preamble
@@ -282,6 +393,42 @@ class tb_late_estimates extends tb_late_tests;
     end
     for (int q = 0; q < 4; q++) begin
       $display("LATE ROTATION r = %0d: %0d of %0d bursts read another rotation", q, misses[q], sent[q]);
+    end
+  endtask
+
+  // The noisy bursts fall below the strict level, so the rotation of every report that matches a
+  // burst is checked here, whatever its status
+  task late_rotation_noise();
+    tb_burst b;
+    tb_report r;
+    string spans[2] = '{"25 to 104", "105 to 119"};
+    int misses[2];
+    int reported[2];
+    int sent[2];
+    int late;
+    count = 192;
+    void'($value$plusargs("bursts=%d", count));
+    outcomes.check_latency = 0;
+    active = env.channels < 8 ? env.channels : 8;
+    plan_noisy();
+    run_planned(1);
+    for (int s = 0; s < active; s++) begin
+      foreach (bursts[s][k]) begin
+        b = bursts[s][k];
+        late = offset_of[b.id] >= 105;
+        sent[late]++;
+        r = outcomes.expect_of[b.id].received;
+        if (r == null) continue;
+        reported[late]++;
+        if (r.rotation() == b.uw_rotation) continue;
+        misses[late]++;
+        tb_log::error($sformatf("%s: sent r = %0d, read r = %0d, status %0d", stimulus(b), b.uw_rotation,
+                                r.rotation(), r.status()), $sformatf("rotation burst %0d", b.id));
+      end
+    end
+    for (int w = 0; w < 2; w++) begin
+      $display("LATE ROTATION NOISE windows %s symbols in: %0d of %0d bursts reported, %0d read another rotation",
+               spans[w], reported[w], sent[w], misses[w]);
     end
   endtask
 

@@ -50,6 +50,7 @@ class tb_late_scoreboard extends tb_outcome_scoreboard;
         continue;
       end
       settle(b, judge(b, r), error, header_kept(b, r));
+      expect_of[b.id].received = r;
       if (strict_burst(b)) begin
         strict.expect_report(expect_of[b.id]);
         strict.check(r);
