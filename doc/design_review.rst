@@ -540,7 +540,9 @@ run that covers it. Where that test is not yet in the suite, the row says so.
      - None in this release. Taking the loop's own steps under the UW chips off the UW angle would
        remove most of it (README, Known issues).
      - ``dv/model/late_rotation.py`` with windows 118 and 119. ``late_rotation`` draws windows from
-       105 to 119 symbols and passes at seed 11.
+       105 to 119 symbols and passes at seed 11. ``late_rotation_noise`` (4.5 to 7 dB) reads
+       another rotation on 6 of 192 bursts by name, all with windows 113 to 119 symbols in, and
+       fails in ``make test`` (seed 11).
    * - 52
      - A noisy symbol 0 sets the preamble reference more than 45 degrees off, and when no later
        preamble symbol falls within 45 degrees of it the reference is never corrected (6 of 1,000
@@ -548,7 +550,8 @@ run that covers it. Where that test is not yet in the suite, the row says so.
      - Medium
      - None in this release. Two rules that set the reference again were tried in the receiver and
        each made another case worse.
-     - ``dv/model/late_rotation.py`` at 6 dB, windows 25 to 104. No test of the suite.
+     - ``dv/model/late_rotation.py`` at 6 dB, windows 25 to 104. ``late_rotation_noise`` draws the
+       case, and none of its 96 bursts with windows 25 to 104 symbols in missed (seed 11).
    * - 53
      - With the carrier ahead of the matched filter at 0.125 to 0.18 of the symbol rate, a
        ``hdr_fail`` report's equalized moments have had about 42 updates from zero taps and read
@@ -557,7 +560,8 @@ run that covers it. Where that test is not yet in the suite, the row says so.
      - Medium
      - None in this release. Taps seeded from the frequency and the amplitude cut the 20 dB misses
        to 8 of 40 in the receiver but were not timed (README, Known issues).
-     - Floating-point receiver runs only. No test of the suite draws the case.
+     - ``esn0_hdr_offset`` at 14 to 20 dB, 94 of 96 readings outside the limit by name and 16 of
+       16 in ``make test`` (seed 11).
    * - 54
      - A payload of 0xFF bytes at 20 dB and 0.125 to 0.18 of the symbol rate closes the activity
        gate after the header, the taps freeze with about 58 updates, and the reading is low (19 of

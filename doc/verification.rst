@@ -83,8 +83,8 @@ burst ahead of the filter, and at zero offset the samples equal those of the def
 rail into the other. Random data loses about 0.25 dB of power in the filter at 0.125 of the symbol
 rate and 0.85 dB at 0.25.
 
-Note that only ``esn0_offset`` and ``toa_offset`` use this channel at the top level, and the Es/N0
-sweep of the demodulator's unit bench has the same one. Every other test keeps the default model,
+Note that only ``esn0_offset``, ``esn0_hdr_offset`` and ``toa_offset`` use this channel at the top
+level, and the Es/N0 sweep of the demodulator's unit bench has the same one. Every other test keeps the default model,
 which differs from the channel of the Burst format page because an offset there adds no ISI and costs no signal.
 The Es/N0, TOA and frequency checks of the other top-level tests at large offsets are therefore
 taken without that ISI (Demodulator page, Amplitude, lock and Es/N0).
@@ -901,11 +901,11 @@ of the full large run, all of which decode with rounding.
 Report estimates
 ~~~~~~~~~~~~~~~~
 
-Three tests hold the Es/N0 and the UW rotation of the report to the Interface page where the other
+Five tests hold the Es/N0 and the UW rotation of the report to the Interface page where the other
 tests seldom go: far from zero offset with the carrier ahead of the matched filter, and after a
-detection late in the preamble. Every report also gets every check of the common table, so every
-payload must decode with every byte right. ``make test`` runs the short form given in the Makefile
-(``SHORT_ARGS_<test>``), and ``make top-<test>`` the full one.
+detection late in the preamble. In the first three every report also gets every check of the
+common table, so every payload must decode with every byte right. ``make test`` runs the short
+form given in the Makefile (``SHORT_ARGS_<test>``), and ``make top-<test>`` the full one.
 
 .. list-table::
    :header-rows: 1
@@ -936,13 +936,28 @@ payload must decode with every byte right. ``make test`` runs the short form giv
        are sent with r = 0, and every fourth with r = 1, 2 and 3 in turn. 128 bursts by name, 48
        in ``make test`` (``+bursts=``)
      - reported rotation equal to the r sent, ``CH_WIN_DISCARD`` 0
+   * - ``esn0_hdr_offset``
+     - channels as in ``esn0_offset``, random inner rate and RS code, k' from 1 to 20, I = 1, the
+       header's CRC byte broken, 14 to 20 dB, offsets of 0.125 to 0.18 of the symbol rate with
+       both signs on every channel. 96 bursts by name, 16 in ``make test`` (``+bursts=``)
+     - every check of the common table on the ``hdr_fail`` report except the latency, which counts
+       from a sample the bench does not know. The log gives every reading and their mean error
+   * - ``late_rotation_noise``
+     - rate 1/2, random RS code, k' from 1 to 8, I = 1, 4.5 to 7 dB, offsets up to 0.08 of the
+       symbol rate with either sign, channels as in ``late_esn0_short``. Each channel alternates a
+       window opening 25 to 104 symbols into the preamble with one opening 105 to 119 symbols in,
+       and turns the rotation sent every second burst, so both kinds of window see every rotation.
+       192 bursts by name, 64 in ``make test`` (``+bursts=``)
+     - the rotation of every report that matches a burst, whatever its status, equal to the r
+       sent. Below 10 dB no other field is checked, as in ``late_window``
 
-``esn0_offset`` and ``late_esn0_short`` fail in ``make test`` and are in the known-issues list,
-and the full ``late_esn0_short`` passes. ``late_rotation`` passes since frame sync reports the
-rotation against the preamble reference (Frame sync, Reported rotation). The table gives the runs
-with ``SEED=11``. Every payload of every run decoded with every byte right, and every TOA and
-frequency was within its limit, so the errors are the readings listed. The CPU times were taken on the shared
-machine under a load of about twice its cores.
+``esn0_offset``, ``late_esn0_short``, ``esn0_hdr_offset`` and ``late_rotation_noise`` fail in
+``make test`` and are in the known-issues list, and the full ``late_esn0_short`` passes.
+``late_rotation`` passes since frame sync reports the rotation against the preamble reference
+(Frame sync, Reported rotation). The table gives the runs with ``SEED=11``. Every payload of every
+run decoded with every byte right (a ``hdr_fail`` report carries none), and every TOA and
+frequency that a test checks was within its limit, so the errors are the readings listed. The CPU
+times were taken on the shared machine under a load of about twice its cores.
 
 .. list-table::
    :header-rows: 1
@@ -980,6 +995,28 @@ machine under a load of about twice its cores.
      - not run with the preamble reference. Before it the same 14 of 128 bursts as in the small
        build
      - not run
+   * - ``make run-top-esn0_hdr_offset BUILD=small SEED=11 SHORT=1``
+     - 16 of 16, all low by 1.75 to 5.00 dB and by 3.23 dB on average, for example 15.00 dB for
+       20 dB at +0.163 of the symbol rate
+     - 36 s
+   * - ``make top-esn0_hdr_offset BUILD=small SEED=11``
+     - 94 of 96, with every reading low and 3.40 dB low on average, the worst 13.50 dB for
+       19.75 dB at -0.176
+     - 188 s
+   * - ``make run-top-esn0_hdr_offset BUILD=large SEED=11 SHORT=1``
+     - the same 16 readings as in the small build
+     - 67 s
+   * - ``make run-top-late_rotation_noise BUILD=small SEED=11 SHORT=1``
+     - 2 of 64, both with the window 119 symbols in: r = 3 read as 2 at 4.50 dB and r = 0 read as
+       1 at 6.00 dB
+     - 102 s
+   * - ``make top-late_rotation_noise BUILD=small SEED=11``
+     - 6 of 192, all among the 96 windows opening 105 to 119 symbols in (113 to 119), none among
+       the 96 opening 25 to 104 symbols in
+     - 293 s
+   * - ``make run-top-late_rotation_noise BUILD=large SEED=11 SHORT=1``
+     - the same 2 of 64 bursts as in the small build
+     - 211 s
 
 The readings of the rounds of the full ``esn0_offset`` run are below in dB, by offset as a fraction
 of the symbol rate, four bursts per cell with two of each sign.

@@ -284,8 +284,9 @@ and check, as the rows above show (Synthesis and timing, Layout).
   bursts at 20 dB (mean 3.45 dB low), 30 of 60 at 14 dB and 35 of 100 at 10 dB, where the estimate
   of the previous release missed 13 of 60 at 10 dB, and noise-free at 0.18 it reads about 17.3 dB.
   A payload of 0xFF bytes at 20 dB, whose taps freeze once the constant run closes the gate, is
-  outside in 5 of 40 bursts at 0.125, 19 of 30 at 0.15 and 19 of 20 at 0.18. No test of the suite
-  draws either case. Seeding the taps from the frequency and the amplitude cut the `hdr_fail`
+  outside in 5 of 40 bursts at 0.125, 19 of 30 at 0.15 and 19 of 20 at 0.18. In the block,
+  `esn0_hdr_offset` reads 94 of its 96 `hdr_fail` reports at 14 to 20 dB outside the limit, 3.40 dB
+  low on average (seed 11). No test of the suite draws the constant payload. Seeding the taps from the frequency and the amplitude cut the `hdr_fail`
   misses at 0.125 and 20 dB to 8 of 40 in the receiver, but it was built too late to be timed and
   is not in this release.
 - A short burst detected late reads low when its moments run in the recover gear's phase wander,
