@@ -569,3 +569,18 @@ run that covers it. Where that test is not yet in the suite, the row says so.
      - Medium
      - None in this release.
      - Floating-point receiver runs only. No test of the suite draws the case.
+   * - 55
+     - A window opens on a run of 0x00 bytes near the end of a failed rate 1/2 payload, and a
+       burst follows on the same carrier at the minimum guard. The coded data after the run reads
+       as data blocks with one unbalanced block among them, which restarts the run of six, so the
+       search runs through the next preamble to tracked symbol 312, the next link starts after the
+       UW and the burst is lost. Fewer than six blocks of parity after the run, and a payload that
+       is a carrier to its end, lose the next burst the same way.
+     - High
+     - Blocks are classed as data, carrier or neither, and only a carrier block restarts the run.
+       A search that has seen two data blocks ends on the second non-data block in a row, and a
+       search past its last candidate holds while a carrier block ended within 112 symbols, with a
+       UW found there taking the UW frequency path (Interface, Tracking).
+     - ``chain_runs_end``, ``chain_run_window``, ``chain_carrier`` with every good burst required,
+       and ``dv/model/payload_runs.py``. A next burst on another carrier behind a payload that is
+       a carrier to its end is still lost at times (README, Known issues).
