@@ -1660,7 +1660,7 @@ that is not killed, apart from waived rows.
    * - Waived
      - 1 (M03, an extra loop iteration that only writes past the end of an array)
 
-Six faults first survived their tests, and each got a test of its own. The two reset values are
+Seven faults first survived their tests, and each got a test of its own. The two reset values are
 caught by assertions in the bound checkers, because a stage that leaves reset holding a valid
 entry is a fault even when no output shows it.
 
@@ -1685,6 +1685,9 @@ entry is a fault even when no output shows it.
    * - M21
      - coarse frequency cut to 0.25 cycle per symbol in the frequency report
      - ``unit-fsync``, two bursts at a coarse frequency of plus and minus 32.4 bins
+   * - M27
+     - mean of the plain Es/N0 moments scaled to zero, so that the equalized set alone reads
+     - ``unit-demod``, the mean Es/N0 over the header against the floating-point estimator
    * - M28
      - CORDIC output rounded down
      - ``unit-cordic``, the bias check

@@ -802,6 +802,20 @@ and at 6 dB, and two at 4 dB at the edge of the range. The other channels of the
 up to 2.5 bins off at random offsets and 6 to 16 dB. The set has the checks of the first sets,
 including the frequency and phase at the hold.
 
+The last sets check the Es/N0 reading that a ``hdr_fail`` report carries, the one over the 46
+header symbols. They hold 32 bursts (four sets of 8 channels in the small build, one of 32 in the
+large) of 400 data symbols, at 8, 10, 12 and 14 dB in turn and at offsets of up to 0.03 of the
+symbol rate. At these offsets the plain moments give the reading, because the equalized ones still
+carry the noise of the taps' first updates. One reading over the header scatters by about 0.7 dB,
+too much for a tight limit on each burst. The generator therefore also runs the floating-point
+receiver's Es/N0 estimator over the header, on samples taken at the true instants and derotated by
+the true carrier, and the mean of the block's reading minus that reference must be within 0.5 dB.
+The bursts also get the checks of the first set. At seed 11 the small build reads 0.27 dB below the
+reference on average, and with the plain set's mean broken (mutant M27) it reads 0.88 dB below.
+Over seeds 1 to 6 the design reads 0.18 to 0.34 dB below and that mutant 0.80 to 0.99 dB below, so
+the limit sits about four standard deviations of the mean from either. At seed 5 one burst of
+these sets (10 dB) fails the phase check at the hold.
+
 A third set, run on its own with ``+late_detection`` on the simulator command line, moves the
 detection point late into the preamble, at 6 dB and the edge of the range. Here the frame sync
 stand-in turns the NCO by the mean phase error over the UW, as frame sync does with the rotation

@@ -2,8 +2,12 @@
 """OQPSK bursts and expected values for the demodulator unit test."""
 import argparse
 import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
+import bdm_receiver  # noqa: E402
 
 SPS = 4
 OVERSAMPLE = 32
@@ -19,6 +23,9 @@ ENTRY_SYMBOLS = 32
 HEADER_SYMBOLS = 46
 SWEEP_BURSTS = 128
 SWEEP_ESN0 = (12.0, 16.0, 20.0, 24.0)
+HEADER_BURSTS = 32
+HEADER_ESN0 = (8.0, 10.0, 12.0, 14.0)
+HEADER_OFFSET = 0.03
 LATE_SWEEP_DETECT = (0, 8, 16, 24, 32, 40, 50, 60, 70, 80, 90, 100, 105, 110, 115, 119)
 LATE_SWEEP_ESN0 = (None, 10.0)
 UW_PATTERNS = [
@@ -116,6 +123,19 @@ def make_channel(rng, config):
         q_value = (lagrange(y_int, instant + 2) * rotate(instant + 2)).imag
         errors += int((i_value < threshold) != a[k]) + int((q_value < threshold) != b[k])
     return y_int, a, b, t0, errors
+
+
+def header_reading(y, config, t0):
+    """The reference receiver's Es/N0 estimate over the header symbols, on samples taken at the
+    true instants and derotated by the true carrier."""
+    estimator = bdm_receiver.EsN0Estimator()
+    rotate = lambda t: np.exp(-2j * np.pi * (config['freq'] * t / SPS + config['phase']))
+    for k in range(DATA_START, DATA_START + HEADER_SYMBOLS):
+        instant = t0 + SPS * k
+        i_value = (lagrange(y, instant) * rotate(instant)).real
+        q_value = (lagrange(y, instant + 2) * rotate(instant + 2)).imag
+        estimator.update([0.0, complex(i_value, 0.0), 0.0, complex(0.0, q_value)], True, True)
+    return estimator.value()
 
 
 def draw_config(rng, data_symbols, freq, esn0, detect_symbols, residual=0.0023, kick=None):
@@ -262,6 +282,22 @@ def sweep_configs(rng, channels, first):
     return configs
 
 
+def header_configs(rng, channels, first):
+    """Small offsets, where the plain moments read right over the header and the equalized ones
+    still read low from their taps' first updates."""
+    configs = []
+    for channel in range(channels):
+        burst = first + channel
+        configs.append(draw_config(
+            rng,
+            data_symbols=lambda: 400,
+            freq=lambda: float(rng.uniform(-HEADER_OFFSET, HEADER_OFFSET)),
+            esn0=lambda: HEADER_ESN0[burst % len(HEADER_ESN0)],
+            detect_symbols=lambda: int(rng.integers(8, 24)),
+        ))
+    return configs
+
+
 def constant_configs(rng, channels, depth, byte):
     """Payloads whose data bytes are all 0x00 or all 0xFF, at the longest rate 1/2 burst of the
     build. Both code to one constant symbol, which for 0x00 runs on through the zero parity and
@@ -319,11 +355,14 @@ def late_sweep_configs(rng, roles):
     return configs
 
 
-def write_set(rng, configs, directory, prefix):
+def write_set(rng, configs, directory, prefix, header=False):
+    readings = []
     with open(os.path.join(directory, f'{prefix}channels.txt'), 'w') as index:
         index.write(f'{len(configs)}\n')
         for channel, config in enumerate(configs):
             y, a, b, t0, errors = make_channel(rng, config)
+            if header:
+                readings.append(header_reading(y, config, t0))
             base_offset = int(rng.integers(0, 2 ** 48 - 2 ** 20))
             detect = LEAD * SPS + SPS * config['detect_symbols']
             freq_units = int(round(config['freq'] * 2 ** 24))
@@ -345,6 +384,10 @@ def write_set(rng, configs, directory, prefix):
             with open(os.path.join(directory, f'{prefix}bits_{channel}.txt'), 'w') as handle:
                 for bit_a, bit_b in zip(a, b):
                     handle.write(f'{bit_a} {bit_b}\n')
+    if header:
+        with open(os.path.join(directory, f'{prefix}esn0.txt'), 'w') as handle:
+            for reading in readings:
+                handle.write(f'{reading:.4f}\n')
 
 
 def main():
@@ -369,10 +412,14 @@ def main():
         write_set(rng, constant_configs(rng, args.channels, args.depth, 0x00), args.out, 'zeros_')
         write_set(rng, constant_configs(rng, args.channels, args.depth, 0xFF), args.out, 'ones_')
 
-        # The coarse set and the late sweep draw from generators of their own, so the other sets
-        # keep their vectors
+        # The coarse set, the header sets and the late sweep draw from generators of their own, so
+        # the other sets keep their vectors
         coarse_rng = np.random.default_rng(args.seed + 2)
         write_set(coarse_rng, coarse_configs(coarse_rng, args.channels), args.out, 'coarse_')
+        header_rng = np.random.default_rng(args.seed + 3)
+        for index in range(max(HEADER_BURSTS // args.channels, 1)):
+            configs = header_configs(header_rng, args.channels, index * args.channels)
+            write_set(header_rng, configs, args.out, f'header{index}_', header=True)
 
     late_rng = np.random.default_rng(args.seed + 1)
     bursts = late_sweep_bursts()

@@ -17,6 +17,7 @@ module tb_demod #(
   localparam real TimingRmsLimit = 0.15;  // samples
   localparam int EsN0Tolerance = 6;  // 1.5 dB in quarter dB
   localparam int EsN0Floor = 72;  // 18 dB
+  localparam real HeaderMeanLimit = 0.5;  // dB, mean against the reference estimator
   localparam int LoadRecord = 98;  // symbol count after the load symbol
   localparam int PullStart = 64;
   localparam int PullEnd = 192;
@@ -78,6 +79,8 @@ module tb_demod #(
     longint freq_error;
     int esn0;
     bit esn0_seen;
+    int header_esn0;
+    bit header_seen;
     int soft_sum;
     int soft_count;
     bit finished;
@@ -409,6 +412,11 @@ module tb_demod #(
         result[channel].pull_sum += (degrees < 0.0) ? -degrees : degrees;
         result[channel].pull_count++;
       end
+      // A record carries the reading over the moments before its own symbol
+      if (int'(record.ctx.carrier.moment_count) == HeaderSymbols + 1) begin
+        result[channel].header_esn0 = int'(record.esn0);
+        result[channel].header_seen = 1'b1;
+      end
       if (n < cfg[channel].symbols && (cfg[channel].drop < 0 || n < cfg[channel].drop)) begin
         if (n >= cfg[channel].error_start &&
             (cfg[channel].run_end < 0 || n < cfg[channel].run_end)) begin
@@ -650,6 +658,8 @@ module tb_demod #(
       $display("%sset", ConstantSets[set]);
       for (int channel = 0; channel < NumChannels; channel++) check_channel(channel);
     end
+
+    run_header_sets();
     if (failures == 0) begin
       $display("PASS demod unit, %0d channels", NumChannels);
     end else begin
@@ -794,6 +804,57 @@ module tb_demod #(
     end else begin
       $display("FAIL demod Es/N0 sweep, %0d errors", failures);
     end
+  endtask
+
+  // Es/N0 over the header alone, which a hdr_fail report carries. One reading over 46 symbols
+  // scatters by nearly 1 dB, so each is compared with the reference estimator's reading on the
+  // same samples and the mean difference is checked. At these small offsets only the plain
+  // moments read right this early, because the equalized ones still carry the noise of the taps'
+  // first updates.
+  task automatic run_header_sets();
+    string directory;
+    int handle;
+    int sets;
+    int bursts;
+    real reference;
+    real difference;
+    real difference_sum;
+    if (!$value$plusargs("vectors=%s", directory)) directory = ".";
+    sets = 0;
+    bursts = 0;
+    difference_sum = 0.0;
+    while (vectors_exist($sformatf("header%0d_", sets))) begin
+      load_vectors($sformatf("header%0d_", sets));
+      for (int channel = 0; channel < NumChannels; channel++) start_channel(channel);
+      drive(20000000);
+      $display("header%0d_ set", sets);
+      handle = $fopen($sformatf("%s/header%0d_esn0.txt", directory, sets), "r");
+      if (handle == 0) $fatal(1, "no header%0d_esn0.txt in %s", sets, directory);
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        check_channel(channel);
+        void'($fscanf(handle, "%f", reference));
+        if (!result[channel].header_seen) begin
+          fail($sformatf("channel %0d no Es/N0 after the header", channel));
+          continue;
+        end
+        difference = real'(result[channel].header_esn0) / 4.0 - reference;
+        $display("channel %0d: Es/N0 after the header %.2f dB, reference %.2f dB, sent %.2f dB",
+                 channel, real'(result[channel].header_esn0) / 4.0, reference,
+                 real'(cfg[channel].esn0) / 4.0);
+        difference_sum += difference;
+        bursts++;
+      end
+      $fclose(handle);
+      sets++;
+    end
+    if (bursts == 0) begin
+      fail("no header Es/N0 readings");
+      return;
+    end
+    $display("header Es/N0: %0d bursts, mean reading minus reference %.2f dB", bursts,
+             difference_sum / bursts);
+    if (difference_sum / bursts > HeaderMeanLimit || difference_sum / bursts < -HeaderMeanLimit)
+      fail($sformatf("header Es/N0 mean %.2f dB off the reference", difference_sum / bursts));
   endtask
 
   // Late detection: the hold is checked only where block B lies wholly on the preamble. Every

@@ -140,7 +140,7 @@ hold, and the amplitude average over 64 preamble symbols.
 | Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.6 % branches, every test-plan cover point seen, small build, from the data of `make test`, on ecf3108 | `make coverage BUILD=small SEED=11`, in `.ci/run` |
 | Line and branch coverage, large build | 99.8 % lines, 99.7 % branches, every unit above 99 %, every test-plan cover point seen; on 7a70d8a, with the short form of each test, where the target failed only because `constant_payload` lost one burst to the timing loop's truncation, since fixed; not rerun | `make coverage BUILD=large SEED=11 SHORT=1` |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
-| Mutants, 30 deliberate one-line faults | 28 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged), 1 known survivor (M27, see Known issues), on ecf3108 | `make mutants`, in `.ci/run` |
+| Mutants, 30 deliberate one-line faults | 28 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) and M27 surviving, on ecf3108. M27 is killed by the header Es/N0 check since added to `unit-demod` (run alone, `make mutants MUTANT_IDS=M27`); the whole table has not been rerun | `make mutants`, in `.ci/run` |
 | CI on a clean clone with an empty `HOME` | pass in 29 min 41 s with the lanes side by side (`make test` 1,528 s, the mutants 1,762 s at the lowest priority) | `.ci/run` on 84a32e1 |
 | Large build before placement | 638,523 cells, 147,214 um2, 203 macros; worst setup slack +102 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 40 min, 3.0 GB, with the ports' driving cell and load, on ecf3108 | `make synth BUILD=large` |
 | Small build before placement | 496,326 cells, 85,000 um2, 91 macros; worst setup slack +124 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 34 min in Yosys and ABC, 2.4 GB, with the ports' driving cell and load, on ecf3108 | `make synth BUILD=small` |
@@ -303,13 +303,6 @@ and check, as the rows above show (Synthesis and timing, Layout).
   next step. The full run also fails because burst 62 (6 dB, +0.219 of the symbol rate) ends
   `rs_fail` where the testbench's reference model expects `ok`, and the floating-point receiver
   fails it too. The short run in `make test` passes.
-- Mutant M27, which breaks the scaling of the plain Es/N0 moment set's mean, survives its test
-  (`make mutants MUTANT_IDS=M27`, on `unit-demod`). The reported Es/N0 is the larger of the plain
-  and the equalized readings, and on that bench's bursts the equalized reading stands in for the
-  broken plain one. Of 11 top-level tests run on it in short form, only `holdoff_hdr_fail` changed,
-  with one more `hdr_fail` reading outside the limit (burst 20, 8.00 dB for 10 dB), and that test
-  already fails on the design. No test that kills it has been written, and the table lists it as a
-  known survivor.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
