@@ -811,7 +811,8 @@ too much for a tight limit on each burst. The generator therefore also runs the 
 receiver's Es/N0 estimator over the header, on samples taken at the true instants and derotated by
 the true carrier, and the mean of the block's reading minus that reference must be within 0.5 dB.
 The bursts also get the checks of the first set. At seed 11 the small build reads 0.27 dB below the
-reference on average, and with the plain set's mean broken (mutant M27) it reads 0.88 dB below.
+reference on average (the large build 0.29 dB), and with the plain set's mean broken (mutant M27)
+the small build reads 0.88 dB below.
 Over seeds 1 to 6 the design reads 0.18 to 0.34 dB below and that mutant 0.80 to 0.99 dB below, so
 the limit sits about four standard deviations of the mean from either. At seed 5 one burst of
 these sets (10 dB) fails the phase check at the hold.
