@@ -175,6 +175,7 @@ SHORT_ARGS_chain_runs := +rounds=2
 SHORT_ARGS_chain_runs_end := +rounds=1
 SHORT_ARGS_chain_carrier := +rounds=1
 SHORT_ARGS_chain_windows := +rounds=1
+SHORT_ARGS_chain_run_window := +rounds=1
 SHORT_ARGS_chain_coarse := +rounds=2
 
 # A statistical test runs shorter in make test and in full by name (make top-<name>)
@@ -260,7 +261,8 @@ model-compare:
 
 # The chain tests dump their good bursts for model-compare like the hold-off tests, and
 # constant_payload dumps every burst
-MODEL_ALL_TESTS += chain_runs chain_runs_end chain_carrier chain_windows chain_coarse constant_payload
+MODEL_ALL_TESTS += chain_runs chain_runs_end chain_carrier chain_windows chain_run_window chain_coarse \
+  constant_payload
 
 # Coverage
 

@@ -661,6 +661,13 @@ floating-point receiver.
        good bursts are at 10 dB, at 20 dB behind a weaker burst and noise-free on channels 6
        and 7
      - ``CH_WIN_DISCARD`` 0
+   * - ``chain_run_window``
+     - ``hdr_fail`` bursts with a CRC error at rate 1/2, RS(255,239), I = 1, k' from 100 to 120,
+       whose last 24 data bytes are 0x00 or 0xFF, or whose whole payload is 0x00. No window is
+       open while they start. A scheduled window opens on the constant symbols, so that its first
+       detection point and FFT window lie on them, and it stays open past the good burst. The good
+       burst continues the failed burst's carrier in phase and timing, or has its own
+     - as ``chain_runs``, and the good burst must decode behind the payload of 0x00 too
 
 On the final RTL, with the early UW miss on soft sums and the lock activity gate, ``make test``
 gave the following (``SHORT=1``, seed 11). ``chain_runs`` decodes all 16 good bursts and fails only
@@ -674,6 +681,14 @@ RTL gave the second table, and the model comparison passes on every run. With th
 preamble estimate the short runs of ``chain_runs`` and ``chain_windows`` read 12.00 and 18.00 dB on
 those ``hdr_fail`` reports, again with every good burst decoded and the model comparison passing.
 ``chain_runs_end``, ``chain_carrier`` and the full runs were not repeated on it.
+
+``chain_run_window`` came later and fails on the released RTL. Its short run (one round, seed 11)
+loses 3 of 8 good bursts in both builds, and the full run (``make run-top-chain_run_window
+BUILD=small SEED=11``) loses 9 of 32. Every lost burst follows a link whose UW search ran to the
+limit of 312 symbols. The payload of 0x00 cost 5 of its 8 good bursts, all four that shared its
+carrier and one of four on their own, and the runs of 24 bytes cost 4 of 24, where the coded data
+after the run never read as six data blocks in a row. The floating-point receiver loses the same
+bursts in both runs, so the model comparison passes. The test is in the known-issues list.
 
 .. list-table::
    :header-rows: 1

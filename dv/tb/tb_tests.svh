@@ -66,7 +66,9 @@ class tb_tests;
       "counters": counters();
       "disable_regs": disable_regs();
       "reset_traffic": reset_traffic();
-      "chain_runs", "chain_runs_end", "chain_carrier", "chain_windows": tb_chain_tests::start(env, name);
+      "chain_runs", "chain_runs_end", "chain_carrier", "chain_windows", "chain_run_window": begin
+        tb_chain_tests::start(env, name);
+      end
       "late_window": tb_late_tests::start(env);
       "late_4db": tb_late_low::start(env);
       "holdoff_edge": tb_review_tests::start(env, name);

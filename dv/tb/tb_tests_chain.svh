@@ -76,6 +76,16 @@ class tb_chain_tests;
   localparam int LimitSymbol = 312;
   localparam int StampSlack = 16;
 
+  // Windows that open on a run in the failed payload. The constant symbols of a run start 6
+  // symbols into its first byte at rate 1/2, and we keep 2 symbols clear of each end for the
+  // pulse tails. A window stays open 16 symbols past the good burst, and the noise after it also
+  // covers a link on the good burst that tracks to the limit and the failed link after that.
+  localparam int RunWindowBytes = 24;
+  localparam int RunEdgeSymbols = 2;
+  localparam int EncoderSymbols = 6;
+  localparam int WindowTailSymbols = 16;
+  localparam int RunWindowGapSymbols = 2 * LinkSamples / 4 + LimitSymbol + TailSymbols;
+
   tb_env env;
   tb_tests_load load;
   tb_chain_scoreboard board;
@@ -93,8 +103,10 @@ class tb_chain_tests;
   int run_bytes[int];
 
   // Windows by good burst, planned in symbols and armed at samples: the scheduled window, which
-  // opens lead symbols before the preamble, and a slot window over the failed burst on some
+  // opens lead symbols before the preamble or window_start samples after the failed preamble's
+  // start, and a slot window over the failed burst on some
   int window_lead[int];
+  longint window_start[int];
   int window_length[int];
   int slot_length[int];
   longint window_open[int];
@@ -249,7 +261,7 @@ class tb_chain_tests;
     longint first = search_start[g.id];
     longint opening = first;
     longint close = -1;
-    if (window_lead.exists(g.id)) begin
+    if (window_open.exists(g.id)) begin
       opening = slot_open.exists(g.id) ? slot_open[g.id] : window_open[g.id];
       close = window_close[g.id];
     end
@@ -293,13 +305,19 @@ class tb_chain_tests;
       slot_open[g.id] = failed[s][launched[s]].preamble_start() - 4 * GuardSymbols;
       env.regs.sw_window(s, slot_open[g.id], slot_length[g.id]);
     end
-    window_open[g.id] = g.preamble_start() - 4 * window_lead[g.id];
+    if (window_start.exists(g.id)) begin
+      window_open[g.id] = failed[s][launched[s]].preamble_start() + window_start[g.id];
+      window_length[g.id] = int'((g.last_sample_index - window_open[g.id]) / 4) + WindowTailSymbols;
+    end else begin
+      window_open[g.id] = g.preamble_start() - 4 * window_lead[g.id];
+    end
     window_close[g.id] = window_open[g.id] + 4 * window_length[g.id];
     env.regs.sw_window(s, window_open[g.id], window_length[g.id]);
 
     // A window that closes after the good burst gets noise up to its close, so that the channel
     // searches past it before the next pair. After an earlier close the gap is shorter or empty.
-    gap(s, int'(window_close[g.id] - g.last_sample_index) + 4 * TailSymbols, load.sigma_of(g));
+    gap(s, int'(window_close[g.id] - g.last_sample_index) +
+        4 * (window_start.exists(g.id) ? RunWindowGapSymbols : TailSymbols), load.sigma_of(g));
     dump(s, g);
     push_rest(s);
     launched[s]++;
@@ -594,21 +612,99 @@ class tb_chain_tests;
     end
   endfunction
 
+  // A scheduled window that opens on a constant stretch of a hdr_fail payload at rate 1/2, with
+  // no window open while that burst starts, so that its first detection passes the peak test on
+  // the stretch and tracks. The good burst follows at minimum guard and the window stays open
+  // past it. Each pair of channels, the even one noise-free and the odd one at 10 dB, takes the
+  // next case in turn: the whole payload 0x00, then the last 24 data bytes 0x00 or 0xFF with the
+  // good burst on the failed burst's carrier, continued in phase and symbol timing, or on its
+  // own. The detection point lies on the constant symbols with the FFT window inside them. For a
+  // run it lies 140 to 184 symbols before the run's last byte ends, and for the carrier payload
+  // 140 to 300 symbols before the burst's last symbol, which puts the good UW past the search
+  // limit of that link.
+  function void plan_run_window();
+    int rates[4] = '{64000, 512000, 128000, 256000};
+    int values[5] = '{8'h00, 8'h00, 8'hFF, 8'hFF, 8'h00};
+    bit shared[5] = '{1, 1, 0, 1, 0};
+    int amplitude;
+    int level;
+    int kprime;
+    int index;
+    int entry;
+    int first_constant;
+    int last_constant;
+    int open_symbol;
+    int distance;
+    bit one_carrier;
+    real cycles;
+    string what;
+    tb_burst f;
+    tb_burst g;
+    for (int s = 0; s < active; s++) begin
+      env.set_channel(s, rates[s%4], $urandom_range(3, 0), 16);
+      amplitude = $urandom_range(850, 160);
+      level = s % 2 == 0 ? -1 : 40;
+      for (int k = 0; k < rounds; k++) begin
+        index = k * ((active + 1) / 2) + s / 2;
+        entry = index % 5;
+        kprime = $urandom_range(120, 100);
+        f = failed_burst(s, 0, kprime, amplitude + $urandom_range(amplitude / 8, 0), level);
+        f.header_fault = HeaderBadCrc;
+        if (entry == 0) put_run(f, 0, kprime, 8'h00);
+        else put_run(f, kprime - RunWindowBytes, RunWindowBytes, values[entry]);
+        one_carrier = entry == 0 ? (index / 5) % 2 == 0 : shared[entry];
+        f.transmit();
+        if (entry == 0) run_end_symbol[f.id] = f.payload_symbols;
+
+        // The good burst continues the failed one's carrier across the guard
+        g = good_burst(s, amplitude + $urandom_range(amplitude / 8, 0), level);
+        g.depth = $urandom_range(4, 1);
+        g.fill_payload();
+        if (one_carrier) begin
+          g.amplitude = f.amplitude;
+          g.freq_micro = f.freq_micro;
+          g.timing_step = f.timing_step;
+          cycles = f.freq_micro * 1e-6 * (f.num_symbols() + f.guard_symbols);
+          g.phase_mdeg = (f.phase_mdeg + int'(360000.0 * (cycles - $floor(cycles)))) % 360000;
+        end
+
+        // Burst symbol of the detection point, on the constant symbols
+        if (entry == 0) begin
+          distance = $urandom_range(300, 140);
+          open_symbol = f.num_symbols() - 1 - distance;
+          what = $sformatf("payload 0x00, window from %0d symbols before its end", distance);
+        end else begin
+          first_constant = tb_tests_load::HeaderEndSymbols + 8 * (kprime - RunWindowBytes) + EncoderSymbols + RunEdgeSymbols;
+          last_constant = tb_tests_load::HeaderEndSymbols + 8 * kprime - 1 - RunEdgeSymbols;
+          open_symbol = $urandom_range(last_constant - LinkSamples / 4 - 1, first_constant);
+          what = $sformatf("last %0d data bytes 0x%02h, window from %0d symbols before the run's end", RunWindowBytes,
+                           values[entry], tb_tests_load::HeaderEndSymbols + 8 * kprime - open_symbol);
+        end
+        window_start[g.id] = 4 * open_symbol;
+        if (one_carrier) what = {what, ", one carrier"};
+        else what = {what, ", own carriers"};
+        pair(s, f, g, what, 0);
+      end
+    end
+  endfunction
+
   // Runs
 
   task run();
+    bit scheduled = name == "chain_windows" || name == "chain_run_window";
     case (name)
       "chain_runs": plan_runs();
       "chain_runs_end": plan_runs_end();
       "chain_carrier": plan_carrier();
       "chain_windows": plan_windows();
+      "chain_run_window": plan_run_window();
       default: env.fail_now({"unknown test ", name});
     endcase
     setup_thresholds();
     for (int s = 0; s < active; s++) begin
-      load.setup(s, thresholds[s], name != "chain_windows");
+      load.setup(s, thresholds[s], !scheduled);
       stream_base[s] = env.driver.queued[s];
-      if (name == "chain_windows") continue;
+      if (scheduled) continue;
       foreach (failed[s][k]) begin
         render_pair(s, k);
         dump(s, good[s][k]);
