@@ -3,6 +3,8 @@
 module sw_fsync_chk
   import sw_pkg::*;
   import sw_fsync_pkg::LastCandidate, sw_fsync_pkg::BlockSymbols, sw_fsync_pkg::DataBlocks;
+  import sw_fsync_pkg::SeenBlocks, sw_fsync_pkg::QuietBlocks, sw_fsync_pkg::HoldSymbols;
+  import sw_fsync_pkg::SearchSymbolsMax;
   import sw_fsync_pkg::BlockWidth, sw_fsync_pkg::RunWidth, sw_fsync_pkg::search_t;
   import sw_fsync_pkg::fsync_state_e, sw_fsync_pkg::FsPreamble;
 #(
@@ -244,9 +246,13 @@ module sw_fsync_chk
   // The divider's fraction holds only for a numerator below the denominator
   assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start_i |-> divide_in_range_i);
 
-  // Soft block sums of the search, kept here from the records alone and wide enough never to
-  // wrap. The retiring visit is still in the late segment when its event and its write-back leave.
+  // Soft block sums and the end rules of the search, kept here from the records alone and wide
+  // enough never to wrap. The retiring visit is still in the late segment when its event and its
+  // write-back leave.
   localparam int unsigned ShadowWidth = 12;
+  localparam int unsigned RuleCountWidth = 3;
+  localparam int unsigned ShadowSinceWidth = $clog2(HoldSymbols + 2);
+  localparam logic [ShadowSinceWidth-1:0] NoCarrier = ShadowSinceWidth'(HoldSymbols + 1);
   localparam logic [SoftWidth-1:0] MostNegative = {1'b1, {(SoftWidth - 1) {1'b0}}};
 
   typedef logic signed [ShadowWidth-1:0] shadow_t;
@@ -255,13 +261,22 @@ module sw_fsync_chk
   shadow_t shadow_sum_q[NumChannels];
   shadow_t shadow_absolute[NumChannels];
   logic [RunWidth:0] shadow_run[NumChannels];
+  logic [RuleCountWidth-1:0] shadow_seen[NumChannels];
+  logic [RuleCountWidth-1:0] shadow_quiet[NumChannels];
+  logic [ShadowSinceWidth-1:0] shadow_since[NumChannels];
   logic block_end;
   shadow_t block_sum_i;
   shadow_t block_sum_q;
   shadow_t block_absolute;
   logic data_block;
+  logic carrier_block;
   logic [RunWidth:0] run_next;
-  logic data_run;
+  logic [RuleCountWidth-1:0] seen_next;
+  logic [RuleCountWidth-1:0] quiet_next;
+  logic [ShadowSinceWidth-1:0] since_next;
+  logic held;
+  logic rule_end;
+  logic search_end;
 
   always_comb begin
     logic first_symbol;
@@ -280,12 +295,32 @@ module sw_fsync_chk
     magnitude_i = block_sum_i < 0 ? -block_sum_i : block_sum_i;
     magnitude_q = block_sum_q < 0 ? -block_sum_q : block_sum_q;
     data_block = 2 * (magnitude_i + magnitude_q) < block_absolute;
+    carrier_block = 4 * (magnitude_i + magnitude_q) >= 3 * block_absolute && block_absolute > 0;
     block_end = search_count_i[BlockWidth-1:0] == BlockWidth'(BlockSymbols - 1);
     run_next = first_symbol ? '0 : shadow_run[record_channel_i];
-    if (block_end) begin
-      run_next = data_block ? run_next + 1'b1 : '0;
+    seen_next = first_symbol ? '0 : shadow_seen[record_channel_i];
+    quiet_next = first_symbol ? '0 : shadow_quiet[record_channel_i];
+    since_next = first_symbol ? NoCarrier : shadow_since[record_channel_i];
+    if (since_next != NoCarrier) since_next = since_next + 1'b1;
+    rule_end = 1'b0;
+
+    // Block end
+    if (block_end && data_block) begin
+      run_next = run_next + 1'b1;
+      if (seen_next != RuleCountWidth'(SeenBlocks)) seen_next = seen_next + 1'b1;
+      quiet_next = '0;
+      rule_end = run_next == (RunWidth + 1)'(DataBlocks);
+    end else if (block_end) begin
+      if (carrier_block) run_next = '0;
+      if (carrier_block) since_next = '0;
+      if (quiet_next != RuleCountWidth'(QuietBlocks + 1)) quiet_next = quiet_next + 1'b1;
+      rule_end = seen_next == RuleCountWidth'(SeenBlocks) && quiet_next == RuleCountWidth'(QuietBlocks);
     end
-    data_run = run_next == (RunWidth + 1)'(DataBlocks);
+
+    // Limit and hold
+    held = since_next <= ShadowSinceWidth'(HoldSymbols) &&
+        search_count_i < 16'(SearchSymbolsMax);
+    search_end = rule_end || (search_count_i > 16'(LastCandidate) && !held);
   end
 
   always_ff @(posedge clk_i) begin
@@ -295,12 +330,18 @@ module sw_fsync_chk
         shadow_sum_q[channel] <= '0;
         shadow_absolute[channel] <= '0;
         shadow_run[channel] <= '0;
+        shadow_seen[channel] <= '0;
+        shadow_quiet[channel] <= '0;
+        shadow_since[channel] <= NoCarrier;
       end
     end else if (writeback_valid_i && search_visit_i) begin
       shadow_sum_i[record_channel_i] <= block_end ? '0 : block_sum_i;
       shadow_sum_q[record_channel_i] <= block_end ? '0 : block_sum_q;
       shadow_absolute[record_channel_i] <= block_end ? '0 : block_absolute;
       shadow_run[record_channel_i] <= run_next;
+      shadow_seen[record_channel_i] <= seen_next;
+      shadow_quiet[record_channel_i] <= quiet_next;
+      shadow_since[record_channel_i] <= since_next;
     end
   end
 
@@ -317,28 +358,26 @@ module sw_fsync_chk
   else $error("UW confirmation lost");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      writeback_valid_i && search_visit_i && !confirm_i &&
-      search_count_i <= 16'(LastCandidate) && !data_run |->
+      writeback_valid_i && search_visit_i && !confirm_i && !search_end |->
       writeback_mode_i == ModeTrack && !$past(
       event_valid_i
   ))
   else $error("UW search ended early");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      writeback_valid_i && search_visit_i && !confirm_i && data_run |->
+      writeback_valid_i && search_visit_i && !confirm_i && search_end |->
       writeback_mode_i == ModeSearch && $past(
       event_valid_i
   ))
-  else $error("data run did not end the UW search");
+  else $error("end rule did not end the UW search");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      event_valid_i |-> search_visit_i && !confirm_i &&
-      (search_count_i > 16'(LastCandidate) || data_run))
+      event_valid_i |-> search_visit_i && !confirm_i && search_end)
   else $error("UW miss without its cause");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       event_valid_i && search_count_i <= 16'(LastCandidate) |->
-      block_end && search_count_i >= 16'(DataBlocks * BlockSymbols - 1))
+      block_end && search_count_i >= 16'((SeenBlocks + QuietBlocks) * BlockSymbols - 1))
   else $error("early UW miss off a block end");
 
   // The sums that a search carries on, in the bits it shares with the payload view
