@@ -17,10 +17,13 @@ SPAN = 12
 # Outcomes the testbench expects
 OK, HDR_FAIL, TRUNCATED, UW_MISS, QUIET = range(5)
 # Bursts with their own checks: a noise-free timing sweep, a residual carrier angle at the UW, a
-# carrier that drifts across the UW as after a late detection, and four around the early UW miss
-# (a carrier that turns into data, a carrier with one rail near zero, a UW after a run of data,
-# data with a silent block after its fifth block)
-PLAIN, SWEEP, ANGLE, DRIFT, EARLY, ONE_RAIL, RUN, SILENT = range(8)
+# carrier that drifts across the UW as after a late detection, and the search end rules (a carrier
+# that turns into data, a carrier with one rail near zero, a UW after a run of data, data with a
+# silent block after its fifth block, data blocks between carriers, a block that is neither
+# between data blocks, a UW behind a carrier that runs past the last candidate, and a carrier up
+# to symbol 330 followed by data or by data with every other block unbalanced)
+(PLAIN, SWEEP, ANGLE, DRIFT, EARLY, ONE_RAIL, RUN, SILENT, RETURN, NEITHER, HOLD_UW, HOLD_DATA,
+ HOLD_END) = range(13)
 SWEEP_STEPS = 64
 ANGLE_DEGREES = (30.0, -30.0, 40.0, -40.0)
 ANGLE_REPEATS = 4
@@ -36,15 +39,18 @@ GEN_Y = 0o133
 # Events it injects, and where
 NONE, LOCK, FLUSH = range(3)
 AT_NONE, AT_PREAMBLE, AT_HEADER, AT_WAIT, AT_PAYLOAD, AT_WAIT_HELD = range(6)
-# Early UW miss rule
+# Search end rules
 BLOCK_SYMBOLS = 16
 DATA_BLOCKS = 6
+SEEN_BLOCKS = 2
+QUIET_BLOCKS = 2
 # Data whose rails change sign with this probability keeps its block sums small. The drawn data
 # must pass the rule with this factor on the block magnitude, so that the soft values the bench
 # drives, 3 or 4 where the drawn value is 1, still give a data block.
 BUSY_FLIP = 0.7
 DATA_MARGIN = 0.65
 EARLY_CASES = [(0, None, 0.5), (37, None, None), (70, 6.0, None), (150, 2.0, None)]
+# The one-rail carriers mostly read as carrier blocks, so their searches hold past the limit
 ONE_RAIL_CASES = [(2.0, 45.0), (2.0, -45.0), (4.0, 45.0)]
 # The run bursts start their data on tracked symbol 80, and their detection offset puts the UW
 # confirmation 8 symbols into the sixth block or on its last symbol
@@ -52,9 +58,17 @@ RUN_DATA_START = 80
 RUN_DETECT_OFFSETS = (17, 9)
 RUN_UW = 2
 # The silent burst is quiet from two symbols before block 7 to two after it, so that the block
-# has no soft magnitude, with five data blocks before it. The silence comes after the first 96
-# tracked symbols, because the UW window scales by the level that the unit learns on those.
+# has no soft magnitude, with five data blocks before it and the sixth after it, which ends the
+# search on symbol 143. The silence comes after the first 96 tracked symbols, because the UW
+# window scales by the level that the unit learns on those.
 SILENT_BLOCK = 7
+# Data blocks between carriers, as (first data block, data blocks)
+RETURN_CASES = [(0, 2), (4, 2), (4, 3)]
+# Carrier blocks 0 and 1, data blocks 2 to 4 and 6 to 8, and block 5 neither
+NEITHER_BLOCK = 5
+# The hold bursts keep their carrier up to tracked symbol 399 before the UW, or up to 330
+HOLD_UW_SYMBOL = 400
+HOLD_CARRIER_END = 330
 PUNCTURE_KEPT = {0: [2], 1: [2, 1], 2: [2, 1, 1], 3: [2, 1, 1, 1, 1], 4: [2, 1, 1, 1, 1, 1, 1]}
 
 
@@ -133,21 +147,46 @@ def busy_data(rng, count):
     return rails.reshape(-1)
 
 
+def block_kind(block, margin=1.0):
+    """Data, carrier or neither (1, 2, 0) for a block of sent values. With a margin below 1 a block
+    only counts as data or as a carrier when it is clearly one."""
+    spread = np.sum(np.abs(np.sum(block, axis=0)))
+    magnitude = np.sum(np.abs(block))
+    if 2 * spread < margin * magnitude:
+        return 1
+    if 4 * spread >= (3 + (1 - margin)) * magnitude and magnitude > 0:
+        return 2
+    return 0
+
+
 def early_miss(halves, first, margin=1.0):
-    """The rule on the sent values from burst symbol first on: the tracked symbol that ends the
-    sixth data block in a row (or None) and the run of data blocks after every symbol. With a
-    margin below 1 a block only counts as data when it is clearly one."""
+    """The early end rules on the sent values from burst symbol first on: the tracked symbol of
+    the first early end (or None) and the data blocks since the start or the last carrier block
+    after every symbol."""
     values = halves[2 * first:].reshape(-1, 2)
-    runs, run, trigger = [], 0, None
+    runs, run, seen, quiet, trigger = [], 0, 0, 0, None
     for k in range(len(values)):
         if k % BLOCK_SYMBOLS == BLOCK_SYMBOLS - 1:
-            block = values[k + 1 - BLOCK_SYMBOLS:k + 1]
-            sums = np.sum(np.abs(np.sum(block, axis=0)))
-            run = run + 1 if 2 * sums < margin * np.sum(np.abs(block)) else 0
-            if run == DATA_BLOCKS and trigger is None:
+            kind = block_kind(values[k + 1 - BLOCK_SYMBOLS:k + 1], margin)
+            if kind == 1:
+                run, seen, quiet = run + 1, seen + 1, 0
+            else:
+                quiet += 1
+            if kind == 2:
+                run = 0
+            if trigger is None and ((kind == 1 and run == DATA_BLOCKS) or
+                                    (kind != 1 and seen >= SEEN_BLOCKS and quiet == QUIET_BLOCKS)):
                 trigger = k
         runs.append(run)
     return trigger, runs
+
+
+def unbalanced_block():
+    """A block that is neither data nor a carrier: I constant and Q balanced but for four
+    symbols, so that A = 5/8 M."""
+    rails = np.ones((BLOCK_SYMBOLS, 2))
+    rails[4:, 1] = np.tile([-1.0, 1.0], (BLOCK_SYMBOLS - 4) // 2)
+    return rails.reshape(-1)
 
 
 def fill_data(rng, halves, first, start, stop):
@@ -173,12 +212,13 @@ def make_burst(rng, scenario, max_depth):
         if s.kind == EARLY:
             fill_data(rng, halves, first_tracked, s.data_start, tracked)
         elif s.kind == SILENT:
-            # Five data blocks, the silent one, and six more data blocks that end the search
+            # Five data blocks, the silent one, which neither counts nor ends the run, and the
+            # sixth data block right after it that ends the search
             data_from = first_tracked + (SILENT_BLOCK + 1 - DATA_BLOCKS) * BLOCK_SYMBOLS
             quiet_from = first_tracked + SILENT_BLOCK * BLOCK_SYMBOLS - 2
             quiet_to = quiet_from + BLOCK_SYMBOLS + 4
             before = SILENT_BLOCK * BLOCK_SYMBOLS - 1
-            last = (SILENT_BLOCK + 1 + DATA_BLOCKS) * BLOCK_SYMBOLS - 1
+            last = (SILENT_BLOCK + 2) * BLOCK_SYMBOLS - 1
             for attempt in range(100):
                 halves[2 * data_from:] = busy_data(rng, len(halves) // 2 - data_from)
                 halves[2 * quiet_from:2 * quiet_to] = 0.0
@@ -187,6 +227,22 @@ def make_burst(rng, scenario, max_depth):
                     break
             else:
                 raise SystemExit('no data run around the silent block')
+        elif s.kind == RETURN:
+            # Data blocks between two carriers, all on block bounds
+            start = s.data_start * BLOCK_SYMBOLS
+            fill_data(rng, halves, first_tracked, start, start + s.data_blocks * BLOCK_SYMBOLS)
+        elif s.kind == NEITHER:
+            fill_data(rng, halves, first_tracked, 2 * BLOCK_SYMBOLS, tracked)
+            neither = first_tracked + NEITHER_BLOCK * BLOCK_SYMBOLS
+            halves[2 * neither:2 * (neither + BLOCK_SYMBOLS)] = unbalanced_block()
+        elif s.kind in (HOLD_DATA, HOLD_END):
+            fill_data(rng, halves, first_tracked, HOLD_CARRIER_END + 1, tracked)
+            # Every other block from the second whole block of data on
+            block = HOLD_CARRIER_END // BLOCK_SYMBOLS + 2
+            while s.kind == HOLD_END and (block + 1) * BLOCK_SYMBOLS <= tracked:
+                at = first_tracked + block * BLOCK_SYMBOLS
+                halves[2 * at:2 * (at + BLOCK_SYMBOLS)] = unbalanced_block()
+                block += 2
         s.header40, s.symbols, s.header_signs, s.payload_signs = 0, 0, 0, 0
         return halves
     rate = int(rng.integers(5))
@@ -218,14 +274,14 @@ def make_burst(rng, scenario, max_depth):
     payload_count = s.symbols if s.symbols else 8
     payload_halves = rng.choice([-1.0, 1.0], 2 * payload_count)
     uw = np.array([-1.0 if (UW_PATTERNS[s.uw] >> (127 - j)) & 1 else 1.0 for j in range(128)])
-    preamble = np.ones(2 * PREAMBLE)
+    preamble = np.ones(2 * s.preamble)
     if s.kind == RUN:
         # The first header symbol turns both rails against the last UW symbol
         header_halves[0:2] = -uw[126:128]
-        confirm = PREAMBLE + UW_SYMBOLS - first_tracked
+        confirm = s.preamble + UW_SYMBOLS - first_tracked
         data_from = first_tracked + RUN_DATA_START
         for attempt in range(100):
-            preamble[2 * data_from:] = busy_data(rng, PREAMBLE - data_from)
+            preamble[2 * data_from:] = busy_data(rng, s.preamble - data_from)
             sent = np.concatenate([preamble, uw, header_halves])
             trigger, runs = early_miss(sent, first_tracked)
             clear_trigger, clear_runs = early_miss(sent, first_tracked, DATA_MARGIN)
@@ -253,7 +309,7 @@ def synthesize(rng, scenario, halves, taps):
     # A burst without a UW is turned as a whole.
     z = np.zeros(length, dtype=complex)
     whole = 1j ** s.rotation if s.outcome == UW_MISS else 1
-    for first, last, turn in ((0, PREAMBLE, whole), (PREAMBLE, nsym, 1j ** s.rotation)):
+    for first, last, turn in ((0, s.preamble, whole), (s.preamble, nsym, 1j ** s.rotation)):
         train_i = np.zeros(length)
         train_q = np.zeros(length)
         train_i[4 * lead + 4 * np.arange(first, last)] = halves[2 * first:2 * last:2]
@@ -276,10 +332,10 @@ def plan(rng, channels, max_depth):
 
     def add(channel, outcome, esn0=None, event=NONE, where=AT_NONE, bad_field=0, twin=-1,
             kind=PLAIN, eps=None, angle=None, freq=None, drift=0.0, data_start=0,
-            detect_offset=None):
+            detect_offset=None, data_blocks=0):
         s = Scenario()
         s.drift = drift
-        s.data_start, s.fixed_detect = data_start, detect_offset
+        s.data_start, s.fixed_detect, s.data_blocks = data_start, detect_offset, data_blocks
         s.channel, s.outcome, s.esn0, s.event, s.where, s.bad_field, s.twin = (
             channel, outcome, esn0, event, where, bad_field, twin)
         s.kind, s.sweep_eps, s.angle, s.fixed_freq = kind, eps, angle, freq
@@ -296,6 +352,7 @@ def plan(rng, channels, max_depth):
         (TRUNCATED, LOCK, AT_HEADER, 0), (TRUNCATED, LOCK, AT_WAIT, 0),
         (TRUNCATED, LOCK, AT_PAYLOAD, 0), (TRUNCATED, FLUSH, AT_HEADER, 0),
         (TRUNCATED, FLUSH, AT_WAIT, 0), (TRUNCATED, FLUSH, AT_PAYLOAD, 0),
+        # A carrier without a UW, whose search holds until 112 symbols after its last carrier block
         (QUIET, FLUSH, AT_PREAMBLE, 0), (UW_MISS, NONE, AT_NONE, 0),
         # Header result held past the next burst's header, which must still decode
         (TRUNCATED, FLUSH, AT_WAIT_HELD, 0),
@@ -329,6 +386,14 @@ def plan(rng, channels, max_depth):
     for index, detect_offset in enumerate(RUN_DETECT_OFFSETS):
         add((index + 2) % channels, OK, kind=RUN, eps=0.5, detect_offset=detect_offset)
     add(7 % channels, UW_MISS, kind=SILENT, eps=0.5)
+
+    # Second rule, a block that is neither, and the hold past the last candidate
+    for index, (data_start, data_blocks) in enumerate(RETURN_CASES):
+        add(index % channels, UW_MISS, kind=RETURN, data_start=data_start, data_blocks=data_blocks)
+    add(3 % channels, UW_MISS, kind=NEITHER)
+    add(4 % channels, OK, kind=HOLD_UW, eps=0.5)
+    add(5 % channels, UW_MISS, kind=HOLD_DATA)
+    add(6 % channels, UW_MISS, kind=HOLD_END)
     return scenarios
 
 
@@ -351,7 +416,7 @@ def main():
         if s.twin in twin_cache:
             template = twin_cache[s.twin]
             for name in ('lead_symbols', 'eps', 'uw', 'rotation', 'amplitude', 'freq', 'channel_phase',
-                         'residual', 'detect_offset', 'sym_rate'):
+                         'residual', 'detect_offset', 'sym_rate', 'preamble'):
                 setattr(s, name, getattr(template, name))
         else:
             s.lead_symbols = int(rng.integers(20, 40))
@@ -370,13 +435,19 @@ def main():
                 s.rotation = int(round(s.eps * SWEEP_STEPS)) // 4 % 4
             elif s.kind == ANGLE or s.kind == ONE_RAIL:
                 s.residual = s.angle / 360.0
-            elif s.kind == EARLY:
+            elif s.kind in (EARLY, RETURN, NEITHER, HOLD_DATA, HOLD_END):
                 s.eps = s.sweep_eps if s.sweep_eps is not None else float(rng.uniform(0.3, 0.7))
             elif s.kind == SILENT:
                 s.eps = s.sweep_eps
             elif s.kind == RUN:
                 s.eps, s.uw, s.rotation = s.sweep_eps, RUN_UW, 0
                 s.detect_offset = s.fixed_detect
+            elif s.kind == HOLD_UW:
+                s.eps = s.sweep_eps
+            # The hold burst's preamble reaches from its start to tracked symbol 399
+            s.preamble = PREAMBLE
+            if s.kind == HOLD_UW:
+                s.preamble = s.detect_offset + TRACK_START // 4 + HOLD_UW_SYMBOL
             if s.fixed_freq is not None:
                 s.freq = s.fixed_freq
         if s.twin in twin_cache:
@@ -398,7 +469,7 @@ def main():
         tau0 = start + 2
         # With a drift the NCO runs that much fast and meets the carrier's phase less the
         # residual at the middle of the UW
-        uw_end = 4 * (s.lead_symbols + s.eps + PREAMBLE + 63)
+        uw_end = 4 * (s.lead_symbols + s.eps + s.preamble + 63)
         drift24 = int(round(s.drift * (1 << 24)))
         drift_offset = drift24 / float(1 << 24) * (uw_end - 4 * 31.5 - tau0) / 4
         phase0 = (s.freq * tau0 / 4 + s.channel_phase - s.residual - drift_offset) % 1.0

@@ -35,10 +35,32 @@ module tb_fsync
   localparam int KindOneRail = 5;
   localparam int KindRun = 6;
   localparam int KindSilent = 7;
-  // Early UW miss rule, on the decisions that the bench drives
+  localparam int KindReturn = 8;
+  localparam int KindNeither = 9;
+  localparam int KindHoldUw = 10;
+  localparam int KindHoldData = 11;
+  localparam int KindHoldEnd = 12;
+  // Search end rules, on the decisions that the bench drives
   localparam int RuleBlockSymbols = 16;
   localparam int RuleDataBlocks = 6;
+  localparam int RuleSeenBlocks = 2;
+  localparam int RuleQuietBlocks = 2;
   localparam int SearchLimitSymbol = 312;
+  localparam int HoldSymbols = 112;
+  // Symbols of silence and noise that the generator puts after every burst
+  localparam int TailSymbols = 40;
+  localparam int SearchLastSymbol = 32767;
+  // Why a search ends
+  localparam int EndData = 1;
+  localparam int EndQuiet = 2;
+  localparam int EndLimit = 3;
+  localparam int EndHold = 4;
+  // The rule and the wrong ones that the cases must tell apart
+  localparam int RuleRight = 0;
+  localparam int RuleZeroData = 1;
+  localparam int RuleNeitherResets = 2;
+  localparam int RuleNeitherData = 3;
+  localparam int RuleNoHold = 4;
   // Worst TOA error of the noise-free sweep in 1/64 symbol, both for the reported TOA and for
   // the timing preset of the first header symbol, which is not rounded to the TOA step
   localparam real SweepLimit = 1.0;
@@ -184,6 +206,11 @@ module tb_fsync
   int run_partial_count;
   int run_complete_count;
   int silent_count;
+  int return_count;
+  int neither_count;
+  int hold_uw_count;
+  int hold_data_count;
+  int hold_end_count;
   longint twin_toa[int];
   int twin_rotation[int];
 
@@ -425,41 +452,81 @@ module tb_fsync
     return value < 0 ? -value : value;
   endfunction
 
-  // The symbol that ends the sixth data block in a row among the first `count` decisions of the
-  // burst (-1 if none), the run of data blocks after the last of them and the number of blocks
-  // without any soft magnitude. With zero_as_data set such a block counts as data, which is the
-  // wrong rule that the silent burst must tell apart.
-  function automatic void early_miss_rule(input int channel, input int count,
-                                          input bit zero_as_data, output int trigger,
-                                          output int run, output int zero_blocks);
+  // The symbol on which the rules end the search among the first `count` decisions of the burst
+  // (-1 if none) and why, with the data blocks since the start or the last carrier block, the
+  // blocks without any soft magnitude and the other blocks that are neither, up to that symbol.
+  // A variant other than RuleRight applies one of the wrong rules that a case must tell apart.
+  function automatic void search_rule(input int channel, input int count, input int variant,
+                                      output int end_symbol, output int cause, output int run,
+                                      output int zero_blocks, output int neither_blocks);
     int sum_i;
     int sum_q;
     int magnitude_sum;
-    trigger = -1;
+    int seen_blocks;
+    int quiet;
+    int carrier_end;
+    end_symbol = -1;
+    cause = 0;
     run = 0;
     zero_blocks = 0;
+    neither_blocks = 0;
+    seen_blocks = 0;
+    quiet = 0;
+    carrier_end = -1;
     sum_i = 0;
     sum_q = 0;
     magnitude_sum = 0;
     for (int symbol_index = 0; symbol_index < count; symbol_index++) begin
       int value_i;
       int value_q;
+      bit held;
       value_i = int'(decisions[channel][symbol_index].i);
       value_q = int'(decisions[channel][symbol_index].q);
       sum_i += value_i;
       sum_q += value_q;
       magnitude_sum += absolute(value_i) + absolute(value_q);
+
+      // Block end
       if (symbol_index % RuleBlockSymbols == RuleBlockSymbols - 1) begin
+        int spread;
         bit data;
-        data = 2 * (absolute(sum_i) + absolute(sum_q)) < magnitude_sum ||
-            (zero_as_data && magnitude_sum == 0);
+        bit carrier;
+        spread = absolute(sum_i) + absolute(sum_q);
+        data = 2 * spread < magnitude_sum;
+        carrier = 4 * spread >= 3 * magnitude_sum && magnitude_sum > 0;
         if (magnitude_sum == 0) zero_blocks++;
-        run = data ? run + 1 : 0;
-        if (run == RuleDataBlocks && trigger < 0) trigger = symbol_index;
+        else if (!data && !carrier) neither_blocks++;
+        if (!carrier && variant == RuleNeitherData) data = 1'b1;
+        if (magnitude_sum == 0 && variant == RuleZeroData) data = 1'b1;
+        if (data) begin
+          run++;
+          seen_blocks++;
+          quiet = 0;
+        end else begin
+          quiet++;
+          if (carrier || variant == RuleNeitherResets) run = 0;
+          if (carrier) carrier_end = symbol_index;
+        end
+        if (data && run == RuleDataBlocks) begin
+          end_symbol = symbol_index;
+          cause = EndData;
+        end else if (!data && seen_blocks >= RuleSeenBlocks && quiet == RuleQuietBlocks) begin
+          end_symbol = symbol_index;
+          cause = EndQuiet;
+        end
         sum_i = 0;
         sum_q = 0;
         magnitude_sum = 0;
       end
+
+      // Limit and hold
+      held = carrier_end >= 0 && symbol_index - carrier_end <= HoldSymbols &&
+          symbol_index < SearchLastSymbol && variant != RuleNoHold;
+      if (end_symbol < 0 && symbol_index >= SearchLimitSymbol && !held) begin
+        end_symbol = symbol_index;
+        cause = symbol_index == SearchLimitSymbol ? EndLimit : EndHold;
+      end
+      if (end_symbol >= 0) break;
     end
   endfunction
 
@@ -764,25 +831,31 @@ module tb_fsync
       fail({name, ": report frequency after the drift"});
   endtask
 
+  function automatic int confirm_symbol(input int channel);
+    scenario_t s;
+    real uw_end;
+    s = scenario[current[channel]];
+    uw_end = real'(s.toa_milli) / 16000.0 - real'(s.base);
+    return int'((uw_end - real'(s.start) - 2.0) / 4.0) + 1;
+  endfunction
+
   // A UW after a run of data must be found, both with five data blocks and some symbols before
   // its confirmation and when the confirmation completes the sixth data block
   task automatic check_run(input int channel, input string name);
-    scenario_t s;
-    real uw_end;
     int confirm;
     int trigger;
+    int cause;
     int run;
     int zero_blocks;
-    s = scenario[current[channel]];
-    uw_end = real'(s.toa_milli) / 16000.0 - real'(s.base);
-    confirm = int'((uw_end - real'(s.start) - 2.0) / 4.0) + 1;
+    int neither_blocks;
+    confirm = confirm_symbol(channel);
     if (!seen[channel].found || seen[channel].found_symbol != confirm) begin
       fail($sformatf(
            "%s: UW found on symbol %0d, expected %0d", name, seen[channel].found_symbol, confirm));
     end
-    early_miss_rule(channel, confirm + 1, 1'b0, trigger, run, zero_blocks);
+    search_rule(channel, confirm + 1, RuleRight, trigger, cause, run, zero_blocks, neither_blocks);
     if (confirm % RuleBlockSymbols == RuleBlockSymbols - 1) begin
-      if (trigger != confirm) begin
+      if (trigger != confirm || cause != EndData) begin
         fail($sformatf(
              "%s: the sixth data block ends on symbol %0d, not on the confirmation", name, trigger
              ));
@@ -795,6 +868,36 @@ module tb_fsync
     end else begin
       run_partial_count++;
     end
+  endtask
+
+  // A UW well past the last candidate behind a carrier must be found, and the search must owe
+  // that to the hold
+  task automatic check_hold_uw(input int channel, input string name);
+    int confirm;
+    int trigger;
+    int cause;
+    int run;
+    int zero_blocks;
+    int neither_blocks;
+    bit good;
+    confirm = confirm_symbol(channel);
+    $display("%s: UW behind a carrier found on symbol %0d", name, seen[channel].found_symbol);
+    good = seen[channel].found && seen[channel].found_symbol == confirm;
+    if (!good) begin
+      fail($sformatf(
+           "%s: UW found on symbol %0d, expected %0d", name, seen[channel].found_symbol, confirm));
+    end
+    search_rule(channel, confirm, RuleRight, trigger, cause, run, zero_blocks, neither_blocks);
+    if (trigger >= 0) begin
+      fail($sformatf("%s: the rules end the search on symbol %0d", name, trigger));
+      good = 1'b0;
+    end
+    search_rule(channel, confirm, RuleNoHold, trigger, cause, run, zero_blocks, neither_blocks);
+    if (trigger != SearchLimitSymbol) begin
+      fail($sformatf("%s: without the hold the search ends on %0d, not at the limit", name, trigger));
+      good = 1'b0;
+    end
+    if (good) hold_uw_count++;
   endtask
 
   task automatic check_burst(input int channel, input bit flushed, input bit rearm);
@@ -890,6 +993,9 @@ module tb_fsync
         if (s.kind == KindRun) begin
           check_run(channel, name);
         end
+        if (s.kind == KindHoldUw) begin
+          check_hold_uw(channel, name);
+        end
         if (s.twin >= 0) begin
           if (twin_toa.exists(s.twin)) begin
             if (twin_toa[s.twin] != longint'(report.toa) || twin_rotation[s.twin] != int'(report.rotation)) begin
@@ -934,42 +1040,90 @@ module tb_fsync
         end
       end
       UwMiss: begin
-        int trigger;
+        int expected;
+        int cause;
         int run;
         int zero_blocks;
-        int expected;
+        int neither_blocks;
+        int wrong[RuleNoHold+1];
+        int wrong_cause;
+        int carrier_last;
         longint distance;
         if (!v.missed || v.allocated || v.described || !rearm || rearm_known[channel]) begin
           fail({name, ": UW miss handling"});
         end
-        early_miss_rule(channel, v.visits, 1'b0, trigger, run, zero_blocks);
-        expected = (trigger >= 0 && trigger < SearchLimitSymbol) ? trigger : SearchLimitSymbol;
+        carrier_last = (s.length - 4 * TailSymbols - int'(s.start)) / 4;
+        for (int variant = RuleZeroData; variant <= RuleNoHold; variant++) begin
+          search_rule(channel, v.visits, variant, wrong[variant], wrong_cause, run, zero_blocks,
+                      neither_blocks);
+        end
+        search_rule(channel, v.visits, RuleRight, expected, cause, run, zero_blocks, neither_blocks);
+        if (expected < 0) begin
+          fail($sformatf("%s: miss on symbol %0d, before any end by the rules", name, v.visits - 1));
+          return;
+        end
         if (v.visits != expected + 1) begin
           fail($sformatf("%s: miss on symbol %0d, expected %0d", name, v.visits - 1, expected));
         end
         distance = cursor[channel] - (s.base + s.start + 4 * (longint'(expected) + 1));
         if (distance != 0) fail($sformatf("%s: cursor after the miss off by %0d", name, distance));
-        if (s.kind == KindEarly) begin
-          $display("%s: early UW miss on symbol %0d", name, expected);
-          if (trigger < 0) fail({name, ": the data never ends the search by the rule"});
-          else early_miss_count++;
+        if (s.kind != KindPlain) begin
+          $display("%s: UW miss on symbol %0d (%s), %0d silent and %0d other blocks neither", name,
+                   expected, cause == EndData ? "sixth data block" : cause == EndQuiet ?
+                   "second block that is not data" : cause == EndLimit ? "limit" : "hold ended",
+                   zero_blocks, neither_blocks);
         end
-        if (s.kind == KindOneRail) begin
-          if (trigger >= 0) fail({name, ": the one-rail carrier reads as data by the rule"});
-          else one_rail_count++;
-        end
-        if (s.kind == KindSilent) begin
-          int wrong_trigger;
-          int wrong_zero_blocks;
-          early_miss_rule(channel, v.visits, 1'b1, wrong_trigger, run, wrong_zero_blocks);
-          $display("%s: early UW miss on symbol %0d after %0d silent blocks", name, expected,
-                   zero_blocks);
-          if (trigger < 0 || zero_blocks == 0 || wrong_trigger == trigger) begin
-            fail({name, ": no silent block that the rule must not count as data"});
-          end else begin
-            silent_count++;
+
+        // Each case must reach the end it stands for
+        unique case (s.kind)
+          KindEarly: begin
+            if (cause != EndData && cause != EndQuiet) fail({name, ": the data never ends the search by the rules"});
+            else early_miss_count++;
           end
-        end
+          // The carrier runs to the limit, or past it while its blocks read as a carrier. Noise
+          // can make a few of them data, so the silence after the burst may end it by the rules.
+          KindOneRail: begin
+            if ((cause == EndData || cause == EndQuiet) && expected <= carrier_last) begin
+              fail({name, ": the one-rail carrier ends the search early by the rules"});
+            end else begin
+              one_rail_count++;
+            end
+          end
+          // The silent block neither counts nor ends the run, so the search ends on the data block
+          // right after it (symbol 143) rather than on 127 or 223
+          KindSilent: begin
+            if (cause != EndData || zero_blocks == 0 || wrong[RuleZeroData] == expected ||
+                wrong[RuleNeitherResets] == expected) begin
+              fail({name, ": no silent block that the rule must neither count nor let end the run"});
+            end else begin
+              silent_count++;
+            end
+          end
+          KindReturn: begin
+            if (cause != EndQuiet) fail({name, ": the returning carrier does not end the search"});
+            else return_count++;
+          end
+          KindNeither: begin
+            if (cause != EndData || neither_blocks == 0 || wrong[RuleNeitherResets] == expected ||
+                wrong[RuleNeitherData] == expected) begin
+              fail({name, ": no block that the rule must neither count nor let end the run"});
+            end else begin
+              neither_count++;
+            end
+          end
+          KindHoldData: begin
+            if (cause != EndData || expected <= SearchLimitSymbol || wrong[RuleNoHold] != SearchLimitSymbol) begin
+              fail({name, ": the data after the held carrier does not end the search by the rules"});
+            end else begin
+              hold_data_count++;
+            end
+          end
+          KindHoldEnd: begin
+            if (cause != EndHold || wrong[RuleNoHold] != SearchLimitSymbol) fail({name, ": the hold does not end the search"});
+            else hold_end_count++;
+          end
+          default: ;
+        endcase
       end
       default: begin
         if (v.missed || v.allocated || v.described || !rearm || !flushed || rearm_known[channel]) begin
@@ -1040,15 +1194,23 @@ module tb_fsync
                "carrier drifting across the UW", phase_count[group],
                $sqrt(phase_square_sum[group] / phase_count[group]), phase_worst[group]);
     end
-    $display("Early UW miss: %0d data runs ended early, %0d one-rail carriers ran to the limit",
+    $display("Early UW miss: %0d data runs ended early, %0d one-rail carriers ran to the limit or held",
              early_miss_count, one_rail_count);
     $display("UW after a data run: %0d found in the sixth data block, %0d on its last symbol",
              run_partial_count, run_complete_count);
-    $display("Silent block in a data run: %0d searches ended six data blocks after it",
+    $display("Silent block in a data run: %0d searches ended on the data block after it",
              silent_count);
+    $display("Data between carriers: %0d searches ended on the second carrier block",
+             return_count);
+    $display("Block that is neither in a data run: %0d searches ended on the sixth data block",
+             neither_count);
+    $display("Hold past the last candidate: %0d UWs found, %0d searches ended by data, %0d by the hold",
+             hold_uw_count, hold_data_count, hold_end_count);
     if (early_miss_count == 0 || one_rail_count == 0 || run_partial_count == 0 ||
-        run_complete_count == 0 || silent_count == 0) begin
-      fail("early UW miss cases not all run");
+        run_complete_count == 0 || silent_count == 0 || return_count == 0 ||
+        neither_count == 0 || hold_uw_count == 0 || hold_data_count == 0 ||
+        hold_end_count == 0) begin
+      fail("search end cases not all run");
     end
     $display("%0d bursts in %0d cycles", finished, cycles);
     if (errors == 0) begin
