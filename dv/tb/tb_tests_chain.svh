@@ -7,17 +7,14 @@ typedef enum int {
 } run_place_e;
 
 // Holds every report to the reference model. Reports are matched to their bursts by TOA, so a
-// lost burst is named where it was lost and does not shift the later comparisons. A burst marked
-// optional may go without a report. Every dumped burst also goes to the outcome record that the
-// floating-point receiver is compared with.
+// lost burst is named where it was lost and does not shift the later comparisons. Every dumped
+// burst also goes to the outcome record that the floating-point receiver is compared with.
 class tb_chain_scoreboard extends tb_scoreboard;
 
   localparam real ToaWindow = 256.0;
 
   tb_outcome_scoreboard outcomes;
-  bit optional[int];
   bit lost[int];
-  int lost_optional;
 
   function new();
     super.new();
@@ -27,12 +24,7 @@ class tb_chain_scoreboard extends tb_scoreboard;
   function void give_up(tb_expect e);
     expected_total--;
     lost[e.burst.id] = 1;
-    if (optional.exists(e.burst.id)) begin
-      lost_optional++;
-      tb_log::note($sformatf("no report for burst %0d, which the specification lets go", e.burst.id));
-    end else begin
-      tb_log::error($sformatf("no report for %s", e.burst.describe()), $sformatf("lost burst %0d", e.burst.id));
-    end
+    tb_log::error($sformatf("no report for %s", e.burst.describe()), $sformatf("lost burst %0d", e.burst.id));
   endfunction
 
   virtual function void check(tb_report r);
@@ -66,14 +58,15 @@ class tb_chain_tests;
   localparam int LinkSamples = 544;
   localparam int TailSymbols = 48;
 
-  // A link that passes tracks symbol k from D + 544 + 4k. Its UW search ends as a miss at the
-  // limit on symbol 312, or early on the last symbol of a sixth data block in a row (16b + 15 for
-  // b from 5 to 18), and the next link is taken where the following symbol would have been
-  // fetched. Stamps trail the detection points by a few samples of polling.
+  // A link that passes tracks symbol k from D + 544 + 4k, and after a UW miss on symbol k the
+  // next link is taken where symbol k + 1 would have been fetched. Before symbol 312 a search
+  // ends early only on the last symbol of a block, from block 3 on, and from 312 on it can end on
+  // any symbol. Stamps trail the detection points by a few samples of polling.
   localparam int BlockSymbols = 16;
-  localparam int FirstEarlyBlock = 5;
-  localparam int LastEarlyBlock = 18;
+  localparam int FirstEarlyBlock = 3;
   localparam int LimitSymbol = 312;
+  localparam int HoldSymbols = 112;
+  localparam int LastSymbol = 32767;
   localparam int StampSlack = 16;
 
   tb_env env;
@@ -185,12 +178,11 @@ class tb_chain_tests;
     return b.preamble_start() + 4 * (tb_tests_load::HeaderEndSymbols + longint'(run_end_symbol[b.id]));
   endfunction
 
-  function void pair(int s, tb_burst f, tb_burst g, string label, bit reported = 1, bit optional = 0);
+  function void pair(int s, tb_burst f, tb_burst g, string label, bit reported = 1);
     failed[s].push_back(f);
     good[s].push_back(g);
     failed_reported[f.id] = reported;
     label_of[g.id] = label;
-    if (optional) board.optional[g.id] = 1;
   endfunction
 
   // Stream
@@ -362,10 +354,12 @@ class tb_chain_tests;
   // Tracked symbol on which a UW search ended, from the samples between the stamps of its link
   // and the next one, or -1 where no UW miss can end it
   function int search_end(longint distance);
-    longint limit = LinkSamples + 4 * (LimitSymbol + 1);
     longint early;
-    if (distance >= limit - StampSlack && distance <= limit + StampSlack) return LimitSymbol;
-    for (int b = FirstEarlyBlock; b <= LastEarlyBlock; b++) begin
+    if (distance >= LinkSamples + 4 * LimitSymbol + 4 - StampSlack) begin
+      if (distance > LinkSamples + 4 * (LastSymbol + 1) + StampSlack) return -1;
+      return distance <= LinkSamples + 4 * (LimitSymbol + 1) ? LimitSymbol : int'((distance - LinkSamples) / 4) - 1;
+    end
+    for (int b = FirstEarlyBlock; BlockSymbols * b + BlockSymbols - 1 < LimitSymbol; b++) begin
       early = LinkSamples + 4 * BlockSymbols * (b + 1);
       if (distance >= early - StampSlack && distance <= early + StampSlack) return BlockSymbols * b + BlockSymbols - 1;
     end
@@ -373,12 +367,14 @@ class tb_chain_tests;
   endfunction
 
   // Detections from the failed burst's own to the good burst's end. After a link that passed on
-  // a run, the next link must come where a UW miss at the limit or an early UW miss puts it.
-  // ends lists the tracked symbol on which each such search ended.
+  // a run, the next link must come where a UW miss puts it, and a search held past symbol 312
+  // must end within 113 symbols of the last carrier block, which is at most one block past the
+  // good preamble. ends lists the tracked symbol on which each such search ended.
   function string check_links(int s, int k, output string ends);
     tb_burst f = failed[s][k];
     tb_burst g = good[s][k];
     longint header_end = f.preamble_start() + 4 * tb_tests_load::HeaderEndSymbols;
+    longint hold_end = g.preamble_start() + 4 * (PreambleSymbols + BlockSymbols + HoldSymbols + 2) + StampSlack;
     longint points[$];
     int symbol;
     string verdict = "";
@@ -393,6 +389,8 @@ class tb_chain_tests;
       symbol = search_end(points[n+1] - points[n]);
       if (symbol < 0) begin
         verdict = {verdict, $sformatf(", link after %0d searched to %0d, which no UW miss explains", points[n], points[n+1])};
+      end else if (symbol > LimitSymbol && points[n+1] > hold_end) begin
+        verdict = {verdict, $sformatf(", link after %0d held its search to %0d, past the good preamble's hold", points[n], points[n+1])};
       end else begin
         ends = {ends, $sformatf(" %0d", symbol)};
       end
@@ -412,7 +410,7 @@ class tb_chain_tests;
         points = {points, $sformatf(" %0d", detections[s][n])};
       end
     end
-    if (board.lost.exists(g.id)) verdict = board.optional.exists(g.id) ? ", good burst lost as allowed" : ", good burst lost";
+    if (board.lost.exists(g.id)) verdict = ", good burst lost";
     if (failed_reported[f.id] && board.lost.exists(f.id)) verdict = {verdict, ", failed burst not reported"};
     links = check_links(s, k, ends);
     verdict = {verdict, links};
@@ -425,7 +423,7 @@ class tb_chain_tests;
              g.preamble_start(), outcome_of(g), points, verdict == "" ? "" : {" FAILED", verdict});
 
     // Lost and unreported bursts are errors of the scoreboard already
-    if (verdict != "" && verdict != ", good burst lost as allowed") failed_pairs++;
+    if (verdict != "") failed_pairs++;
     if (links != "") tb_log::error($sformatf("ch %0d pair %0d%s", s, k, links), $sformatf("chain ch %0d pair %0d", s, k));
   endfunction
 
@@ -530,8 +528,9 @@ class tb_chain_tests;
   endfunction
 
   // Whole payloads of 0x00, whose RS parity is 0x00 too. Even channels send the carrier burst
-  // with a bad header, which the specification lets lose the good burst behind it, and odd
-  // channels with a good header, after which search restarts at its end as usual.
+  // with a bad header, so links pass on its payload and their searches hold into the good
+  // preamble, and odd channels with a good header, after which search restarts at its end as
+  // usual. The good burst must decode behind both.
   function void plan_carrier();
     int rates[4] = '{64000, 512000, 128000, 256000};
     int amplitude;
@@ -548,7 +547,7 @@ class tb_chain_tests;
         foreach (f.data[c]) foreach (f.data[c][j]) f.data[c][j] = 0;
         if (s % 2 == 1) f.header_fault = HeaderIntact;
         g = good_burst(s, amplitude + $urandom_range(amplitude / 8, 0), level);
-        pair(s, f, g, s % 2 == 0 ? "carrier payload, hdr_fail" : "carrier payload, ok", 1, s % 2 == 0);
+        pair(s, f, g, s % 2 == 0 ? "carrier payload, hdr_fail" : "carrier payload, ok");
       end
     end
   endfunction
@@ -625,8 +624,7 @@ class tb_chain_tests;
       foreach (good[s][k]) check_pair(s, k);
       check_channel(s);
     end
-    $display("CHAIN %s: %0d of %0d pairs failed, %0d good bursts lost where the specification allows it", name,
-             failed_pairs, active * rounds, board.lost_optional);
+    $display("CHAIN %s: %0d of %0d pairs failed", name, failed_pairs, active * rounds);
   endtask
 
 endclass
