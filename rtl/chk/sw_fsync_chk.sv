@@ -3,11 +3,10 @@
 module sw_fsync_chk
   import sw_pkg::*;
   import sw_fsync_pkg::LastCandidate, sw_fsync_pkg::BlockSymbols, sw_fsync_pkg::DataBlocks;
+  import sw_fsync_pkg::SeenBlocks, sw_fsync_pkg::QuietBlocks, sw_fsync_pkg::HoldSymbols;
+  import sw_fsync_pkg::SearchSymbolsMax;
   import sw_fsync_pkg::BlockWidth, sw_fsync_pkg::RunWidth, sw_fsync_pkg::search_t;
   import sw_fsync_pkg::fsync_state_e, sw_fsync_pkg::FsPreamble;
-  import sw_fsync_pkg::SeenBlocks, sw_fsync_pkg::QuietBlocks, sw_fsync_pkg::SeenWidth;
-  import sw_fsync_pkg::QuietWidth, sw_fsync_pkg::SinceWidth, sw_fsync_pkg::HoldSymbols;
-  import sw_fsync_pkg::SearchSymbolsMax, sw_fsync_pkg::block_state_t;
 #(
     parameter int unsigned NumChannels = 32,
     localparam int unsigned ChannelIndexWidth = $clog2(NumChannels)
@@ -65,8 +64,7 @@ module sw_fsync_chk
     input logic         [ChannelIndexWidth-1:0] record_channel_i,
     input soft_t                                record_decision_i,
     input fsync_state_e                         writeback_state_i,
-    input search_t                              writeback_search_i,
-    input block_state_t                         writeback_blocks_i
+    input search_t                              writeback_search_i
 );
 
   localparam int unsigned Latency = 24;
@@ -248,9 +246,13 @@ module sw_fsync_chk
   // The divider's fraction holds only for a numerator below the denominator
   assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start_i |-> divide_in_range_i);
 
-  // Soft block sums of the search, kept here from the records alone and wide enough never to
-  // wrap. The retiring visit is still in the late segment when its event and its write-back leave.
+  // Soft block sums and the end rules of the search, kept here from the records alone and wide
+  // enough never to wrap. The retiring visit is still in the late segment when its event and its
+  // write-back leave.
   localparam int unsigned ShadowWidth = 12;
+  localparam int unsigned RuleCountWidth = 3;
+  localparam int unsigned ShadowSinceWidth = $clog2(HoldSymbols + 2);
+  localparam logic [ShadowSinceWidth-1:0] NoCarrier = ShadowSinceWidth'(HoldSymbols + 1);
   localparam logic [SoftWidth-1:0] MostNegative = {1'b1, {(SoftWidth - 1) {1'b0}}};
 
   typedef logic signed [ShadowWidth-1:0] shadow_t;
@@ -259,9 +261,9 @@ module sw_fsync_chk
   shadow_t shadow_sum_q[NumChannels];
   shadow_t shadow_absolute[NumChannels];
   logic [RunWidth:0] shadow_run[NumChannels];
-  logic [1:0] shadow_seen[NumChannels];
-  logic [1:0] shadow_quiet[NumChannels];
-  logic [7:0] shadow_since[NumChannels];
+  logic [RuleCountWidth-1:0] shadow_seen[NumChannels];
+  logic [RuleCountWidth-1:0] shadow_quiet[NumChannels];
+  logic [ShadowSinceWidth-1:0] shadow_since[NumChannels];
   logic block_end;
   shadow_t block_sum_i;
   shadow_t block_sum_q;
@@ -269,11 +271,12 @@ module sw_fsync_chk
   logic data_block;
   logic carrier_block;
   logic [RunWidth:0] run_next;
-  logic [1:0] seen_next;
-  logic [1:0] quiet_next;
-  logic [7:0] since_next;
-  logic data_run;
+  logic [RuleCountWidth-1:0] seen_next;
+  logic [RuleCountWidth-1:0] quiet_next;
+  logic [ShadowSinceWidth-1:0] since_next;
   logic held;
+  logic rule_end;
+  logic search_end;
 
   always_comb begin
     logic first_symbol;
@@ -297,28 +300,27 @@ module sw_fsync_chk
     run_next = first_symbol ? '0 : shadow_run[record_channel_i];
     seen_next = first_symbol ? '0 : shadow_seen[record_channel_i];
     quiet_next = first_symbol ? '0 : shadow_quiet[record_channel_i];
-    since_next = first_symbol ? 8'd255 : shadow_since[record_channel_i];
-    data_run = 1'b0;
-    if (block_end && carrier_block) begin
-      since_next = '0;
-    end else if (since_next != 8'd255) begin
-      since_next = since_next + 1'b1;
+    since_next = first_symbol ? NoCarrier : shadow_since[record_channel_i];
+    if (since_next != NoCarrier) since_next = since_next + 1'b1;
+    rule_end = 1'b0;
+
+    // Block end
+    if (block_end && data_block) begin
+      run_next = run_next + 1'b1;
+      if (seen_next != RuleCountWidth'(SeenBlocks)) seen_next = seen_next + 1'b1;
+      quiet_next = '0;
+      rule_end = run_next == (RunWidth + 1)'(DataBlocks);
+    end else if (block_end) begin
+      if (carrier_block) run_next = '0;
+      if (carrier_block) since_next = '0;
+      if (quiet_next != RuleCountWidth'(QuietBlocks + 1)) quiet_next = quiet_next + 1'b1;
+      rule_end = seen_next == RuleCountWidth'(SeenBlocks) && quiet_next == RuleCountWidth'(QuietBlocks);
     end
-    if (block_end) begin
-      if (data_block) begin
-        run_next = run_next + 1'b1;
-        data_run = run_next == (RunWidth + 1)'(DataBlocks);
-        seen_next = (seen_next == 2'(SeenBlocks)) ? seen_next : seen_next + 1'b1;
-        quiet_next = '0;
-      end else begin
-        if (carrier_block) run_next = '0;
-        quiet_next = (quiet_next == 2'(QuietBlocks)) ? quiet_next : quiet_next + 1'b1;
-        data_run = quiet_next == 2'(QuietBlocks) && seen_next == 2'(SeenBlocks) &&
-            shadow_quiet[record_channel_i] != 2'(QuietBlocks);
-      end
-    end
-    held = search_count_i <= 16'(LastCandidate) ||
-        (since_next <= 8'(HoldSymbols) && search_count_i < 16'(SearchSymbolsMax));
+
+    // Limit and hold
+    held = since_next <= ShadowSinceWidth'(HoldSymbols) &&
+        search_count_i < 16'(SearchSymbolsMax);
+    search_end = rule_end || (search_count_i > 16'(LastCandidate) && !held);
   end
 
   always_ff @(posedge clk_i) begin
@@ -330,7 +332,7 @@ module sw_fsync_chk
         shadow_run[channel] <= '0;
         shadow_seen[channel] <= '0;
         shadow_quiet[channel] <= '0;
-        shadow_since[channel] <= '0;
+        shadow_since[channel] <= NoCarrier;
       end
     end else if (writeback_valid_i && search_visit_i) begin
       shadow_sum_i[record_channel_i] <= block_end ? '0 : block_sum_i;
@@ -356,27 +358,25 @@ module sw_fsync_chk
   else $error("UW confirmation lost");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      writeback_valid_i && search_visit_i && !confirm_i &&
-      held && !data_run |->
+      writeback_valid_i && search_visit_i && !confirm_i && !search_end |->
       writeback_mode_i == ModeTrack && !$past(
       event_valid_i
   ))
   else $error("UW search ended early");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      writeback_valid_i && search_visit_i && !confirm_i && data_run |->
+      writeback_valid_i && search_visit_i && !confirm_i && search_end |->
       writeback_mode_i == ModeSearch && $past(
       event_valid_i
   ))
-  else $error("data run did not end the UW search");
+  else $error("end rule did not end the UW search");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      event_valid_i |-> search_visit_i && !confirm_i &&
-      (!held || data_run))
+      event_valid_i |-> search_visit_i && !confirm_i && search_end)
   else $error("UW miss without its cause");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      event_valid_i && held |->
+      event_valid_i && search_count_i <= 16'(LastCandidate) |->
       block_end && search_count_i >= 16'((SeenBlocks + QuietBlocks) * BlockSymbols - 1))
   else $error("early UW miss off a block end");
 
@@ -385,10 +385,6 @@ module sw_fsync_chk
       writeback_valid_i && writeback_mode_i == ModeTrack && writeback_state_i == FsPreamble |->
       search_visit_i && writeback_search_i.data_blocks < RunWidth'(DataBlocks) &&
       {1'b0, writeback_search_i.data_blocks} == run_next &&
-      writeback_blocks_i.data_seen == SeenWidth'(seen_next) &&
-      writeback_blocks_i.quiet == QuietWidth'(quiet_next) &&
-      (since_next > 8'(HoldSymbols) ? writeback_blocks_i.since_carrier > SinceWidth'(HoldSymbols) :
-       writeback_blocks_i.since_carrier == SinceWidth'(since_next)) &&
       ShadowWidth'(writeback_search_i.sum_i) == (block_end ? '0 : block_sum_i) &&
       ShadowWidth'(writeback_search_i.sum_q) == (block_end ? '0 : block_sum_q) &&
       ShadowWidth'(writeback_search_i.absolute_sum) == (block_end ? '0 : block_absolute))
@@ -447,6 +443,5 @@ bind sw_frame_sync sw_fsync_chk #(
     .record_channel_i   (late.channel),
     .record_decision_i  (late.decision),
     .writeback_state_i  (writeback.ctx.fsync.state),
-    .writeback_search_i (writeback.ctx.fsync.progress.search),
-    .writeback_blocks_i (writeback.ctx.fsync.blocks)
+    .writeback_search_i (writeback.ctx.fsync.progress.search)
 );
