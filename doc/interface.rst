@@ -283,12 +283,12 @@ bytes 90 to 113 are 0x00 gives a run of 187 constant symbols and then 134 coded 
 that opens on the run tracks the coded symbols as data blocks, with a few that are neither, and
 the sixth data block ends the search before the next preamble begins.
 
-The chain can still lose a burst in three cases, all rare. A link that passes with x below 7.5,
-or one whose coarse frequency is far enough off that the burst misses its UW, is described
-above. A link that tracks at most one data block between a carrier stretch and a next preamble
-on another carrier frequency can neither hold nor end early, because once the carrier loop has
-stopped updating the preamble's phase turns across each block and its blocks can read as neither
-kind. Its search then runs to tracked symbol 312 and can pass through the UW.
+The chain can still lose a burst in three cases. A link that passes with x below 7.5, or one
+whose coarse frequency is far enough off that the burst misses its UW, is described above. The
+third is common behind a payload that is a carrier to its end when the next burst is on another
+carrier frequency. The link that passes on the payload stops its carrier loop at the payload's
+frequency and holds its search, and the next preamble, seen at that frequency, either keeps the
+hold going while its UW is missed or lets the hold lapse too late for the next link to decode it.
 
 Each link is a detection and follows the window rule (Windows), with one exception. A link taken
 at the first sample searched after a failed link, whether that failed on its peak test or as a

@@ -161,27 +161,24 @@ and check, as the rows above show (Synthesis and timing, Layout).
 
 ## Known issues
 
-- After `hdr_fail` or a UW miss the chain of peak tests finds the next burst, with residual limits
-  that the Interface page states (Detection after a failed burst). A run of 0x00 or 0xFF bytes in
-  a failed payload codes to a constant carrier, so a link can pass its peak test on it. The early
-  UW miss ends that link's search once six blocks of data follow the run, but when fewer than
-  about 96 data symbols lie between the run and the next preamble, or a block of the data reads as
-  a carrier, the search runs through the next preamble and that burst is lost. `chain_runs_end`
-  loses 3 of its 8 good bursts in `make test` this way (rates 5/6 and 7/8, where about 75 to 91
-  symbols of parity follow the run), as the floating-point receiver does. A burst whose payload is
-  a carrier to its end has the same effect, which `chain_carrier` allows behind its `hdr_fail` carrier
-  bursts. Rarely (3 of 4,000 draws of `dv/model/chain_sweep.py`) a link whose FFT window ends fewer
-  than 7.5 symbols into the next preamble passes, and that burst is lost too. So is one whose link
-  leaves the coarse frequency more than the 4 bins that the preamble estimate takes out, which in
-  that script came only behind a failed burst 20 dB stronger (6 of about 50,000 passing window
-  positions).
-- `chain_runs_end` also loses its burst 3 (channel 1, rate 7/8 at 10 dB behind a rate 1/2
-  `hdr_fail` burst whose payload ends in a run of 0x00 bytes followed by 101 data symbols), which
-  the floating-point receiver decodes. In the block every UW search of that channel runs to its
-  last candidate (tracked symbol 312 in the test's log) and no detection falls on the good preamble, so this is a good burst that the
-  block alone loses. It was decoded on the revision before the UW rotation reference and the
-  equalized Es/N0 moments and is lost from the amplitude average over 64 preamble symbols on,
-  and the merges in between have not been bisected, so its cause has not been traced.
+- After `hdr_fail` or a UW miss the chain of peak tests finds the next burst (Interface, Detection
+  after a failed burst). A link can pass its peak test on a run of 0x00 or 0xFF bytes in a failed
+  payload, or on a payload that is a carrier to its end, and the UW search then ends or holds so
+  that the next burst is still found. Behind a payload that is a carrier to its end, a next burst on
+  another carrier frequency is still lost often. The link on the payload stops its carrier loop at
+  the payload's frequency, and the next preamble, read at that frequency, keeps the search holding
+  while its UW is missed, or the hold lapses too late. In the floating-point receiver
+  (`dv/model/payload_runs.py --case carrier`, 200 draws each, offsets within 0.04 of the symbol rate,
+  half of them on one carrier) 44 good bursts were lost noise-free, 46 at 10 dB and 41 at 4 dB, all
+  on another carrier. Runs of 8 to 24 bytes inside a payload lose 0, 0 and 4 of 200 when a link of
+  the chain reaches them (`--case chain`) and 1, 1 and 1 of 200 when a window opens on them
+  (`--case window`). `chain_carrier`, whose good bursts are all on other carriers, decodes all 8
+  at seed 11 in `make test`. Letting the carrier loop follow a carrier while
+  the search holds would be the next step. Rarely (3 of 4,000 draws of
+  `dv/model/chain_sweep.py`) a link whose FFT window ends fewer than 7.5 symbols into the next
+  preamble passes, and that burst is lost too. So is one whose link leaves the coarse frequency
+  more than the 4 bins that the preamble estimate takes out, which in that script came only behind
+  a failed burst 20 dB stronger (6 of about 50,000 passing window positions).
 - A `hdr_fail` report's Es/N0 comes from the 46 header symbols alone and can miss the 1.5 dB
   tolerance. It reads 12.00 dB for 10 dB at 0.125 of the symbol rate in `holdoff_hdr_fail`, 8.00 dB
   for 6 dB in `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 12.00 dB for 10 dB in
