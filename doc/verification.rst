@@ -748,6 +748,55 @@ before the good preamble, and at rates 3/4 and above the parity after a run at t
 is about 90 symbols or fewer, less than six blocks. Both are the residual limit that the Interface
 page states.
 
+Payload runs in the floating-point receiver
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``dv/model/payload_runs.py`` draws a ``hdr_fail`` burst (any inner rate, RS(255,239), I = 1, k' from
+100 to 120) with a run of 8, 16 or 24 bytes of 0x00 or 0xFF at the end or in the middle of its data,
+and a good burst at the minimum guard behind it, on the same carrier with continuous phase in half
+of the draws and on its own otherwise (offsets within 0.04 of the symbol rate). ``--case chain``
+lets the failed burst be detected and the chain reach the run, ``--case window`` opens a window on
+the run, and ``--case carrier`` makes the whole failed payload 0x00. A good burst counts as kept
+when it gives one ``ok`` report with every byte right. The table gives the good bursts lost of 200
+per column, with the search rules of the Interface and with the earlier rule of six data blocks in
+a row and no hold (``--draws 200 --seed 11``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Noise-free
+     - 10 dB
+     - 4 dB
+   * - chain, search rules
+     - 0
+     - 0
+     - 4
+   * - chain, earlier rule
+     - 57
+     - 53
+     - 41
+   * - window, search rules
+     - 1
+     - 1
+     - 1
+   * - window, earlier rule
+     - 53
+     - 48
+     - 43
+   * - carrier, search rules
+     - 44
+     - 46
+     - 41
+   * - carrier, earlier rule
+     - 133
+     - 133
+     - 132
+
+Every burst still lost behind a carrier payload is on another carrier (README, Known issues). At
+4 dB the good burst is at rate 1/2, and some of the losses there are its own header or payload
+failing after a late detection.
+
 Links that hold part of a preamble
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
