@@ -338,7 +338,12 @@ search that has confirmed none by symbol 312 ends there unless it holds. A searc
 carrier block (below) ended within the last 112 tracked symbols, because a preamble that continues
 the carrier being tracked may still be followed by its UW. A search that holds takes a candidate
 at every symbol and ends on the first symbol k from 312 on at which it no longer holds, or at
-tracked symbol 32,767 at the latest. A search that ends without a UW is a UW miss. The burst is
+tracked symbol 32,767 at the latest. A UW confirmed past symbol 312 belongs to a preamble that
+began after tracking did, so the preamble estimate, if it was loaded, came from another carrier.
+Such a burst is treated as one detected more than 24 symbols into its preamble (below): its
+frequency is measured from the UW, and the loop follows the first symbols after the UW with the
+wider frequency gain. A search that ends
+without a UW is a UW miss. The burst is
 counted in ``CH_UW_MISS``, gives no report, and the channel goes on searching (Detection after a
 failed burst) from sample D + 544 + 4 (k + 1), where symbol k + 1 would have been fetched, which is
 D + 1796 for a miss at symbol 312.

@@ -930,7 +930,8 @@ module tb_fsync
         if (!report.header_ok || report.header != header_t'(s.header40[39:8])) begin
           fail({name, ": report header"});
         end
-        if (s.kind == KindDrift) begin
+        // A UW past the last candidate takes the UW frequency path, as a late detection does
+        if (s.kind == KindDrift || s.kind == KindHoldUw) begin
           check_drift(channel, name, report);
         end else if (report.freq_hz != s.freq_hz) begin
           fail($sformatf("%s: frequency %0d Hz, expected %0d", name, report.freq_hz, s.freq_hz));
