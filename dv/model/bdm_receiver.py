@@ -18,11 +18,19 @@ PHASE_GEAR_END = 16
 PULL_IN_END = 48
 HOLD_SYMBOL = 96
 LOAD_SYMBOL = 97
-BLOCK_SYMBOLS = 16
+# Preamble estimate blocks: eight of 4 symbols from symbol 1, then four of 16 up to symbol 96
 BLOCK_FIRST = 1
-# Weight of the phase step into each block, so that the steps add up to the two last blocks'
-# phases minus the two first blocks' phases
-LAG_WEIGHTS = (0, 1, 2, 2, 2, 1)
+BLOCK_ENDS = (5, 9, 13, 17, 21, 25, 29, 33, 49, 65, 81, 97)
+EARLY_SYMBOL = 33
+# Weights of the phase steps into each block. The lag sum ends as 4 times the phases of the two
+# last blocks minus those of the eight short ones, 64 symbols apart, and the early sum as the
+# phases of the four last short blocks minus those of the four first, 16 symbols apart.
+LAG_WEIGHTS = (0, 1, 2, 3, 4, 5, 6, 7, 8, 8, 8, 4)
+EARLY_WEIGHTS = (0, 1, 2, 3, 4, 3, 2, 1)
+# The loop takes the early frequency on symbol 49 when it is at least this far off, in cycles per
+# symbol, and the first long block is clean
+EARLY_LOAD_SYMBOL = 49
+EARLY_LOAD_LIMIT = 2.0 / 128.0
 ENTRY_SYMBOLS = 32
 DATA_SCORE_FIRST = 16
 DATA_SCORE_LIMIT = 15
@@ -214,9 +222,10 @@ class Tracker:
         self.after_uw = -1
         self.amplitude = 0.0
         self.block_sum = 0j
-        self.correction_sum = 0.0
         self.block = None
         self.lag = 0.0
+        self.early = 0.0
+        self.early_freq = 0.0
         self.previous = (1.0, 1.0, 0.0)
         self.data_score = 0
         self.data_seen = False
@@ -337,24 +346,38 @@ class Tracker:
         self.carrier_step(error, gear)
 
     def preamble_estimate(self, k, point, correction):
-        """Blocks of 16 symbols from symbol 1 to 96. Each block's carrier phase against the coarse
-        NCO is its angle plus its mean correction, and the phase steps between neighbouring blocks
-        unwrap the angles as long as the derotated point turns by less than half a cycle from one
-        block to the next."""
-        if BLOCK_FIRST < k <= LOAD_SYMBOL and (k - BLOCK_FIRST) % BLOCK_SYMBOLS == 0:
-            index = (k - BLOCK_FIRST) // BLOCK_SYMBOLS - 1
+        """The estimate sums the point at tau against the coarse NCO, turned back by its own
+        frequency, in blocks of 4 symbols from symbol 1 to 32 and of 16 symbols from 33 to 96.
+        The short blocks unwrap a turn of up to 1/8 cycle per symbol and give the early frequency,
+        which the estimate runs at from symbol 33, so the long blocks are summed near the carrier
+        whatever the loop does. Each block's phase is its angle plus the mean phase of the
+        estimate's own turn."""
+        if k in BLOCK_ENDS:
+            index = BLOCK_ENDS.index(k)
+            first = BLOCK_ENDS[index - 1] if index > 0 else BLOCK_FIRST
             angle = cmath.phase(self.block_sum) / (2.0 * math.pi)
-            mean = self.correction_sum / BLOCK_SYMBOLS
+            mean = self.early_freq * ((first + k - 1) / 2.0 - EARLY_SYMBOL) if k > EARLY_SYMBOL else 0.0
             step = 0.0
             if index > 0:
                 step = wrap(angle - self.block[0]) + mean - self.block[1]
             self.lag = LAG_WEIGHTS[index] * step + (self.lag if index > 0 else 0.0)
-            self.block = (angle, mean, step, abs(self.block_sum) / BLOCK_SYMBOLS)
+            if index < len(EARLY_WEIGHTS):
+                self.early = EARLY_WEIGHTS[index] * step + (self.early if index > 0 else 0.0)
+            self.block = (angle, mean, step, abs(self.block_sum) / (k - first))
             self.block_sum = 0j
-            self.correction_sum = 0.0
+
+        # Early frequency over the 16 symbols between the centres of the four first and the four
+        # last short blocks
+        if k == EARLY_SYMBOL:
+            self.early_freq = self.early / 64.0
+
+        # A carrier far off spins the point, which reads as data to the early UW miss
+        if (k == EARLY_LOAD_SYMBOL and abs(self.early_freq) >= EARLY_LOAD_LIMIT
+                and self.block[3] >= CLEAN_BLOCK_FRACTION * self.amplitude / math.sqrt(2.0)):
+            self.freq = self.early_freq
         if BLOCK_FIRST <= k < LOAD_SYMBOL:
-            self.block_sum += point
-            self.correction_sum += correction
+            turn = correction - (self.early_freq * (k - EARLY_SYMBOL) if k >= EARLY_SYMBOL else 0.0)
+            self.block_sum += point * cmath.exp(2j * math.pi * turn)
         if k != LOAD_SYMBOL:
             return
 
@@ -363,9 +386,9 @@ class Tracker:
         if level < CLEAN_BLOCK_FRACTION * self.amplitude / math.sqrt(2.0):
             return
 
-        # Frequency over the 64 symbols between the centres of the two first and two last blocks,
-        # phase carried on 16.5 symbols from the centre of the last two
-        estimate = self.lag / 128.0
+        # Frequency over the 64 symbols between the centres of the short blocks and the two last
+        # blocks, phase carried on 16.5 symbols from the centre of the last two
+        estimate = self.lag / 512.0
         self.phase += angle - 0.125 + mean - step / 2.0 - correction + 16.5 * estimate
         self.freq = estimate
         self.loaded = True
