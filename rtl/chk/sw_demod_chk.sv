@@ -3,6 +3,7 @@
 module sw_demod_chk
   import sw_pkg::*;
   import sw_demod_pkg::SymbolCountWidth, sw_demod_pkg::LoadSymbol, sw_demod_pkg::InterpWidth;
+  import sw_demod_pkg::EarlyLoadSymbol;
   import sw_demod_pkg::estimate_block_end;
   import sw_demod_pkg::LockActivityWidth, sw_demod_pkg::LockActivityGate, sw_demod_pkg::LockActivityRise;
   import sw_ctx_pkg::*;
@@ -34,7 +35,8 @@ module sw_demod_chk
     input logic vector_pop_i,
     input logic vector_valid_i,
     input logic filtered_valid_i,
-    input logic inject_i
+    input logic inject_i,
+    input logic rotate_i
 );
 
   localparam int unsigned Latency = 38;
@@ -108,11 +110,13 @@ module sw_demod_chk
   ))
   else $error("flush record changed");
 
-  // Once data_seen is set the loop frequency holds until the UW, unless the preamble load lands
+  // Once data_seen is set the loop frequency holds until the UW, unless the early or the
+  // preamble load lands
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       symbol_valid_i && !symbol_i.first && $past(
       issue_ctx_i.carrier.score.preamble.data_seen && !issue_ctx_i.fsync.uw_found &&
-          issue_ctx_i.carrier.symbol_count != SymbolCountWidth'(LoadSymbol),
+          issue_ctx_i.carrier.symbol_count != SymbolCountWidth'(LoadSymbol) &&
+          issue_ctx_i.carrier.symbol_count != SymbolCountWidth'(EarlyLoadSymbol),
       Latency
   ) |-> symbol_i.ctx.carrier.freq == $past(
       issue_ctx_i.carrier.freq, Latency
@@ -207,6 +211,15 @@ module sw_demod_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) inject_i |-> !filtered_valid_i)
   else $error("block sum meets an interpolant at the CORDIC");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rotate_i |-> !filtered_valid_i && !inject_i)
+  else $error("estimate point meets another item at the CORDIC");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rotated_valid_i && rotated_index_i == 3'd6 |-> $past(
+      rotated_valid_i && rotated_index_i == 3'd4, 2
+  ))
+  else $error("estimate point not two cycles after the fifth interpolant");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rotated_valid_i && rotated_index_i == 3'd5 |-> $past(
       rotated_valid_i && rotated_index_i == 3'd4
@@ -239,5 +252,6 @@ bind sw_demod sw_demod_chk #(
     .vector_pop_i    (vector_pop),
     .vector_valid_i  (vector_valid),
     .filtered_valid_i(filtered.valid),
-    .inject_i        (inject)
+    .inject_i        (inject),
+    .rotate_i        (rotate)
 );

@@ -1,10 +1,10 @@
 // Decision-directed OQPSK Costas loop with a proportional-integral filter in power-of-two
-// gears, on the known preamble symbols until the UW. Six preamble blocks and the loop's own
-// corrections give a frequency estimate, unwrapped from block to block, which is loaded with a
-// matching phase early in the hold. A late detection holds the loop from the first UW chip
-// instead. After the UW a detector that uses only the rail transitions pulls in large phase errors
-// before the plain one takes over, for longer and with a wider integrator when the load was
-// missed.
+// gears, on the known preamble symbols until the UW. A frequency estimate from short and then
+// long preamble blocks, summed at the estimate's own phase and unwrapped from block to block, is
+// loaded with a matching phase early in the hold. A late detection holds the loop from the first
+// UW chip instead. After the UW a detector that uses only the rail transitions pulls in large
+// phase errors before the plain one takes over, for longer and with a wider integrator when the
+// load was missed.
 
 module sw_carrier_loop
   import sw_pkg::*;
@@ -32,18 +32,18 @@ module sw_carrier_loop
     output logic        [        NcoWidth-1:0] phase_o,
     output logic signed [       FreqWidth-1:0] freq_o,
 
-    input  logic signed [        AngleWidth-1:0] block_angle_i,
-    input  logic signed [       InterpWidth-1:0] block_level_i,
-    input  cplx_estimate_t                       estimate_sum_i,
-    input  logic signed [   CorrectionWidth-1:0] correction_i,
-    input  logic signed [CorrectionSumWidth-1:0] correction_sum_i,
-    input  logic signed [        AngleWidth-1:0] last_angle_i,
-    input  logic signed [          LagWidth-1:0] lag_sum_i,
-    output cplx_estimate_t                       estimate_sum_o,
-    output logic signed [   CorrectionWidth-1:0] correction_o,
-    output logic signed [CorrectionSumWidth-1:0] correction_sum_o,
-    output logic signed [        AngleWidth-1:0] last_angle_o,
-    output logic signed [          LagWidth-1:0] lag_sum_o,
+    input  logic signed [ AngleWidth-1:0] block_angle_i,
+    input  logic signed [InterpWidth-1:0] block_level_i,
+    input  cplx_t                         estimate_point_i,
+    input  logic        [   NcoWidth-1:0] estimate_tau_i,
+    input  cplx_estimate_t                estimate_sum_i,
+    input  logic signed [ EarlyWidth-1:0] early_i,
+    input  logic signed [ AngleWidth-1:0] last_angle_i,
+    input  logic signed [   LagWidth-1:0] lag_sum_i,
+    output cplx_estimate_t                estimate_sum_o,
+    output logic signed [ EarlyWidth-1:0] early_o,
+    output logic signed [ AngleWidth-1:0] last_angle_o,
+    output logic signed [   LagWidth-1:0] lag_sum_o,
 
     input  logic signed [InterpWidth-1:0] previous_half_i_i,
     input  logic                          previous_sign_i_i,
@@ -79,26 +79,25 @@ module sw_carrier_loop
   logic [5:0] level_msb;
   logic [1:0] quadrant[2];
   logic signed [NormErrorWidth-1:0] norm_error;
-  logic signed [NcoWidth-1:0] loop_step;
 
   logic in_block;
   logic block_end;
   logic lag_start;
-  logic lag_double;
-  logic signed [CorrectionWidth-1:0] block_mean;
-  logic signed [CorrectionWidth-1:0] last_mean;
+  logic early_end;
+  logic early_far;
+  logic signed [FreqWidth-1:0] early_freq;
+  logic signed [LagWidth-1:0] early_step;
   logic signed [AngleWidth-1:0] angle_step;
   logic signed [AngleWidth-1:0] mid_angle;
   logic signed [LagWidth-1:0] block_lag;
   logic [NcoWidth-1:0] lag_scaled;
   logic [NcoWidth-1:0] lag_fine;
   logic [NcoWidth-1:0] turn_offset;
+  logic [NcoWidth-1:0] early_turn;
   logic [NcoWidth-1:0] turn_base;
   logic [NcoWidth-1:0] turn_partial;
   logic [NcoWidth-1:0] turn;
   logic signed [FreqWidth-1:0] estimate;
-  logic signed [CorrectionWidth-1:0] correction_base;
-  logic signed [CorrectionWidth-1:0] correction_partial;
   logic [LevelWidth-1:0] clean_level;
   logic block_clean;
   logic off_preamble;
@@ -233,9 +232,8 @@ module sw_carrier_loop
   // Filter and NCO update, and the estimate's phase turn three stages later
   always_ff @(posedge clk_i) begin
     if (valid[1]) begin
-      loaded_o  <= loaded_i;
-      loop_step <= phase_step(gear[1], quadrant[1]);
-      phase_o   <= phase_tau_i + phase_step(gear[1], quadrant[1]);
+      loaded_o <= loaded_i;
+      phase_o  <= phase_tau_i + phase_step(gear[1], quadrant[1]);
       unique case (gear[1])
         GearPull: freq_o <= add_saturate(freq_i, gain(norm_error, PullGearKi));
         GearSettle: freq_o <= add_saturate(freq_i, gain(norm_error, SettleGearKi));
@@ -248,6 +246,9 @@ module sw_carrier_loop
       phase_o  <= phase_tau_i + turn;
       freq_o   <= estimate;
       loaded_o <= 1'b1;
+    end else if (valid[LoadStages-1] && early_far && block_clean && !uw_found_i &&
+                 symbol_count_i == SymbolCountWidth'(EarlyLoadSymbol)) begin
+      freq_o <= early_freq;
     end
   end
 
@@ -281,85 +282,128 @@ module sw_carrier_loop
   assign in_block = symbol_count_i >= SymbolCountWidth'(EstimateStartSymbol) &&
       symbol_count_i < SymbolCountWidth'(LoadSymbol);
   assign block_end = !uw_found_i && estimate_block_end(symbol_count_i);
-  assign lag_start = symbol_count_i == SymbolCountWidth'(EstimateStartSymbol + EstimateSymbols);
-  assign lag_double =
-      symbol_count_i > SymbolCountWidth'(EstimateStartSymbol + 2 * EstimateSymbols) &&
-      symbol_count_i < SymbolCountWidth'(LoadSymbol);
-  assign block_mean = CorrectionWidth'(correction_sum_i >>> EstimateBlockShift);
+  assign lag_start = symbol_count_i == SymbolCountWidth'(EstimateStartSymbol + ShortBlockSymbols);
+  assign early_end = symbol_count_i == SymbolCountWidth'(EarlySymbol);
+  assign early_freq = FreqWidth'(early_i);
+  assign early_far = early_freq >= FreqWidth'(EarlyLoadLimit) ||
+      early_freq <= -FreqWidth'(EarlyLoadLimit);
 
-  // Every block end takes the block's mean off C, so the next block's mean is the correction
-  // step between the two and C never wraps inside a block
+  // The point at tau turned by the estimate's own phase arrives a cycle after the block angle
   always_ff @(posedge clk_i) begin
-    cplx_t tau;
-    tau = measure.interp[1];
-    if (measure.valid) begin
+    if (valid[1]) begin
       if (uw_found_i || !in_block) begin
-        estimate_sum_o   <= estimate_sum_i;
-        correction_sum_o <= correction_sum_i;
+        estimate_sum_o <= estimate_sum_i;
       end else if (block_end) begin
-        estimate_sum_o.i <= EstimateSumWidth'(tau.i);
-        estimate_sum_o.q <= EstimateSumWidth'(tau.q);
-        correction_sum_o <= CorrectionSumWidth'(correction_i - block_mean);
+        estimate_sum_o.i <= EstimateSumWidth'(estimate_point_i.i);
+        estimate_sum_o.q <= EstimateSumWidth'(estimate_point_i.q);
       end else begin
-        estimate_sum_o.i <= estimate_sum_i.i + EstimateSumWidth'(tau.i);
-        estimate_sum_o.q <= estimate_sum_i.q + EstimateSumWidth'(tau.q);
-        correction_sum_o <= correction_sum_i + CorrectionSumWidth'(correction_i);
+        estimate_sum_o.i <= estimate_sum_i.i + EstimateSumWidth'(estimate_point_i.i);
+        estimate_sum_o.q <= estimate_sum_i.q + EstimateSumWidth'(estimate_point_i.q);
       end
     end
   end
+
+  // The estimate's phase runs at the early frequency from symbol 33, so a long block's phase
+  // against the coarse NCO is its angle plus the early frequency times its centre's distance
+  // from symbol 33 (7.5 symbols for the first and 16 more for each next one)
+  function automatic logic signed [LagWidth-1:0] early_turns(input logic [SymbolCountWidth-1:0] count,
+                                                             input logic signed [FreqWidth-1:0] freq);
+    if (count == SymbolCountWidth'(EarlyLoadSymbol)) begin
+      return (LagWidth'(freq) <<< 3) - (LagWidth'(freq) >>> 1);
+    end else if (count > SymbolCountWidth'(EarlyLoadSymbol)) begin
+      return LagWidth'(freq) <<< 4;
+    end
+    return '0;
+  endfunction
+
+  // Step weights. The lag sum ends as 4 times the phases of the two last blocks minus those of
+  // the eight short ones, and the early sum as the phases of the four last short blocks minus
+  // those of the four first.
+  function automatic logic signed [LagWidth-1:0] lag_weighted(
+      input logic [SymbolCountWidth-1:0] count, input logic signed [LagWidth-1:0] step);
+    unique case (count)
+      SymbolCountWidth'(9): return step;
+      SymbolCountWidth'(13): return step <<< 1;
+      SymbolCountWidth'(17): return (step <<< 2) - step;
+      SymbolCountWidth'(21): return step <<< 2;
+      SymbolCountWidth'(25): return (step <<< 2) + step;
+      SymbolCountWidth'(29): return (step <<< 3) - (step <<< 1);
+      SymbolCountWidth'(33): return (step <<< 3) - step;
+      SymbolCountWidth'(LoadSymbol): return step <<< 2;
+      default: return step <<< 3;
+    endcase
+  endfunction
+
+  function automatic logic signed [EarlyWidth-1:0] early_weighted(
+      input logic [SymbolCountWidth-1:0] count, input logic signed [EarlyWidth-1:0] value);
+    unique case (count)
+      SymbolCountWidth'(13), SymbolCountWidth'(29): return value <<< 1;
+      SymbolCountWidth'(17), SymbolCountWidth'(25): return (value <<< 1) + value;
+      SymbolCountWidth'(21): return value <<< 2;
+      default: return value;
+    endcase
+  endfunction
 
   // Phase step from the last block, with the angle step wrapped to half a cycle either way
   always_ff @(posedge clk_i) begin
     if (valid[0]) begin
       angle_step  <= block_angle_i - last_angle_i;
-      last_mean   <= block_mean;
-      turn_offset <= NcoWidth'(block_mean >>> 1) - NcoWidth'(correction_i) - EighthCycle;
-      lag_scaled  <= NcoWidth'(lag_sum_i >>> 3) + NcoWidth'(lag_sum_i >>> 8);
+      early_step  <= early_turns(symbol_count_i, early_freq);
+      turn_offset <= estimate_tau_i - phase_tau_i - EighthCycle;
+      early_turn  <= (NcoWidth'(early_freq) <<< 4) + NcoWidth'(early_freq >>> 1);
+      lag_scaled  <= NcoWidth'(lag_sum_i >>> 5) + NcoWidth'(lag_sum_i >>> 10);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid[1]) begin
-      block_lag <= (LagWidth'(angle_step) <<< AngleShift) + LagWidth'(last_mean);
+      block_lag <= (LagWidth'(angle_step) <<< AngleShift) + early_step;
       mid_angle <= last_angle_i + (angle_step >>> 1);
-      turn_base <= turn_offset + lag_scaled;
-      correction_base <= block_end ? correction_i - last_mean : correction_i;
+      turn_base <= turn_offset + lag_scaled - early_turn;
       last_angle_o <= block_end ? block_angle_i : last_angle_i;
     end
   end
 
-  // Steps into blocks 2 to 4 count twice, so the sum ends as the phases of the two last blocks
-  // minus those of the two first, 64 symbols apart
+  // The early sum becomes the early frequency on symbol 33
   always_ff @(posedge clk_i) begin
     if (valid[2]) begin
       if (!block_end) begin
         lag_sum_o <= lag_sum_i;
+        early_o   <= early_i;
       end else if (lag_start) begin
         lag_sum_o <= '0;
+        early_o   <= '0;
       end else begin
-        lag_sum_o <= lag_sum_i + (lag_double ? block_lag <<< 1 : block_lag);
+        lag_sum_o <= lag_sum_i + lag_weighted(symbol_count_i, block_lag);
+        if (early_end) begin
+          early_o <= (early_i + EarlyWidth'(block_lag)) >>> EarlyShift;
+        end else if (symbol_count_i < SymbolCountWidth'(EarlySymbol)) begin
+          early_o <= early_i + early_weighted(symbol_count_i, EarlyWidth'(block_lag));
+        end else begin
+          early_o <= early_i;
+        end
       end
       turn_partial <= turn_base + (NcoWidth'(mid_angle) << AngleShift);
       lag_fine <= NcoWidth'(block_lag >>> 3) + NcoWidth'(block_lag >>> 8);
-      correction_partial <= correction_base + CorrectionWidth'(loop_step);
     end
   end
 
   // Estimate, and the turn to the preamble point at this tau from the centre of the last two
-  // blocks, 16.5 symbols back (33/256 of the lag sum)
+  // blocks, 16.5 symbols back, at the estimate less the early frequency that the estimate's
+  // phase already runs at (33/1024 of the lag sum)
   always_ff @(posedge clk_i) begin
     if (valid[3]) begin
       estimate <= FreqWidth'(lag_sum_o >>> LagShift);
       turn <= turn_partial + lag_fine;
-      correction_o <= correction_partial + CorrectionWidth'(freq_o);
     end
   end
 
-  // The last block is clean preamble when its magnitude is at least 3/4 of the nominal one.
-  // Both come out of the CORDIC with its gain, so the nominal block mean is sqrt(2)/32 x 1.647
-  // times the amplitude, and 3/4 of that is 1/16 - 1/128 of it. A block that runs into the UW
-  // falls below and the load is skipped. At half the nominal level a stretch of UW chips inside
-  // the last block of a late burst could pass.
+  // A long block is clean preamble when its magnitude is at least 3/4 of the nominal one. Both
+  // come out of the CORDIC with its gain, so the nominal block mean is sqrt(2)/32 x 1.647 times
+  // the amplitude, and 3/4 of that is 1/16 - 1/128 of it. A block that runs into the UW falls
+  // below and the load is skipped. At half the nominal level a stretch of UW chips inside the
+  // last block of a late burst could pass. The test holds at any carrier offset the short blocks
+  // unwrap, because the block is summed at the early frequency.
   assign clean_level = (amplitude_i >> 4) - (amplitude_i >> 7);
 
   always_ff @(posedge clk_i) begin

@@ -38,6 +38,7 @@ module sw_demod
     acq_result_t init;
     ctx_t ctx;
     logic [NcoWidth-1:0] phase_tau;
+    logic [NcoWidth-1:0] estimate_tau;
     logic signed [EsN0Width-1:0] esn0;
     logic signed [PredictionWidth-1:0] prediction_i;
     logic signed [PredictionWidth-1:0] prediction_q;
@@ -51,6 +52,8 @@ module sw_demod
   logic flush;
   logic [CountWidth-1:0] base_count;
   logic [CountWidth-1:0] tau_sample;
+  logic [NcoWidth-1:0] estimate_tau_next;
+  logic [NcoWidth-1:0] estimate_tau;
   sample_t [IssueSamples-1:0] samples;
   acq_result_t init;
   ctx_t issued_ctx;
@@ -94,6 +97,8 @@ module sw_demod
   typedef struct packed {
     logic vector;
     cplx_estimate_t sum;
+    logic rotate;
+    logic [CordicPhaseWidth-1:0] phase;
   } vector_request_t;
 
   localparam int unsigned VectorRequestWidth = $bits(vector_request_t);
@@ -109,11 +114,16 @@ module sw_demod
   /* verilator lint_on UNUSEDSIGNAL */
   logic inject;
   cplx_estimate_t inject_sum;
+  logic rotate_pending;
+  logic rotate;
+  logic [CordicPhaseWidth-1:0] rotate_phase;
+  logic signed [FarrowWidth-1:0] raw_tau_i;
+  logic signed [FarrowWidth-1:0] raw_tau_q;
   logic signed [AngleWidth-1:0] block_angle;
   logic signed [InterpWidth-1:0] block_level;
+  cplx_t estimate_point;
   cplx_estimate_t estimate_sum;
-  logic signed [CorrectionWidth-1:0] correction;
-  logic signed [CorrectionSumWidth-1:0] correction_sum;
+  logic signed [EarlyWidth-1:0] early;
   logic signed [AngleWidth-1:0] last_angle;
   logic signed [LagWidth-1:0] lag_sum;
   logic signed [InterpWidth-1:0] previous_half_i;
@@ -169,9 +179,22 @@ module sw_demod
     end
   end
 
+  // Phase of the preamble estimate at tau. It runs at the coarse frequency, and from symbol 34
+  // on also at the early frequency that symbol 33 left in the context.
+  always_comb begin
+    estimate_tau_next = ctx.carrier.estimate_phase;
+    if (!first) begin
+      estimate_tau_next = estimate_tau_next + NcoWidth'(ctx.carrier.coarse_freq);
+      if (ctx.carrier.symbol_count > SymbolCountWidth'(EarlySymbol)) begin
+        estimate_tau_next = estimate_tau_next + NcoWidth'(ctx.carrier.early);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (captured) begin
-      tau_sample <= base_count + CountWidth'(2);
+      tau_sample   <= base_count + CountWidth'(2);
+      estimate_tau <= estimate_tau_next;
     end
   end
 
@@ -196,13 +219,18 @@ module sw_demod
       .interp   (filtered.source)
   );
 
-  // Block sum requests. They queue from issue to the end of the Farrow output, because the next
-  // issue can arrive before the filter has finished this one.
+  // Block sum requests, and the point at tau turned by the estimate's phase. They queue from
+  // issue to the end of the Farrow output, because the next issue can arrive before the filter
+  // has finished this one.
   always_comb begin
     vector_in = '0;
     vector_in.vector = !first && !flush && !issued_ctx.fsync.uw_found &&
         estimate_block_end(ctx.carrier.symbol_count);
     vector_in.sum = ctx.carrier.estimate_sum;
+    vector_in.rotate = !first && !flush && !issued_ctx.fsync.uw_found &&
+        ctx.carrier.symbol_count >= SymbolCountWidth'(EstimateStartSymbol) &&
+        ctx.carrier.symbol_count < SymbolCountWidth'(LoadSymbol);
+    vector_in.phase = estimate_tau_next[NcoWidth-1-:CordicPhaseWidth];
   end
 
   assign vector_pop = filtered.valid && (filtered.index == 3'(NumInterp - 1));
@@ -225,30 +253,48 @@ module sw_demod
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       inject <= 1'b0;
+      rotate_pending <= 1'b0;
+      rotate <= 1'b0;
     end else begin
       inject <= vector_pop && vector_out.vector;
+      rotate_pending <= vector_pop && vector_out.rotate;
+      rotate <= rotate_pending;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (vector_pop) begin
-      inject_sum <= vector_out.sum;
+      inject_sum   <= vector_out.sum;
+      rotate_phase <= vector_out.phase;
     end
   end
 
-  // The block sum follows the fifth interpolant into the CORDIC
+  always_ff @(posedge clk_i) begin
+    if (filtered.valid && (filtered.index == 3'd1)) begin
+      raw_tau_i <= filtered.i;
+      raw_tau_q <= filtered.q;
+    end
+  end
+
+  // The block sum follows the fifth interpolant into the CORDIC, and the point at tau comes again
+  // a cycle later with the estimate's phase
   always_comb begin
-    interp.valid  = filtered.valid || inject;
+    interp.valid  = filtered.valid || inject || rotate;
     interp.vector = !filtered.valid && inject;
     interp.phase  = filtered.phase;
     if (filtered.valid) begin
       interp.index = filtered.index;
       interp.i = filtered.i;
       interp.q = filtered.q;
-    end else begin
+    end else if (inject) begin
       interp.index = 3'(VectorIndex);
       interp.i = FarrowWidth'(inject_sum.i >>> VectorShift);
       interp.q = FarrowWidth'(inject_sum.q >>> VectorShift);
+    end else begin
+      interp.index = 3'(EstimateIndex);
+      interp.i = raw_tau_i;
+      interp.q = raw_tau_q;
+      interp.phase = rotate_phase;
     end
   end
 
@@ -303,6 +349,7 @@ module sw_demod
     entry_in.init = init;
     entry_in.ctx = ctx;
     entry_in.phase_tau = phase_tau;
+    entry_in.estimate_tau = estimate_tau;
     entry_in.esn0 = esn0;
     entry_in.prediction_i = prediction_i;
     entry_in.prediction_q = prediction_q;
@@ -336,6 +383,12 @@ module sw_demod
     if (rotated.valid && (rotated.index == 3'(VectorIndex))) begin
       block_angle <= rotated.angle;
       block_level <= rotated.value.i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rotated.valid && (rotated.index == 3'(EstimateIndex))) begin
+      estimate_point <= rotated.value;
     end
   end
 
@@ -379,14 +432,14 @@ module sw_demod
 
       .block_angle_i   (block_angle),
       .block_level_i   (block_level),
+      .estimate_point_i(estimate_point),
+      .estimate_tau_i  (entry.estimate_tau),
       .estimate_sum_i  (entry.ctx.carrier.estimate_sum),
-      .correction_i    (entry.ctx.carrier.correction),
-      .correction_sum_i(entry.ctx.carrier.correction_sum),
+      .early_i         (entry.ctx.carrier.early),
       .last_angle_i    (entry.ctx.carrier.last_angle),
       .lag_sum_i       (entry.ctx.carrier.lag_sum),
       .estimate_sum_o  (estimate_sum),
-      .correction_o    (correction),
-      .correction_sum_o(correction_sum),
+      .early_o         (early),
       .last_angle_o    (last_angle),
       .lag_sum_o       (lag_sum),
 
@@ -514,8 +567,8 @@ module sw_demod
         record.ctx.carrier.moment_abs = moment_abs;
         record.ctx.carrier.moment_square = moment_square;
         record.ctx.carrier.estimate_sum = estimate_sum;
-        record.ctx.carrier.correction = correction;
-        record.ctx.carrier.correction_sum = correction_sum;
+        record.ctx.carrier.estimate_phase = entry.estimate_tau;
+        record.ctx.carrier.early = early;
         record.ctx.carrier.last_angle = last_angle;
         record.ctx.carrier.lag_sum = lag_sum;
         record.ctx.carrier.previous_half_i = previous_half_i;

@@ -82,25 +82,33 @@ package sw_demod_pkg;
     logic [LockActivityWidth-1:0] lock_activity;
   } score_t;
 
-  // Preamble frequency estimate. Symbols 1 to 96 are summed in six blocks of 16, each block's
-  // angle is taken on the symbol after it, and the estimate is loaded on the symbol after the
-  // last block. Symbol 0 stays out because the quadrant turn after it breaks the phase average.
+  // Preamble frequency estimate. Symbols 1 to 32 are summed in eight short blocks of 4 and
+  // symbols 33 to 96 in four long blocks of 16, each block's angle is taken on the symbol after
+  // it, and the estimate is loaded on the symbol after the last block. Symbol 0 stays out
+  // because the quadrant turn after it breaks the phase average. The short blocks give the early
+  // frequency on symbol 33, at which the estimate's own phase runs from then on.
   localparam int unsigned EstimateStartSymbol = 1;
-  localparam int unsigned EstimateSymbols = 16;
-  localparam int unsigned EstimateBlocks = 6;
-  localparam int unsigned EstimateBlockShift = 4;
-  localparam int unsigned LoadSymbol = EstimateStartSymbol + EstimateBlocks * EstimateSymbols;
-  localparam int unsigned EstimateSumWidth = InterpWidth + EstimateBlockShift;
+  localparam int unsigned ShortBlockSymbols = 4;
+  localparam int unsigned ShortBlocks = 8;
+  localparam int unsigned LongBlockSymbols = 16;
+  localparam int unsigned LongBlocks = 4;
+  localparam int unsigned EarlySymbol = EstimateStartSymbol + ShortBlocks * ShortBlockSymbols;
+  localparam int unsigned EarlyLoadSymbol = EarlySymbol + LongBlockSymbols;
+  localparam int unsigned LoadSymbol = EarlySymbol + LongBlocks * LongBlockSymbols;
+  localparam int unsigned EstimateSumWidth = InterpWidth + 4;
   localparam int unsigned VectorShift = EstimateSumWidth - FarrowWidth;
   localparam int unsigned AngleWidth = CordicPhaseWidth + 2;
   localparam int unsigned AngleShift = NcoWidth - AngleWidth;
-  localparam int unsigned CorrectionWidth = NcoWidth + 2;
-  localparam int unsigned CorrectionSumWidth = CorrectionWidth + EstimateBlockShift;
-  // The weighted block steps add up to 128 times the estimate, which they hold to 4 FFT bins
-  // either way
-  localparam int unsigned LagWidth = NcoWidth + 3;
-  localparam int unsigned LagShift = 7;
+  // The weighted block steps add up to 512 times the estimate, which they hold to 16 FFT bins
+  // either way. The early sum is 64 times the early frequency and later holds that frequency.
+  localparam int unsigned LagWidth = NcoWidth + 7;
+  localparam int unsigned LagShift = 9;
+  localparam int unsigned EarlyWidth = NcoWidth + 4;
+  localparam int unsigned EarlyShift = 6;
+  // The loop takes the early frequency on symbol 49 from 2 FFT bins off
+  localparam int unsigned EarlyLoadLimit = 2 ** (NcoWidth - 6);
   localparam int unsigned VectorIndex = NumInterp;
+  localparam int unsigned EstimateIndex = NumInterp + 1;
 
   // Loop gains as left shifts of the normalized error, negative for right shifts
   localparam int PhaseGearKp = 6;
@@ -156,8 +164,8 @@ package sw_demod_pkg;
     logic [MomentAbsWidth-1:0] moment_abs;
     logic [MomentSquareWidth-1:0] moment_square;
     cplx_estimate_t estimate_sum;
-    logic signed [CorrectionWidth-1:0] correction;
-    logic signed [CorrectionSumWidth-1:0] correction_sum;
+    logic [NcoWidth-1:0] estimate_phase;
+    logic signed [EarlyWidth-1:0] early;
     logic signed [AngleWidth-1:0] last_angle;
     logic signed [LagWidth-1:0] lag_sum;
     logic signed [InterpWidth-1:0] previous_half_i;
@@ -176,9 +184,11 @@ package sw_demod_pkg;
 
   // Symbol after a block of the preamble estimate, which takes that block's angle
   function automatic logic estimate_block_end(input logic [SymbolCountWidth-1:0] count);
-    return count > SymbolCountWidth'(EstimateStartSymbol) &&
-        count <= SymbolCountWidth'(LoadSymbol) &&
-        count[EstimateBlockShift-1:0] == EstimateBlockShift'(EstimateStartSymbol);
+    if (count > SymbolCountWidth'(EstimateStartSymbol) && count <= SymbolCountWidth'(EarlySymbol)) begin
+      return count[1:0] == 2'(EstimateStartSymbol);
+    end
+    return count > SymbolCountWidth'(EarlySymbol) && count <= SymbolCountWidth'(LoadSymbol) &&
+        count[3:0] == 4'(EarlySymbol);
   endfunction
 
   // Signs of the equalizer's regressors for the sample four symbols back, 1 for -1, Q rail in

@@ -202,22 +202,22 @@ def coarse_configs(rng, channels):
         configs.append(draw_config(
             rng,
             data_symbols=lambda: int(rng.integers(400, 600)),
-            freq=lambda: float(rng.uniform(-0.1, 0.1)),
+            freq=lambda: float(rng.uniform(-0.06, 0.06)),
             esn0=lambda: float(rng.uniform(6, 16)),
             detect_symbols=lambda: int(rng.integers(-116, -86)),
-            residual=2.5 / 128,
         ))
+        configs[-1]['residual'] = float(rng.choice([-1, 1]) * rng.uniform(2.5, 7.6)) / 128
 
     # Offsets in FFT bins of 1/128 cycle per symbol
     roles = [
         dict(esn0=None, residual=1.3 / 128),
-        dict(esn0=None, residual=-2.0 / 128),
+        dict(esn0=None, residual=-7.6 / 128),
         dict(esn0=10.0, residual=-1.3 / 128),
-        dict(esn0=10.0, residual=2.0 / 128),
-        dict(esn0=6.0, residual=1.3 / 128),
-        dict(esn0=6.0, residual=-2.0 / 128),
+        dict(esn0=10.0, residual=5.0 / 128),
+        dict(esn0=6.0, residual=2.5 / 128),
+        dict(esn0=6.0, residual=-6.0 / 128),
         dict(esn0=4.0, residual=2.0 / 128, freq=0.125),
-        dict(esn0=4.0, residual=-1.3 / 128, freq=-0.125),
+        dict(esn0=4.0, residual=4.0 / 128, freq=-0.125),
     ]
     for channel, role in enumerate(roles[:channels]):
         configs[channel].update(role)
