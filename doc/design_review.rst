@@ -13,7 +13,8 @@ early UW miss and of the lock detector's gate for carrier payloads added those f
 work on the preamble estimate for links left more than a bin off added 47, the work on the
 reported UW rotation of late detections 48, the work on the Es/N0 estimate at wide offsets 49,
 the trace of a payload of 0xFF bytes lost in the large build 50, and a review of the
-rotation reference and the equalized Es/N0 moments added those from 51 on. Each row gives the
+rotation reference and the equalized Es/N0 moments added those from 51 to 54. The work on the
+preamble estimate for detections left more than 2.5 bins off added 55. Each row gives the
 failing case, its severity, the fix that the specification and RTL now carry, and the test or
 run that covers it. Where that test is not yet in the suite, the row says so.
 
@@ -565,3 +566,29 @@ run that covers it. Where that test is not yet in the suite, the row says so.
      - Medium
      - None in this release.
      - Floating-point receiver runs only. No test of the suite draws the case.
+   * - 55
+     - A detection whose FFT window holds 7.5 or more symbols of a preamble beside another burst's
+       payload (a chain link, or the first detection of a window that opens over a burst's tail)
+       can leave the coarse frequency 2.5 to 7.6 bins off. The six-block estimate of row 47
+       unwrapped 4 bins and summed its blocks at the loop's frequency, which a stopped loop leaves
+       that far off, so the last block read below 3/4 of a clean one (from about 2.5 bins with
+       noise and 3.8 bins noise-free). The load was skipped and the burst missed its UW or reported
+       a wrong rotation. In the floating-point receiver, on draws picked by the acquisition's own
+       arithmetic with windows ending 8 to 40 symbols into the preamble, 3 of 16 such bursts were
+       lost noise-free and 4 of 5 at 4 dB.
+     - High
+     - The estimate sums the point at tau turned by a phase of its own, which the CORDIC applies
+       in a seventh slot, so the loop's steps leave the sums. Eight 4-symbol blocks unwrap up to 16
+       bins and give an early frequency on symbol 33, and four 16-symbol blocks are summed at that
+       frequency, so the clean test reads them near 1 at any coarse error. The loop takes the early
+       frequency on symbol 49 when it is 2 bins or more off and the first long block passes the
+       clean test, because six search blocks of a point that keeps turning read as data. A test on
+       the short blocks alone was tried in the receiver first and loaded UW chips for windows 88 to
+       119 symbols into the preamble (25 to 38 % of those bursts lost at 4 dB and noise-free), so
+       the loop load waits for a long block at the early frequency. The context keeps the same
+       width (estimate phase and early frequency in place of the correction and its sum).
+     - The demodulator unit test's coarse set, now with coarse errors of 2.5 to 7.6 bins, and
+       floating-point receiver runs (single bursts up to 9.5 bins off decode as often as bursts
+       with none from 4 dB to noise-free, the failed-burst placements above, and ``dv/model/late_rotation.py`` at windows 0 to 119, which
+       give the same results as before). ``chain_coarse`` draws coarse errors above 1.1 bins only
+       and does not yet reach this range.

@@ -256,18 +256,14 @@ tracks from before the UW, and the UW then ends 455 - x symbols after D.
 A link's coarse frequency can be further off than the 0.3 of a bin that a window full of preamble
 leaves, because a short stretch of preamble gives a wide peak and the failed payload beside it moves
 the parabola. In the draws of the table, up to 1.4 % of the window positions that passed with x of
-7.5 or more were more than a bin off, and the worst was 3.7 bins off. Such a link tracks all six
-blocks of the preamble estimate on the preamble, and the estimate takes out up to 4 bins (Tracking).
-Its load needs a last block at 3/4 of a clean one, though, which a link more than about 2 bins off
-can miss with noise (1.5 % of bursts at 2.5 bins and 7.6 dB) and one more than about 3.8 bins off
-misses even noise-free. Such a burst is lost (Demodulator, Preamble frequency estimate).
-The UW search limit of 448 symbols therefore covers every link that passes with x of 7.5 or more and
-a coarse frequency less than 4 bins off. Two cases fall outside, and both come from the failed
-burst's own payload adding to the peak bin. A pass with x below 7.5 is rare (3 of the 4,000 draws),
-and so is one more than 4 bins off, which came only behind a failed burst 20 dB stronger (6 of about
-50,000 passing window positions, up to 7.6 bins off). Such a link ends in a UW miss. After a miss at
-the limit search resumes behind the UW, and the next burst is lost. The script prints these coarse
-errors in its last three columns.
+7.5 or more were more than a bin off. The worst was 3.7 bins off at equal power and 7.6 bins behind
+a failed burst 20 dB stronger (6 of about 50,000 passing window positions were more than 4 bins
+off). Such a link tracks the whole preamble estimate on the preamble, and the estimate takes out
+these errors (Tracking), so the burst decodes as it would with the FFT's residual of 0.3 bin. The script
+prints these coarse errors in its last three columns. The UW search limit of 448 symbols therefore
+covers every link that passes with x of 7.5 or more. A pass with x below 7.5 is rare (3 of the
+4,000 draws) and comes from the failed burst's own payload adding to the peak bin. Such a link ends
+in a UW miss, search resumes behind the UW, and the next burst is lost.
 
 A link can also pass on a stretch of a failed payload that is itself a carrier. Bytes 0x00 and
 0xFF code to constant symbols and the format has no scrambler, so a run of such bytes passes the
@@ -299,11 +295,18 @@ Tracking
 Tracked symbols are numbered from 0 at the start of tracking. Until the UW is found the timing
 steps exactly four samples per symbol, so symbol k is fetched from sample D + 544 + 4k and has its
 I-rail instant at D + 546 + 4k. The carrier loop runs from the start of tracking and stops
-updating at sample D + 928, so the UW search cannot pull it towards a false phase. One symbol later the frequency and phase are
-replaced by an estimate from six 16-symbol blocks of the preamble, the last of which ends at
-D + 928. The estimate takes out a coarse frequency error of up to 4 bins. It is loaded only when
-the last block is clean preamble (detection up to 24 symbols into the preamble) and the UW has not
-been found yet.
+updating at sample D + 928, so the UW search cannot pull it towards a false phase. One symbol later
+the frequency and phase are replaced by an estimate from the preamble, summed in eight 4-symbol
+blocks (tracked symbols 1 to 32) and then in four 16-symbol blocks (symbols 33 to 96), the last of
+which ends at D + 928. The short blocks give an early frequency, at which the long blocks are
+summed, so the estimate takes out a coarse frequency error of up to 16 bins less a margin for
+noise, whatever the loop did. It is loaded only when the last block reads at least 3/4 of a clean
+preamble block (detection up to 24 symbols into the preamble) and the UW has not been found yet.
+When the early frequency is 2 bins or more from the coarse frequency and the first 16-symbol block
+passes the same test, the loop frequency is set to the early frequency on tracked symbol 49, with
+the phase left as the loop had it. A carrier that far off turns the point faster than the loop
+follows, and six search blocks of such a point would read as data and end the search with the
+early UW miss described below.
 
 A burst can be detected anywhere in its preamble, for example when a scheduled window opens in
 the middle of it, and it decodes for any D from the preamble start up to 119 symbols into the

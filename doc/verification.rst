@@ -787,8 +787,10 @@ runs eight. Every good burst is dumped for the floating-point receiver.
 
 On the final RTL the short run in the small build loses none of its 16 good bursts, 9 of which
 were drawn for a coarse error above 1.1 bins, every pair keeps the chain rule, and the model
-comparison passes with no burst lost by either receiver. The preamble estimate now unwraps up to 4
-bins (Demodulator page, Preamble frequency estimate).
+comparison passes with no burst lost by either receiver. On the estimate with short blocks at its
+own phase (Demodulator page, Preamble frequency estimate) the short run gives the same result, 9
+of its 16 good bursts drawn above 1.1 bins. The test's draws seldom reach the 2.5 to 7.6 bins that
+the estimate now takes out, which the demodulator unit test's coarse set covers instead.
 
 .. list-table::
    :header-rows: 1
@@ -1824,9 +1826,10 @@ It takes a stretch of 12-bit samples and goes through the same steps as the bloc
   peak test, which an FFT frame with no power fails,
 - cubic Farrow interpolation at tau - 1 to tau + 3 and the carrier NCO, with the quadrant, phase,
   pull-in and settle gears, the data score that skips updates and starts the hold early when a
-  late detection runs into the UW, the hold from symbol 96 and the six-block preamble frequency
-  estimate, unwrapped from block to block and loaded at symbol 97 when the last block passes its
-  magnitude test,
+  late detection runs into the UW, the hold from symbol 96 and the preamble frequency estimate on
+  short and then long blocks at its own phase, unwrapped from block to block, with the early
+  frequency for the loop on symbol 49 and the load at symbol 97 when a block passes its magnitude
+  test,
 - the UW search on four timing phases with the 6-bit window, the in-phase metrics for the
   candidate and its confirmation, the parabola through the complex metrics with its bias table,
   the rotation and the residual angle,

@@ -175,74 +175,94 @@ Preamble frequency estimate
 The loop alone does not settle its integrator within the 96 preamble symbols it gets, and the
 frequency it holds at D + 928 can be a quarter of an FFT bin off. We therefore measure the frequency
 over the preamble with a data-aided estimator and load it at the hold. The loop keeps running while
-we measure, so the preamble point stays near 45 degrees for the level that frame sync takes, and we
-take its own corrections back out of the estimate.
+we measure, so the preamble point stays near 45 degrees for the level that frame sync takes, but
+the estimate does not use its phase. It sums the point at tau against a phase of its own.
 
 The estimate must also work when the loop cannot follow the carrier. A chain link whose FFT window
-holds only part of the next preamble can leave the coarse frequency more than a bin off (see
-Detection after a failed burst on the Interface page). The phase gear then leaves the point more
-than 45 degrees from the preamble point from about 1.4 bins noise-free, or less with noise, the data
-score stops the loop, and the point turns freely at the remaining offset. So we sum the preamble in
-short blocks and unwrap their phases one block at a time.
+holds only part of the next preamble can leave the coarse frequency several bins off (up to 7.6
+bins, see Detection after a failed burst on the Interface page). The phase gear then leaves the
+point more than 45 degrees from the preamble point from about 1.4 bins noise-free, or less with
+noise, the data score stops the loop, and the point turns freely at the remaining offset. A
+16-symbol block then spans a large part of a turn and loses its magnitude, and neighbouring blocks
+turn by more than half a cycle. So we first sum the preamble in short blocks, which unwrap a large
+turn, and then sum the long blocks at the frequency the short ones give.
 
-The context keeps the correction C, the NCO phase minus the phase an NCO running at ``coarse_freq``
-alone would have. Every symbol adds the phase step of the loop (zero on a hold symbol) and the next
-symbol of loop frequency to C, and the quadrant turn counts as a step. The derotated point at tau,
-(I(tau), Q(tau)), and C are summed over six blocks of 16 symbols, block j (0 to 5) holding symbols
-16 j + 1 to 16 j + 16. Symbol 0 stays out because it is measured before the quadrant turn, which can
-be half a cycle, and would break the average of C. The phase of the received carrier against the
-coarse NCO, averaged over block j, is then P\ :sub:`j` = arg(S\ :sub:`j`) + M\ :sub:`j`, with
-M\ :sub:`j` the mean of C over the block.
+The estimate's phase E is kept in the context (``carrier.estimate_phase``, 24 bits). It starts at
+zero with the NCO on symbol 0 and advances by ``coarse_freq`` every symbol, and from symbol 34 on
+also by the early frequency f\ :sub:`e` below. On every symbol from 1 to 96 before the UW, the
+CORDIC turns the Farrow filter's tau interpolant a second time, by E instead of the NCO phase, in
+the slot after the block angle, and the result is added to the block sum. The loop's own steps
+therefore never enter the sums. Symbols 1 to 32 are summed in eight short blocks of 4 symbols and
+symbols 33 to 96 in four long blocks of 16. Symbol 0 stays out because it is measured before the
+quadrant turn. Block j (0 to 11) has the angle a\ :sub:`j` against E, and its phase against an NCO
+running at ``coarse_freq`` alone is P\ :sub:`j` = a\ :sub:`j` + f\ :sub:`e` c\ :sub:`j`, where
+c\ :sub:`j` is the distance of the block's centre from symbol 33 (0 for the short blocks, 7.5 for
+block 8 and 16 more for each next one).
 
-We unwrap the block phases one step at a time. The step from block j - 1 to block j is
+We unwrap the block phases one step at a time. The step into block j is
 
-  d\ :sub:`j` = wrap(arg(S\ :sub:`j`) - arg(S\ :sub:`j-1`)) + M\ :sub:`j` - M\ :sub:`j-1`
+  d\ :sub:`j` = wrap(a\ :sub:`j` - a\ :sub:`j-1`) + f\ :sub:`e` (c\ :sub:`j` - c\ :sub:`j-1`)
 
-with the angle difference wrapped to half a cycle either way. At the end of every block the RTL
-subtracts the block's mean from C, so the mean of the next block comes out as M\ :sub:`j` -
-M\ :sub:`j-1` directly, and C never wraps inside a block, which would spoil its sum. The steps are
-right as long as the derotated point turns by less than half a cycle between neighbouring block
-centres, 16 symbols apart. When the loop is stopped that allows a remaining offset of up to 1/32
-cycle per symbol (4 bins), and when it follows the carrier the point hardly turns at all. We add the
-steps with the weights 1, 2, 2, 2, 1 into the lag sum
-L = d\ :sub:`1` + 2 (d\ :sub:`2` + d\ :sub:`3` + d\ :sub:`4`) + d\ :sub:`5`, which equals (P\ :sub:`4` + P\ :sub:`5`) - (P\ :sub:`0` +
-P\ :sub:`1`). The centres of the two first and of the two last blocks are 64 symbols apart, so
+with the angle difference wrapped to half a cycle either way. The steps are right as long as the
+point turns by less than half a cycle against E between neighbouring block centres. For the short
+blocks, 4 symbols apart, that allows 1/8 cycle per symbol (16 bins), less a margin for noise. The
+early sum adds the short steps with the weights 1, 2, 3, 4, 3, 2, 1, which equals
+(P\ :sub:`4` + ... + P\ :sub:`7`) - (P\ :sub:`0` + ... + P\ :sub:`3`), and their centres are 16
+symbols apart, so f\ :sub:`e` is the early sum over 64. On symbol 33 the context field
+``carrier.early`` changes from the early sum (28 bits, 64 times the frequency up to 16 bins) to
+f\ :sub:`e`. The long blocks are then summed within about 0.2 bin of the carrier at 4 dB, so their
+steps and their magnitude no longer depend on the coarse error. The lag sum adds all eleven steps
+with the weights 1 to 7, 8, 8, 8 and 4, which equals 4 (P\ :sub:`10` + P\ :sub:`11`) - (P\ :sub:`0` +
+... + P\ :sub:`7`). The centres of the short blocks and of the two last blocks are 64 symbols
+apart, so
 
-  f = L / 128
+  f = L / 512
 
-in cycles per symbol, which takes only shifts. As a pair of 16-symbol blocks averages like one
-32-symbol block, f has the noise of a two-block estimate over symbols 1 to 32 and 65 to 96. L is
-kept in 27 bits, 128 times the frequency up to 4 bins either way.
+in cycles per symbol, which takes only shifts, as do the weights (3 = 4 - 1, 5 = 4 + 1, 6 = 8 - 2,
+7 = 8 - 1). The eight short blocks average like one 32-symbol block, so f has the noise of a
+two-block estimate over symbols 1 to 32 and 65 to 96. L is kept in 31 bits, 512 times the frequency
+up to 16 bins either way.
 
-The angles come from the CORDIC. On symbols 17, 33, 49, 65, 81 and 97 the sum just completed
-(shifted down to the interpolant width) enters the CORDIC as a sixth item after the five
+A carrier 2 bins or more off keeps turning the point through the preamble while the loop is
+stopped, and the early UW miss reads six 16-symbol search blocks of such a point as data by
+symbol 95, before the load. On symbol 49 the loop frequency is therefore set to f\ :sub:`e` when
+f\ :sub:`e` is 2 bins or more from zero and block 8 passes the clean test below. The phase stays as
+the loop left it, and E is not touched. Noise never sets f\ :sub:`e` 2 bins off a burst whose coarse
+error is the FFT's 0.3 bin, and when UW chips fall into the short blocks of a late detection,
+block 8 holds UW chips and fails the test, so such a burst keeps the loop frequency it had.
+
+The angles come from the CORDIC. On symbols 5, 9, ..., 33 and 49, 65, 81 and 97 the sum just
+completed (shifted down to the interpolant width) enters the CORDIC as a sixth item after the five
 interpolants, in vectoring mode. In that mode the quarter-turn stage picks the quarter from the
 signs and each iteration turns towards the real axis, so the angle register ends at minus arg(S).
 The item leaves one cycle after the fifth interpolant and is ready before the loop filter needs it,
-so the latency stays 38 cycles. Because the next issue can come before the Farrow filter has
-finished, the sum waits in a two-entry request FIFO from issue to its slot. The context keeps the
-last block's angle and L between blocks.
+and the seventh item, the tau interpolant turned by E, leaves a cycle later and is added to the sum
+in the next stage, so the latency stays 38 cycles. Because the next issue can come before the
+Farrow filter has finished, the sum and E wait in a two-entry request FIFO from issue to their
+slots. The context keeps the last block's angle, the early sum or frequency and L between blocks.
 
 The load happens three stages after the filter of symbol 97, which is still inside the 38 cycles.
 The loop frequency is replaced by f, and the NCO phase is turned so the preamble point sits at 45
-degrees at that tau. The phase at the centre of the two last blocks, 16.5 symbols before symbol 97,
-is (P\ :sub:`4` + P\ :sub:`5`) / 2. With C counted from the mean of block 4, that is
-arg(S\ :sub:`4`) + a / 2 + m / 2, where a is the wrapped angle step into block 5 and
-m = M\ :sub:`5` - M\ :sub:`4`. The turn is therefore arg(S\ :sub:`4`) + a / 2 + m / 2 - C - 1/8 + 16.5 f cycles,
-with 16.5 f taken as 33/256 of L. From there the NCO runs at ``coarse_freq`` + f without correction
-until the UW. As an example, a noise-free burst whose coarse estimate is 0.3 bin off (0.0023 cycle
-per symbol) leaves the load with a frequency error below 1e-5 cycle per symbol and a phase error
-below 0.1 degree in the unit test, and so does one tracked from 46 symbols into the preamble with
-the coarse estimate 2 bins off.
+degrees at that tau. Against E the point at the centre of the two last blocks, 16.5 symbols before
+symbol 97, is at a\ :sub:`10` + a / 2, where a is the wrapped angle step into block 11, and it turns
+at f - f\ :sub:`e` from there. The NCO phase is therefore set to
+E + a\ :sub:`10` + a / 2 + 16.5 (f - f\ :sub:`e`) - 1/8 cycle, with 16.5 f taken as 33/1024 of L.
+From there the NCO runs at ``coarse_freq`` + f without correction until the UW. As an example, a
+noise-free burst whose coarse estimate is 0.3 bin off (0.0023 cycle per symbol) leaves the load
+with a frequency error below 1e-5 cycle per symbol and a phase error below 0.1 degree in the unit
+test, and so does one tracked from 46 symbols into the preamble with the coarse estimate 7.6 bins
+off.
 
 One 16-symbol block sum has a phase standard deviation of 1/sqrt(2 x 16 x Es/N0). We budget at the
 specification's lowest Es/N0 of 4 dB and at the edge of the acquisition range (0.125 of the symbol
 rate), where the channelizer's matched filter loses 0.42 dB of signal. That gives 0.117 rad (6.7
-degrees) per block, and f = ((e\ :sub:`4` + e\ :sub:`5`) - (e\ :sub:`0` + e\ :sub:`1`)) / 128 has a
-standard deviation of 2 x 0.117 / (2 pi x 128) = 2.9e-4 cycle per symbol (0.037 bin). The unwrapping
-adds nothing as long as the steps are right. A step tolerates half a cycle less the turn of the
-remaining offset over 16 symbols, which leaves 45 degrees at 3 bins, and its angle difference has a
-standard deviation of 9.5 degrees at 4 dB. The constant preamble picks up no phase from the
+degrees) per 16-symbol block and 0.234 rad per short block. The mean phase of the eight short
+blocks and that of the two last blocks both have 0.083 rad, so f has a standard deviation of
+sqrt(2) x 0.083 / (2 pi x 64) = 2.9e-4 cycle per symbol (0.037 bin), and f\ :sub:`e` one of about
+0.21 bin. The unwrapping adds nothing as long as the steps are right. A short step tolerates half a
+cycle less the turn of the offset over 4 symbols, which leaves 90 degrees at 8 bins, and its angle
+difference has a standard deviation of 19 degrees at 4 dB. A long step turns only by the error of
+f\ :sub:`e` over 16 symbols, 9.5 degrees at 4 dB, and has 9.5 degrees of noise. The constant preamble picks up no phase from the
 cross-rail ISI that the offset causes, because the odd part of the offset pulse sums to zero over a
 constant sequence.
 
@@ -291,16 +311,9 @@ angle, and loading it could put f far off. We therefore load only when the last 
   because it is already in the context. Counted on the symbols alone, a block wholly on the UW gives
   at most 0.12 of a clean block over the four patterns. A test at 0.48 of a clean block let a late
   burst load (``late_esn0_short``, a window 50 to 100 symbols into the preamble at 10 dB), whose
-  header then failed, so the test stays at 3/4. The cost is at the top of the range, because a
-  point that the stopped loop lets turn keeps less of its magnitude over 16 symbols (0.85 at 2.5
-  bins, 0.79 at 3 bins and 0.64 at 4 bins). Noise-free the floating-point receiver reads such a
-  last block at 0.97 of a clean one at 2.5 bins and 0.72 at 4 bins, so the load is skipped from
-  about 3.8 bins even without noise. With noise the reading spreads by about 0.085 at 7.6 dB. The
-  receiver then skips the load in 1.5 % of bursts at 2.5 bins (6 of 400), 9 % at 3 bins and 79 % at
-  4 bins, and at 2.5 bins in 0.5 % at 10 dB, 4 % at 6 dB and 17 % at 4 dB (200 noise draws each of
-  the burst described under Verification, only the offset and the level changed). The late path does not take out a
-  coarse error of that size, since the UW frequency estimate is made for the FFT's residual, so
-  such a burst is lost (see the Verification section and the README's known issues).
+  header then failed, so the test stays at 3/4. The block is summed at the early frequency, so a
+  clean block reads near 1 whatever the coarse error, and with noise it spreads by about 0.12 at
+  4 dB. Block 8 takes the same test for the early frequency on symbol 49.
 * The load is skipped once ``uw_found`` is set. With detection 88 or more symbols into the preamble
   the UW is found before symbol 97, and then no block angle is requested and the NCO is not touched,
   so the rotation and residual angle from frame sync stay as they are.
@@ -708,9 +721,10 @@ Context
    * - ``carrier.taps``
      - The equalizer's twelve taps, eight fraction bits
    * - ``carrier.estimate_sum``
-     - Derotated preamble points of the current block
-   * - ``carrier.correction``, ``carrier.correction_sum``
-     - C since the last block end, and its sum over the current block, 2\ :sup:`-24` cycle
+     - Preamble points of the current block, turned by the estimate's phase
+   * - ``carrier.estimate_phase``, ``carrier.early``
+     - The estimate's phase E at the last tau, and the early sum up to symbol 33 and the early
+       frequency after it, 2\ :sup:`-24` cycle
    * - ``carrier.last_angle``, ``carrier.lag_sum``
      - Angle of the last block, and the weighted sum L of the steps so far, 2\ :sup:`-24` cycle
    * - ``carrier.previous_half_i``, ``carrier.previous_sign_i``, ``carrier.previous_sign_q``
@@ -797,9 +811,9 @@ the 0x00 set and within 0.15 sample after the 7,136 of the 0xFF set, and in the 
 
 A further set, run before the carrier payloads, has the coarse frequency more than a bin off, as
 a chain link can leave it (see Preamble frequency estimate), with tracking starting 20 to 50
-symbols into the preamble. Channels 0 to 7 are 1.3 and 2 bins off, two each noise-free, at 10 dB
-and at 6 dB, and two at 4 dB at the edge of the range. The other channels of the large build are
-up to 2.5 bins off at random offsets and 6 to 16 dB. The set has the checks of the first sets,
+symbols into the preamble. Channels 0 to 7 are 1.3 and 7.6 bins off noise-free, 1.3 and 5 bins at
+10 dB, 2.5 and 6 bins at 6 dB, and 2 and 4 bins at 4 dB at the edge of the range. The other
+channels of the large build are 2.5 to 7.6 bins off either way at random offsets and 6 to 16 dB. The set has the checks of the first sets,
 including the frequency and phase at the hold.
 
 A third set, run on its own with ``+late_detection`` on the simulator command line, moves the

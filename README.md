@@ -43,11 +43,11 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   run inside a failed payload gives way. A 128-point FFT over the preamble
   with parabolic interpolation for the coarse frequency, cubic Farrow timing recovery with an
   early-late gate on staggered rails, a CORDIC derotator with an OQPSK Costas loop, a data-aided
-  frequency estimate over six blocks of the preamble, unwrapped from block to block over a coarse
-  error of up to 4 FFT bins and loaded before the UW when its last block reads clean (see Known
-  issues for the top of that range), a lock detector that judges only modulated stretches, with
-  the timing loop held alongside it, so payloads of constant bytes decode, and an Es/N0
-  estimator. A burst whose window opens late in its preamble (up to 119 symbols in) is
+  frequency estimate over short and then long blocks of the preamble, summed at its own phase and
+  unwrapped from block to block over a coarse error of up to 16 FFT bins less a noise margin, and
+  loaded before the UW when its last block reads clean, a lock detector that judges only
+  modulated stretches, with the timing loop held alongside it, so payloads of constant bytes
+  decode, and an Es/N0 estimator. A burst whose window opens late in its preamble (up to 119 symbols in) is
   demodulated with the loop held over the UW, and frame sync measures its frequency from the two
   halves of the UW and reports its UW rotation against the preamble's phase, kept beside the loop.
 - Unique-word correlation at four timing phases and all four carrier rotations, the residual
@@ -171,10 +171,7 @@ and check, as the rows above show (Synthesis and timing, Layout).
   symbols of parity follow the run), as the floating-point receiver does. A burst whose payload is
   a carrier to its end has the same effect, which `chain_carrier` allows behind its `hdr_fail` carrier
   bursts. Rarely (3 of 4,000 draws of `dv/model/chain_sweep.py`) a link whose FFT window ends fewer
-  than 7.5 symbols into the next preamble passes, and that burst is lost too. So is one whose link
-  leaves the coarse frequency more than the 4 bins that the preamble estimate takes out, which in
-  that script came only behind a failed burst 20 dB stronger (6 of about 50,000 passing window
-  positions).
+  than 7.5 symbols into the next preamble passes, and that burst is lost too.
 - `chain_runs_end` also loses its burst 3 (channel 1, rate 7/8 at 10 dB behind a rate 1/2
   `hdr_fail` burst whose payload ends in a run of 0x00 bytes followed by 101 data symbols), which
   the floating-point receiver decodes. In the block every UW search of that channel runs to its
@@ -203,19 +200,6 @@ and check, as the rows above show (Synthesis and timing, Layout).
   0.16 sample in the small build and within 0.29 sample after up to 16,326 symbols in the large
   build. `constant_payload` decodes every burst at seed 11 in the short
   form of the small build.
-- The preamble estimate unwraps a coarse error of up to 4 FFT bins, but its load is skipped when
-  the last block reads below 3/4 of a clean one, and a point that the stopped loop lets turn keeps
-  less of its magnitude the further the coarse frequency is off. Noise-free the load is skipped
-  from about 3.8 bins. With noise the floating-point receiver skips it in 1.5 % of bursts at 2.5
-  bins and 7.6 dB (6 of 400), 9 % at 3 bins and 79 % at 4 bins, and at 2.5 bins in 4 % at 6 dB
-  and 17 % at 4 dB. The UW frequency estimate of the late path is made for the FFT's residual, so
-  such a burst is lost (the receiver misses its UW). `make unit-demod BUILD=large` fails on one such
-  draw at seed 11, channel 24 of the coarse set (2.496 bins, 7.62 dB), whose last block reads
-  0.706 of a clean one against 0.97 noise-free. Its lag sum is right to 0.017 bin, and the block
-  and the receiver both skip the load, so the block ends the hold 1.90e-2 cycle per symbol off
-  (Demodulator, Preamble frequency estimate). A test scaled by the turn that the last angle step
-  shows would keep these loads, but it has to keep rejecting a last block that runs into the UW,
-  which a test at 0.48 of a clean block did not, and it is not in this release.
 - The full chain sweep (`make top-chain_sweep`), on the revision whose load test read the last
   block at 0.48 of a clean one, decodes all 756 good bursts, as the floating-point
   receiver does, but fails on Es/N0 readings. 27 `hdr_fail` reports (19 at 6 dB, 8 at 10 dB) read
