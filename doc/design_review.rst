@@ -76,7 +76,7 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        guard by a good burst. Both pass. ``recover_alone`` also holds each good burst's report to
        its report after silence. It fails as a listed known issue: the decoded fields agree, but
        the burst after ``hdr_fail`` is detected by a link of the chain, so its frequency moves by
-       13 Hz at seed 11.
+       10 Hz at seed 11.
    * - 6
      - Disabling a channel races with its in-flight write-back, which stores track mode again.
      - Medium-high

@@ -336,7 +336,7 @@ and ``false_detect`` only the decoded fields.
 payload, each followed at minimum guard by a good burst, then the same good bursts with silence in
 place of the failed ones, and holds the whole report to the silent run. It runs in ``make test``
 from the known-issues list, because the burst after the ``hdr_fail`` burst reports its frequency
-13 Hz off its silent run at seed 11, with the same TOA. The burst after the carrier drop
+10 Hz off its silent run at seed 11, with the same TOA. The burst after the carrier drop
 matches its silent run, because the truncated burst is held off to its last sample.
 
 ``drop_holdoff`` repeats the first run of ``drop_toa`` and requires that nothing is detected
@@ -673,7 +673,9 @@ in the known-issues list. The full runs (``make run-top-<test> BUILD=small SEED=
 RTL gave the second table, and the model comparison passes on every run. With the six-block
 preamble estimate the short runs of ``chain_runs`` and ``chain_windows`` read 12.00 and 18.00 dB on
 those ``hdr_fail`` reports, again with every good burst decoded and the model comparison passing.
-``chain_runs_end``, ``chain_carrier`` and the full runs were not repeated on it.
+``chain_runs_end``, ``chain_carrier`` and the full runs were not repeated on it. With the estimate
+on short blocks at its own phase they read 11.75 and 18.25 dB, every good burst of both decodes,
+and ``chain_runs_end`` loses the same bursts 3, 7, 9 and 13.
 
 .. list-table::
    :header-rows: 1

@@ -970,14 +970,13 @@ biases the estimate, and it makes 9 errors (the reference receiver makes 5). The
 sweep is started like the small one, with ``BUILD=large``. ``make test`` runs both sweeps
 (``make late-sweep``).
 
-``make unit-demod BUILD=small SEED=11`` passes. The large build fails on one channel (see the
-README's known issues), channel 24 of the coarse set, which skips the load. That burst is 2.496 bins off (-1.950e-2 cycle per symbol) at
-7.62 dB and is tracked from 49 symbols into the preamble. Its steps are right (0.325, 0.306, 0.315,
-0.299 and 0.347 cycle in the receiver, against 0.312 for the true offset), and the lag sum gives
-1.963e-2 cycle per symbol, 0.017 bin from the truth. The last block reads 0.706 of a clean block,
-though, against 0.97 noise-free, so the load is skipped. The block ends the hold 1.90e-2 cycle per
-symbol and 123 degrees off, and the receiver skips the load on the same vectors and misses the UW.
-Over 400 noise draws of this burst the receiver skips 6 loads (see Preamble frequency estimate).
+``make unit-demod BUILD=small SEED=11`` passes, and so does the large build. In the coarse set of
+the small build the noise-free channel 7.6 bins off ends the hold 1.8e-7 cycle per symbol and 0.0
+degrees off, the 10 dB channel 5 bins off 5.0e-6 and 1.1 degrees, the 6 dB channel 6 bins off
+4.6e-4 and 2.7 degrees, and the 4 dB channel 4 bins off at the edge of the range 2.2e-4 and 9.7
+degrees, all within the test's limits. In the large build the worst channel of the coarse set is 3.3
+standard deviations off in frequency and 3.2 in phase. The RTL with six 16-symbol blocks failed the
+frequency and phase at the hold on the channels 7.6, 5 and 6 bins off.
 At 4 dB the error count sits 10 to 20 % above the reference receiver's and the Es/N0 estimate reads
 about 1 dB high. In the second set the noise-free channels at the edge of the range read 28.75 and 31 dB and the
 24 dB channel reads 22.5 dB, where the plain moments alone read 12.3 to 12.8 dB. The 6 dB

@@ -181,8 +181,8 @@ and check, as the rows above show (Synthesis and timing, Layout).
   and the merges in between have not been bisected, so its cause has not been traced.
 - A `hdr_fail` report's Es/N0 comes from the 46 header symbols alone and can miss the 1.5 dB
   tolerance. It reads 12.00 dB for 10 dB at 0.125 of the symbol rate in `holdoff_hdr_fail`, 8.00 dB
-  for 6 dB in `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 12.00 dB for 10 dB in
-  `chain_runs` and 18.00 dB for 20 dB in `chain_windows` (seed 11). These five tests fail on it
+  for 6 dB in `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 11.75 dB for 10 dB in
+  `chain_runs` and 18.25 dB for 20 dB in `chain_windows` (seed 11). These five tests fail on it
   alone, with every good burst decoded. A floating-point decision-directed estimate on the same
   decision samples of those bursts read 11.64, 7.20, 12.38, 12.03 and 18.39 dB on the revision
   before the six-block preamble estimate, when the last two readings were 11.75 and 18.25 dB, so
@@ -216,7 +216,7 @@ and check, as the rows above show (Synthesis and timing, Layout).
   0.08 dB. This is the first run with 200 bursts per point, and it has not been repeated.
 - `recover_alone` fails. A good burst after a `hdr_fail` burst at minimum guard decodes exactly,
   but a link of the chain detects it at another point than after silence, so its frequency
-  differs by 13 Hz at seed 11. The specification allows this. The burst
+  differs by 10 Hz at seed 11. The specification allows this. The burst
   after a carrier drop, held off to the dropped burst's last sample, matches its report after
   silence. The identity target concerns other channels' load and backpressure, which `identity`
   checks.
