@@ -955,8 +955,9 @@ machine under a load of about twice its cores.
      - Reports outside the limit
      - Simulation CPU time
    * - ``make run-top-esn0_offset BUILD=small SEED=11 SHORT=1``
-     - 5 of 40. At 20 dB 18.00 dB at 0.20 of the symbol rate and 18.25 and 16.00 dB at 0.24, at
-       10 dB 8.25 dB at 0.24, and a drawn burst 16.25 dB for 18.50 dB at 0.20
+     - 5 of 40. At 20 dB 18.00 dB at 0.20 of the symbol rate and 18.25 and 15.75 dB at 0.24, at
+       10 dB 8.25 dB at 0.24, and a drawn burst 16.25 dB for 18.50 dB at 0.20 (15.75 dB read 16.00
+       dB on the estimate with six 16-symbol blocks)
      - 179 s
    * - ``make top-esn0_offset BUILD=small SEED=11``
      - 14 of 96, 10 of the 72 in the rounds (next table) and 4 of the 24 drawn, all at 0.20 to
