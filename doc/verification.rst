@@ -336,7 +336,7 @@ and ``false_detect`` only the decoded fields.
 payload, each followed at minimum guard by a good burst, then the same good bursts with silence in
 place of the failed ones, and holds the whole report to the silent run. It runs in ``make test``
 from the known-issues list, because the burst after the ``hdr_fail`` burst reports its frequency
-13 Hz off its silent run at seed 11, with the same TOA. The burst after the carrier drop
+10 Hz off its silent run at seed 11, with the same TOA. The burst after the carrier drop
 matches its silent run, because the truncated burst is held off to its last sample.
 
 ``drop_holdoff`` repeats the first run of ``drop_toa`` and requires that nothing is detected
@@ -680,7 +680,9 @@ in the known-issues list. The full runs (``make run-top-<test> BUILD=small SEED=
 RTL gave the second table, and the model comparison passes on every run. With the six-block
 preamble estimate the short runs of ``chain_runs`` and ``chain_windows`` read 12.00 and 18.00 dB on
 those ``hdr_fail`` reports, again with every good burst decoded and the model comparison passing.
-``chain_runs_end``, ``chain_carrier`` and the full runs were not repeated on it.
+``chain_runs_end``, ``chain_carrier`` and the full runs were not repeated on it. With the estimate
+on short blocks at its own phase they read 11.75 and 18.25 dB, every good burst of both decodes,
+and ``chain_runs_end`` loses the same bursts 3, 7, 9 and 13.
 
 ``chain_run_window`` came later and fails on the released RTL. Its short run (one round, seed 11)
 loses 3 of 8 good bursts in both builds, and the full run (``make run-top-chain_run_window
@@ -851,8 +853,10 @@ runs eight. Every good burst is dumped for the floating-point receiver.
 
 On the final RTL the short run in the small build loses none of its 16 good bursts, 9 of which
 were drawn for a coarse error above 1.1 bins, every pair keeps the chain rule, and the model
-comparison passes with no burst lost by either receiver. The preamble estimate now unwraps up to 4
-bins (Demodulator page, Preamble frequency estimate).
+comparison passes with no burst lost by either receiver. On the estimate with short blocks at its
+own phase (Demodulator page, Preamble frequency estimate) the short run gives the same result, 9
+of its 16 good bursts drawn above 1.1 bins. The test's draws seldom reach the 2.5 to 7.6 bins that
+the estimate now takes out, which the demodulator unit test's coarse set covers instead.
 
 .. list-table::
    :header-rows: 1
@@ -1030,8 +1034,9 @@ times were taken on the shared machine under a load of about twice its cores.
      - Reports outside the limit
      - Simulation CPU time
    * - ``make run-top-esn0_offset BUILD=small SEED=11 SHORT=1``
-     - 5 of 40. At 20 dB 18.00 dB at 0.20 of the symbol rate and 18.25 and 16.00 dB at 0.24, at
-       10 dB 8.25 dB at 0.24, and a drawn burst 16.25 dB for 18.50 dB at 0.20
+     - 5 of 40. At 20 dB 18.00 dB at 0.20 of the symbol rate and 18.25 and 15.75 dB at 0.24, at
+       10 dB 8.25 dB at 0.24, and a drawn burst 16.25 dB for 18.50 dB at 0.20 (15.75 dB read 16.00
+       dB on the estimate with six 16-symbol blocks)
      - 179 s
    * - ``make top-esn0_offset BUILD=small SEED=11``
      - 14 of 96, 10 of the 72 in the rounds (next table) and 4 of the 24 drawn, all at 0.20 to
@@ -1928,9 +1933,10 @@ It takes a stretch of 12-bit samples and goes through the same steps as the bloc
   peak test, which an FFT frame with no power fails,
 - cubic Farrow interpolation at tau - 1 to tau + 3 and the carrier NCO, with the quadrant, phase,
   pull-in and settle gears, the data score that skips updates and starts the hold early when a
-  late detection runs into the UW, the hold from symbol 96 and the six-block preamble frequency
-  estimate, unwrapped from block to block and loaded at symbol 97 when the last block passes its
-  magnitude test,
+  late detection runs into the UW, the hold from symbol 96 and the preamble frequency estimate on
+  short and then long blocks at its own phase, unwrapped from block to block, with the early
+  frequency for the loop on symbol 49 and the load at symbol 97 when a block passes its magnitude
+  test,
 - the UW search on four timing phases with the 6-bit window, the in-phase metrics for the
   candidate and its confirmation, the parabola through the complex metrics with its bias table,
   the rotation and the residual angle,

@@ -43,11 +43,11 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   run inside a failed payload gives way. A 128-point FFT over the preamble
   with parabolic interpolation for the coarse frequency, cubic Farrow timing recovery with an
   early-late gate on staggered rails, a CORDIC derotator with an OQPSK Costas loop, a data-aided
-  frequency estimate over six blocks of the preamble, unwrapped from block to block over a coarse
-  error of up to 4 FFT bins and loaded before the UW when its last block reads clean (see Known
-  issues for the top of that range), a lock detector that judges only modulated stretches, with
-  the timing loop held alongside it, so payloads of constant bytes decode, and an Es/N0
-  estimator. A burst whose window opens late in its preamble (up to 119 symbols in) is
+  frequency estimate over short and then long blocks of the preamble, summed at its own phase and
+  unwrapped from block to block over a coarse error of up to 16 FFT bins less a noise margin, and
+  loaded before the UW when its last block reads clean, a lock detector that judges only
+  modulated stretches, with the timing loop held alongside it, so payloads of constant bytes
+  decode, and an Es/N0 estimator. A burst whose window opens late in its preamble (up to 119 symbols in) is
   demodulated with the loop held over the UW, and frame sync measures its frequency from the two
   halves of the UW and reports its UW rotation against the preamble's phase, kept beside the loop.
 - Unique-word correlation at four timing phases and all four carrier rotations, the residual
@@ -177,13 +177,11 @@ and check, as the rows above show (Synthesis and timing, Layout).
   at seed 11 in `make test`. Letting the carrier loop follow a carrier while
   the search holds would be the next step. Rarely (3 of 4,000 draws of
   `dv/model/chain_sweep.py`) a link whose FFT window ends fewer than 7.5 symbols into the next
-  preamble passes, and that burst is lost too. So is one whose link leaves the coarse frequency
-  more than the 4 bins that the preamble estimate takes out, which in that script came only behind
-  a failed burst 20 dB stronger (6 of about 50,000 passing window positions).
+  preamble passes, and that burst is lost too.
 - A `hdr_fail` report's Es/N0 comes from the 46 header symbols alone and can miss the 1.5 dB
   tolerance. It reads 12.00 dB for 10 dB at 0.125 of the symbol rate in `holdoff_hdr_fail`, 8.00 dB
-  for 6 dB in `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 12.00 dB for 10 dB in
-  `chain_runs` and 18.00 dB for 20 dB in `chain_windows` (seed 11). These five tests fail on it
+  for 6 dB in `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 11.75 dB for 10 dB in
+  `chain_runs` and 18.25 dB for 20 dB in `chain_windows` (seed 11). These five tests fail on it
   alone, with every good burst decoded. A floating-point decision-directed estimate on the same
   decision samples of those bursts read 11.64, 7.20, 12.38, 12.03 and 18.39 dB on the revision
   before the six-block preamble estimate, when the last two readings were 11.75 and 18.25 dB, so
@@ -201,19 +199,6 @@ and check, as the rows above show (Synthesis and timing, Layout).
   0.16 sample in the small build and within 0.29 sample after up to 16,326 symbols in the large
   build. `constant_payload` decodes every burst at seed 11 in the short
   form of the small build.
-- The preamble estimate unwraps a coarse error of up to 4 FFT bins, but its load is skipped when
-  the last block reads below 3/4 of a clean one, and a point that the stopped loop lets turn keeps
-  less of its magnitude the further the coarse frequency is off. Noise-free the load is skipped
-  from about 3.8 bins. With noise the floating-point receiver skips it in 1.5 % of bursts at 2.5
-  bins and 7.6 dB (6 of 400), 9 % at 3 bins and 79 % at 4 bins, and at 2.5 bins in 4 % at 6 dB
-  and 17 % at 4 dB. The UW frequency estimate of the late path is made for the FFT's residual, so
-  such a burst is lost (the receiver misses its UW). `make unit-demod BUILD=large` fails on one such
-  draw at seed 11, channel 24 of the coarse set (2.496 bins, 7.62 dB), whose last block reads
-  0.706 of a clean one against 0.97 noise-free. Its lag sum is right to 0.017 bin, and the block
-  and the receiver both skip the load, so the block ends the hold 1.90e-2 cycle per symbol off
-  (Demodulator, Preamble frequency estimate). A test scaled by the turn that the last angle step
-  shows would keep these loads, but it has to keep rejecting a last block that runs into the UW,
-  which a test at 0.48 of a clean block did not, and it is not in this release.
 - The full chain sweep (`make top-chain_sweep`), on the revision whose load test read the last
   block at 0.48 of a clean one, decodes all 756 good bursts, as the floating-point
   receiver does, but fails on Es/N0 readings. 27 `hdr_fail` reports (19 at 6 dB, 8 at 10 dB) read
@@ -230,7 +215,7 @@ and check, as the rows above show (Synthesis and timing, Layout).
   0.08 dB. This is the first run with 200 bursts per point, and it has not been repeated.
 - `recover_alone` fails. A good burst after a `hdr_fail` burst at minimum guard decodes exactly,
   but a link of the chain detects it at another point than after silence, so its frequency
-  differs by 13 Hz at seed 11. The specification allows this. The burst
+  differs by 10 Hz at seed 11. The specification allows this. The burst
   after a carrier drop, held off to the dropped burst's last sample, matches its report after
   silence. The identity target concerns other channels' load and backpressure, which `identity`
   checks.
