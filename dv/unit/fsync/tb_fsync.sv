@@ -821,8 +821,10 @@ module tb_fsync
     $display("%s: drift %.2e cycle/symbol, after the UW phase %.2f degrees, frequency %.2e, report %.2e (limits %.1f, %.2e)",
              name, real'(s.drift24) / 16777216.0, phase_error[channel], freq_error, report_error,
              phase_limit, freq_limit);
+    // Only a drifting burst sends its header through the Viterbi code, so the others keep the
+    // sign check of their header symbols alone
     decoded = decode_header(channel);
-    if (decoded != s.header40) begin
+    if (s.kind == KindDrift && decoded != s.header40) begin
       fail($sformatf("%s: header decoded as %h, sent %h", name, decoded, s.header40));
     end
     if (magnitude(phase_error[channel]) > phase_limit) fail({name, ": phase after the drift"});
