@@ -170,12 +170,14 @@ LONG_TESTS := $(shell grep -v '^\#' dv/tests/long_tests.txt 2>/dev/null)
 $(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/obj/tb_top
 	$(MAKE) --no-print-directory run-top-$*
 
-# The chain tests run one or two rounds per channel in make test and four by name (chain_coarse eight)
+# The chain tests run one or two rounds per channel in make test and four by name (chain_coarse eight,
+# coarse_window every case of its file)
 SHORT_ARGS_chain_runs := +rounds=2
 SHORT_ARGS_chain_runs_end := +rounds=1
 SHORT_ARGS_chain_carrier := +rounds=1
 SHORT_ARGS_chain_windows := +rounds=1
 SHORT_ARGS_chain_coarse := +rounds=2
+SHORT_ARGS_coarse_window := +rounds=1
 
 # A statistical test runs shorter in make test and in full by name (make top-<name>)
 SHORT_ARGS_toa_rms := +bursts=16
@@ -188,10 +190,12 @@ SHORT_ARGS_esn0_offset := +rounds=1 +drawn=4
 SHORT_ARGS_late_esn0_short := +bursts=64
 SHORT_ARGS_late_rotation := +bursts=48
 
-# Runs a test on the binary as it is, so that parallel runs never rebuild it
+# Runs a test on the binary as it is, so that parallel runs never rebuild it. A test that reads its
+# cases takes them from dv/tests/cases/<test>.txt.
 run-top-%:
 	mkdir -p $(OUT)/tests/$*
-	cd $(OUT)/tests/$* && $(CURDIR)/$(OUT)/tb/obj/tb_top $(SIM_ARGS) $(if $(SHORT),$(SHORT_ARGS_$*)) +test=$* > sim.log 2>&1; tail -3 sim.log
+	cd $(OUT)/tests/$* && $(CURDIR)/$(OUT)/tb/obj/tb_top $(SIM_ARGS) $(if $(SHORT),$(SHORT_ARGS_$*)) \
+	  +cases=$(CURDIR)/dv/tests/cases +test=$* > sim.log 2>&1; tail -3 sim.log
 	grep -q "^PASS" $(OUT)/tests/$*/sim.log
 
 # Testbench models against the NumPy model, before any RTL is involved

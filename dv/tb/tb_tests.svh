@@ -7,6 +7,7 @@
 `include "tb_tests_holdoff_sweep.svh"
 `include "tb_tests_chain_sweep.svh"
 `include "tb_tests_chain_coarse.svh"
+`include "tb_tests_coarse_window.svh"
 `include "tb_tests_constant.svh"
 `include "tb_tests_estimates.svh"
 `include "tb_tests_toa.svh"
@@ -76,6 +77,7 @@ class tb_tests;
       end
       "chain_sweep": tb_chain_sweep::start(env, name);
       "chain_coarse": tb_chain_coarse::start(env, name);
+      "coarse_window": tb_coarse_window::start(env, name);
       "constant_payload": tb_constant_tests::start(env);
       "esn0_offset": tb_esn0_offset::start(env);
       "late_esn0_short", "late_rotation": tb_late_estimates::start(env, name);
