@@ -809,6 +809,74 @@ bins (Demodulator page, Preamble frequency estimate).
      - 0
      - 0
 
+Windows that open on another burst's payload
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``coarse_window`` checks a good burst B whose first detection comes from a scheduled window that
+opens on the payload of an earlier burst A, which no window caught. The FFT window of that
+detection ends 8 to 20 symbols into B's preamble and holds A's last payload symbols and the guard
+besides, so the coarse frequency can land several bins from B's carrier, and B must still decode.
+
+The cases are read from ``dv/tests/cases/coarse_window.txt``, which ``dv/model/coarse_window.py``
+writes (``--cases 16 --seed 11``). A is a ``hdr_fail`` burst (bad header CRC, I = 1) at 0.5 to 2
+times B's amplitude, and B follows it at the minimum guard of 8 symbols plus the timing offset.
+Both carrier offsets are drawn within 0.04 of the symbol rate. The script renders the two bursts
+as the testbench does, runs the energy detector from the first sample and applies the acquisition
+of the floating-point receiver at the window's ``open_at``. A draw is kept when the detection
+falls at ``open_at``, the peak test passes with 8 times the peak at least 1.02 times the total and
+the coarse frequency is 2.5 to 7 bins from B's offset. Even cases are noise-free. Odd cases are at
+6 dB with A sharing B's noise, and 12 of 16 draws of the model's noise must also land in that
+range. ``ACQ_RANGE`` is 16 bins. ``CH_THRESHOLD`` is 0.6 of the weaker burst's preamble power
+noise-free, and halfway between the noise and that power at 6 dB.
+
+The first case is a fixed one. A is at rate 2/3 with RS(255,223), k' = 37 and
+785 symbols, at 179 LSB and +0.0150 cycle per symbol, with the I-rail instant of preamble symbol 0
+at sample 400.98. B is at rate 5/6 with RS(255,239), k' = 5 and I = 2, at 358 LSB and -0.0225 cycle
+per symbol, with its preamble from sample 3575.50, and the window opens at sample 3080, so that the
+FFT window holds 11.9 symbols of B's preamble. Only A's data, spare bits and CRC bit and the two
+phases are drawn, until the coarse error is 3.91 bins.
+
+Each round puts one case on each of eight channels. A channel is enabled before the case's first
+sample, so that the groups of four start there, and its window closes with B's last sample. After
+the round every channel is disabled and its windows are cancelled. The testbench runs the
+detector and the acquisition rule itself on the samples it sent and logs the detection point and
+the coarse error in one ``COARSE`` line per case, with the detection stamps. Noise-free both must
+agree with the file to 0.02 bin (``placement case <n>``). B's report is held to the reference
+model in every field, its UW rotation included. ``make test`` runs the first round
+(``+rounds=1``), and ``make top-coarse_window`` runs all 16 cases.
+
+On the current RTL the test fails, and it is listed in ``dv/tests/known_issues.txt``. In every
+case the block's first detection is stamped at ``open_at``. Each lost
+burst's UW search ends in a miss, at the limit (the next detection 1,800 samples after D) or early,
+and no later link finds the burst. No burst that decodes has a wrong field or rotation. The short
+run takes about 35 s of simulation in the small build and 60 s in the large one, and both lose the
+same four bursts. The full run takes about 60 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cases
+     - Lost, noise-free
+     - Lost, 6 dB
+     - Coarse errors of the lost bursts
+     - Coarse errors of the decoded bursts
+   * - ``make run-top-coarse_window BUILD=small SEED=11 SHORT=1``
+     - 8
+     - 1 of 4
+     - 3 of 4
+     - 3.91 noise-free, 3.03 to 3.84 at 6 dB
+     - 2.51 to 3.11
+   * - ``make run-top-coarse_window BUILD=small SEED=11``
+     - 16
+     - 2 of 8
+     - 6 of 8
+     - 3.91 and 4.48 noise-free, 3.03 to 6.40 at 6 dB
+     - 2.51 to 3.53
+
+Case 9 at 6 dB is not a first detection with a coarse error on the block. The testbench's noise
+takes its peak test to 0.99, and the next link, 136 symbols later, decodes the burst.
+
 Constant payloads
 ~~~~~~~~~~~~~~~~~
 
@@ -1714,6 +1782,8 @@ after the cycle:
      - A scoreboard check of one report against the reference model
    * - ``lost burst <id>``
      - A burst without a report
+   * - ``placement case <n>``
+     - A noise-free case of ``coarse_window`` whose samples do not give the placement of its file
    * - ``unexpected ch <n>``
      - A report that matches no burst
    * - ``chain ch <n> pair <k>``, or ``chain`` and the run's name in ``holdoff_payload``
