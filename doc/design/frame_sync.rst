@@ -216,7 +216,11 @@ block for a preamble block that reads as neither, so a UW that follows a tracked
 a candidate before the hold lapses. While the search holds, the peak unit keeps its candidates
 past symbol 311, and the search ends on the first visit from symbol 312 on that no longer holds.
 The count saturates at 127 and starts saturated, so a search that has seen no carrier block never
-holds. The hold also lapses at tracked symbol 32,767, which keeps ``symbol_count`` from wrapping
+holds. A UW confirmed on a visit past symbol 312 belongs to a preamble that began after tracking
+did, so whatever the loop loaded at D + 928 came from another carrier. For that visit
+``preamble_loaded`` is low, which sends the UW timing unit and the rotation reference down the
+path of a late detection, and the write-back clears ``loaded`` in the carrier context, so the
+demodulator follows the header with the late gains. The hold also lapses at tracked symbol 32,767, which keeps ``symbol_count`` from wrapping
 under a carrier that never ends.
 
 The search view of ``progress`` in the frame sync context holds S_I and S_Q in 8 bits each (-112
