@@ -251,14 +251,17 @@ and check, as the rows above show (Synthesis and timing, Layout).
   more than 45 degrees off is never corrected when no later preamble symbol falls within 45 degrees
   of it (6 of 1,000 bursts at 6 dB with windows 25 to 104 symbols in). Taking the loop's own steps
   under the UW chips off the UW angle, and a rule that sets the reference again, would be the next
-  steps. Neither is in this release.
+  steps. Neither is in this release. In the block, `late_rotation_noise` (rate 1/2 at 4.5 to 7 dB)
+  reports another rotation on 6 of its 192 bursts, all with windows 113 to 119 symbols in (full
+  run on dcf906c, seed 11), and on 2 of 64 in `make test`.
 - The Es/N0 estimate misses its tolerance at offsets of 0.2 of the symbol rate and more applied
   ahead of the matched filter, as on air. The equalized moments take the offset's ISI off with
   decisions, and there the eye is nearly closed, so wrong decisions among the later chips leave
-  part of it (Demodulator, Amplitude, lock and Es/N0). The full `esn0_offset` run reads 14 of its
-  96 bursts outside the limit, all at 0.20 to 0.24 of the symbol rate and every one of them low:
-  16.00 to 18.25 dB for 20 dB, 8.25 dB for 10 dB at 0.24, 17.75 dB for a noise-free burst at 0.24,
-  and drawn bursts 2.0 to 3.0 dB low, with every payload decoded (seed 11). Up to 0.15 of the
+  part of it (Demodulator, Amplitude, lock and Es/N0). The full `esn0_offset` run reads 13 of its
+  96 bursts outside the limit on dcf906c, all at 0.20 to 0.24 of the symbol rate and every one of
+  them low, the worst 15.75 dB for 20 dB at -0.24, 16.25 dB for 19.25 dB at +0.239, 16.50 dB for a
+  noise-free burst at +0.24 and 8.25 dB for 10 dB at -0.24 (twice), with every payload decoded
+  (seed 11). Up to 0.15 of the
   symbol rate every reading is within the limit, and the demodulator unit test's `+esn0_sweep` at
   0.125 passes from 12 to 24 dB.
 - The equalizer's taps start from zero on every burst and learn only while the decision activity
@@ -270,7 +273,8 @@ and check, as the rows above show (Synthesis and timing, Layout).
   A payload of 0xFF bytes at 20 dB, whose taps freeze once the constant run closes the gate, is
   outside in 5 of 40 bursts at 0.125, 19 of 30 at 0.15 and 19 of 20 at 0.18. In the block,
   `esn0_hdr_offset` reads 94 of its 96 `hdr_fail` reports at 14 to 20 dB outside the limit, 3.40 dB
-  low on average (seed 11). No test of the suite draws the constant payload. Seeding the taps from the frequency and the amplitude cut the `hdr_fail`
+  low on average and 13.50 dB for 19.75 dB at -0.176 at worst (full run on dcf906c, seed 11), and 16
+  of 16 in `make test`. No test of the suite draws the constant payload. Seeding the taps from the frequency and the amplitude cut the `hdr_fail`
   misses at 0.125 and 20 dB to 8 of 40 in the receiver, but it was built too late to be timed and
   is not in this release.
 - A short burst detected late reads low when its moments run in the recover gear's phase wander,
