@@ -669,28 +669,29 @@ floating-point receiver.
        burst continues the failed burst's carrier in phase and timing, or has its own
      - as ``chain_runs``, and the good burst must decode behind the payload of 0x00 too
 
-On the final RTL, with the early UW miss on soft sums and the lock activity gate, ``make test``
-gave the following (``SHORT=1``, seed 11). ``chain_runs`` decodes all 16 good bursts and fails only
-on the ``hdr_fail`` report of burst 22 (11.75 dB for 10.00 dB sent). ``chain_runs_end`` loses 3 of
-8, bursts 7, 9 and 13 at rates 5/6 and 7/8, where only about 75 to 91 symbols of parity follow
-the run before the good preamble. ``chain_carrier`` passes, with the valid carrier bursts ``ok``
-and 2 good bursts lost behind the ``hdr_fail`` carrier, as allowed. ``chain_windows`` decodes all 8
-and fails only on the Es/N0 of burst 6. ``chain_carrier`` is in ``make test``, the other three are
-in the known-issues list. The full runs (``make run-top-<test> BUILD=small SEED=11``) on the same
-RTL gave the second table, and the model comparison passes on every run. With the six-block
-preamble estimate the short runs of ``chain_runs`` and ``chain_windows`` read 12.00 and 18.00 dB on
-those ``hdr_fail`` reports, again with every good burst decoded and the model comparison passing.
-``chain_runs_end``, ``chain_carrier`` and the full runs were not repeated on it. With the estimate
-on short blocks at its own phase they read 11.75 and 18.25 dB, every good burst of both decodes,
-and ``chain_runs_end`` loses the same bursts 3, 7, 9 and 13.
+With the search rules of the Interface (data, carrier and neither blocks, the early end after
+data and a returning carrier, and the hold past the last candidate), ``make test`` (``SHORT=1``,
+seed 11) decodes every good burst of the chain tests: 16 of 16 in ``chain_runs``, 8 of 8 in
+``chain_runs_end``, ``chain_carrier`` (where the good burst behind the ``hdr_fail`` carrier is now
+required), ``chain_windows`` and ``chain_run_window``, and 16 of 16 in ``chain_coarse``.
+``chain_runs`` and ``chain_windows`` still fail on the Es/N0 of one ``hdr_fail`` report each, and
+both stay in the known-issue list. In ``chain_carrier`` the good burst on channel 6, whose carrier
+is 0.006 cycle per symbol from the failed one, is found by the link on the carrier payload while
+it holds, at tracked symbol 689, and decodes through the UW frequency path. The full runs below
+were taken on revision ecf3108 with the earlier rule of six data blocks in a row and no hold, and
+have not been repeated with the new rules, except that the full ``chain_runs_end`` (4 rounds)
+decoded all 32 good bursts on the first form of the new rules, before a UW found while holding
+took the UW frequency path. On that same form the full ``chain_carrier`` lost 6 of its 32 good
+bursts and reported 2 as ``hdr_fail``, all behind the ``hdr_fail`` carrier and on other carriers
+(README, Known issues).
 
-``chain_run_window`` came later and fails on the released RTL. Its short run (one round, seed 11)
-loses 3 of 8 good bursts in both builds, and the full run (``make run-top-chain_run_window
-BUILD=small SEED=11``) loses 9 of 32. Every lost burst follows a link whose UW search ran to the
-limit of 312 symbols. The payload of 0x00 cost 5 of its 8 good bursts, all four that shared its
-carrier and one of four on their own, and the runs of 24 bytes cost 4 of 24, where the coded data
-after the run never read as six data blocks in a row. The floating-point receiver loses the same
-bursts in both runs, so the model comparison passes. The test is in the known-issues list.
+The results on revision ecf3108 follow. ``chain_runs`` decoded all 16 good bursts and failed only
+on the ``hdr_fail`` report of burst 22. ``chain_runs_end`` lost 3 of 8, bursts 7, 9 and 13 at
+rates 5/6 and 7/8, where only about 75 to 91 symbols of parity follow the run before the good
+preamble, and burst 3. ``chain_carrier`` passed, with 2 good bursts lost behind the ``hdr_fail``
+carrier, which the test then allowed. ``chain_run_window`` lost 3 of 8 in its short run and 9 of
+32 in its full run, every one after a link whose UW search ran to the limit, and the
+floating-point receiver lost the same bursts.
 
 .. list-table::
    :header-rows: 1

@@ -110,17 +110,19 @@ its register accesses through them over DPI-C.
 
 ## Measured results
 
-All figures are for seed 11. The released RTL is revision ecf3108, and later commits change only
-documents and the lists of known issues. Where a figure was taken on an earlier revision, the row
-says so. Revision 7a70d8a is the one before the six-block preamble estimate and the Es/N0 moments'
-input register, and revision 11fabef the one before the equalized Es/N0 moments, which changed the
-demodulator and widened the loop context, the UW rotation reference, the timing loop's rounding and
-hold, and the amplitude average over 64 preamble symbols.
+All figures are for seed 11. The released RTL is that of this revision. Revision ecf3108 is the
+one before the UW search rules for links on payload runs (data, carrier and neither blocks, the
+hold past the last candidate) and the preamble estimate on short blocks, so rows taken on it
+describe the frame sync and demodulator before those changes and say so. Revision 7a70d8a is the
+one before the six-block preamble estimate and the Es/N0 moments' input register, and revision
+11fabef the one before the equalized Es/N0 moments, which changed the demodulator and widened the
+loop context, the UW rotation reference, the timing loop's rounding and hold, and the amplitude
+average over 64 preamble symbols.
 
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 51 pass; the 9 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_runs_end`, `chain_windows`, `esn0_offset`, `late_esn0_short`); every model comparison passes, 1,666 codewords agree with reedsolo and galois; on ecf3108 | `make test BUILD=small SEED=11`, in `.ci/run` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 53 pass, among them `chain_runs_end`, `chain_run_window` and `coarse_window`; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `esn0_hdr_offset`, `late_rotation_noise`); every unit bench passes | `make test BUILD=small SEED=11`, in `.ci/run` |
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64), on 7a70d8a | `make top-toa_rms BUILD=small SEED=11` |
 | TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.915/64 symbol at 6 dB (limit 2.27/64), 1.257/64 at 10 dB (limit 1.43/64), within 0.5/64 RMS of the floating-point receiver burst for burst; above 0.125 of the symbol rate 1.58/64 at 10 dB, beyond the limit, as in the receiver; the run fails because 1 of the 64 bursts at 6 dB ends `rs_fail`, as it does in the receiver; on the final RTL | `make top-toa_offset BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
