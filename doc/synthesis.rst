@@ -551,7 +551,7 @@ utilization, which is where the figures below come from.
 ``make pnr BUILD=small`` lays out the whole small build. That is the layout a release runs, but
 it needs a machine with much more memory than ours. The router takes about 18 GB for 60,000 ASAP7
 cells on a 24 GB machine, and the small build's control unit alone has 61,560 cells (``make synth
-BUILD=small SYN_TOP=sw_control``). We have therefore laid out five blocks alone, each with the
+BUILD=small SYN_TOP=sw_control``). We have therefore laid out six blocks alone, each with the
 block's constraints, port delays, corners and check:
 
 .. list-table::
@@ -575,9 +575,10 @@ block's constraints, port delays, corners and check:
      - It holds the demodulator's worst path on the released RTL, from the record FIFO head into
        the equalized moments (158 ps, ``make synth BUILD=large``), and it contains the LMS
        equalizer's multipliers.
-   * - ``sw_rs_bm``, large build
-     - The Berlekamp-Massey unit of the RS decoder, whose GF(2^8) multiplier cells run in parallel.
-       It is the first unit of the decoder side laid out, and no later change touched it.
+   * - ``sw_rs_bm`` and ``sw_rs_chien``, large build
+     - The Berlekamp-Massey and Chien-Forney units of the RS decoder, built of GF(2^8) multipliers
+       that run in parallel. They are the first units of the decoder side laid out, and no later
+       change touched them.
 
 ``sw_esn0`` takes the Es/N0 moments straight from the issue and registers them itself, so every
 path of the unit alone starts at one of its own flops or ends at one, and the ports see only those
@@ -597,7 +598,7 @@ Cells exclude fill and tap cells and include the macros, and area is the placed 
 area. Peak memory and run time were taken with ``/usr/bin/time -v`` around the command, except for
 the first and fourth UW correlator runs and the second ingest run, whose figures come from the
 flow's own step logs. The machine was shared with other jobs at a load of 30 to 45 on 8 cores, so the run
-times are several times what an idle machine needs. Only ``sw_esn0``, ``sw_esn0_moments`` and ``sw_rs_bm`` pass the check with the
+times are several times what an idle machine needs. Only ``sw_esn0``, ``sw_esn0_moments``, ``sw_rs_bm`` and ``sw_rs_chien`` pass the check with the
 port delays against a flop's clock and the ports' driving cell and load. The first three UW
 correlator runs were made before both port changes, and the fourth, with both, did not finish.
 
@@ -647,6 +648,17 @@ correlator runs were made before both port changes, and the fourth, with both, d
      - not routed
      - 15.5 GB in detailed routing
      - 1 h 16 min to global routing
+   * - ``sw_rs_chien``, port drive and load, ``make pnr BUILD=large SYN_TOP=sw_rs_chien
+       NUM_CORES=2``
+     - Routed, passes
+     - 13,451
+     - 1,902
+     - 43%
+     - 361 / 0
+     - 17 / 0
+     - 0
+     - 4.7 GB (step logs)
+     - 40 min
    * - ``sw_rs_bm``, port drive and load, ``make pnr BUILD=large SYN_TOP=sw_rs_bm NUM_CORES=2``
      - Routed, passes
      - 24,328

@@ -156,10 +156,11 @@ average over 64 preamble symbols.
 | Layout of `sw_esn0` alone (the demodulator's Es/N0 path, with the plain and equalized moment sets) | passes: routed, 0 DRC violations, setup +134 ps at WC, hold +15 ps at BC; 10,940 cells, 1,415 um2, 44 % utilization, 3.7 GB peak, 44 min, with the ports' driving cell and load, on ecf3108 | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
 | Layout of `sw_esn0_moments` alone (the Es/N0 moments with the LMS equalizer, the demodulator's worst path after synthesis) | passes: routed, 0 DRC violations, setup +39 ps at WC, hold +16 ps at BC; 23,990 cells, 2,973 um2, 43 % utilization, 7.0 GB peak, 1 h 46 min, with the ports' driving cell and load, on ecf3108 | `make pnr BUILD=large SYN_TOP=sw_esn0_moments NUM_CORES=2` |
 | Layout of `sw_rs_bm` alone (the RS decoder's Berlekamp-Massey unit) | passes: routed, 0 DRC violations, setup +381 ps at WC, hold +16 ps at BC; 24,328 cells, 3,610 um2, 44 % utilization, 7.8 GB peak, 44 min, with the ports' driving cell and load, on dcf906c, whose RS decoder is that of the released RTL | `make pnr BUILD=large SYN_TOP=sw_rs_bm NUM_CORES=2` |
+| Layout of `sw_rs_chien` alone (the RS decoder's Chien search and Forney unit) | passes: routed, 0 DRC violations, setup +361 ps at WC, hold +17 ps at BC; 13,451 cells, 1,902 um2, 43 % utilization, 4.7 GB peak, 40 min, with the ports' driving cell and load, on dcf906c, whose RS decoder is that of the released RTL | `make pnr BUILD=large SYN_TOP=sw_rs_chien NUM_CORES=2` |
 | Layout of `sw_ingest` alone, small build, with its RAM macros | not finished: with 25 % utilization and 5 um macro halos, on aa1f709 with 30 context macros, global routing has no overflow and setup +29.7 ps at WC and hold +0.12 ps at BC after its repair, 36,363 cells, 10,542 um2; detailed routing was stopped at 20 % of its first pass at 19.3 GB, so there is no routed check. Sixth attempt. Earlier, at 40 % and 30 % with 2 um halos and the ports' driving cell and load, global routing overflowed (65 and 835). The best routed attempt, without port drive or load, had 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
-24 GB and has not been run. Five blocks were laid out alone instead, with the block's constraints
+24 GB and has not been run. Six blocks were laid out alone instead, with the block's constraints
 and check, as the rows above show (Synthesis and timing, Layout).
 
 ## Known issues
@@ -297,8 +298,8 @@ and check, as the rows above show (Synthesis and timing, Layout).
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
-- Of the five blocks laid out alone `sw_esn0`, `sw_esn0_moments` and `sw_rs_bm` pass their
-  checks, and the whole small build has not been laid out (Synthesis and timing, Layout).
+- Of the six blocks laid out alone `sw_esn0`, `sw_esn0_moments`, `sw_rs_bm` and `sw_rs_chien`
+  pass their checks, the first two on ecf3108, and the whole small build has not been laid out (Synthesis and timing, Layout).
   `sw_ingest`, with the ports' driving cell and load, routes globally with no overflow and no setup
   or hold violation at 25 % utilization and 5 um macro halos, but its detailed routing needs more
   than 19 GB, and it was stopped, so it has no routed check. Its best routed attempt, without port
