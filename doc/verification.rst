@@ -2048,9 +2048,11 @@ Early UW miss on real bursts
 
 A link that passes its peak test on a run of 0x00 or 0xFF bytes inside a failed payload tracks
 data with no UW in it. The early UW miss (Interface, Tracking) ends such a search after six data
-blocks of soft-decision sums in a row, so the chain of links goes on before the next preamble. It
+blocks of soft-decision sums, or after two data blocks and then two that are not, so the chain of
+links goes on before the next preamble. It
 must never end the search of a real burst at the lowest Es/N0 of the PER runs, rate 1/2 at 2 dB
-(point ``0_8``). In the floating-point receiver the sums are kept by ``DataBlocks`` and the rule
+(point ``0_8``), and neither must the second early end, after two data blocks and two that are
+not. In the floating-point receiver the sums are kept by ``DataBlocks`` and the rule
 is switched off by ``EARLY_UW_MISS``.
 
 ``dv/model/early_end.py`` draws bursts as the ``per`` test does (k' = 64, RS(255,223), I = 1,
@@ -2084,44 +2086,45 @@ these runs and the same ones with ``--no-early-miss``, at the lowest point of ea
      - 0
      - 0
      - 0
-     - 379 and 379
+     - 357 and 357
    * - 1/2, 2 dB, 12, 2,000
      - 1
      - 0
      - 0
-     - 409 and 409
+     - 374 and 374
    * - 1/2, 2 dB, 13, 2,000
      - 1
      - 0
      - 0
-     - 412 and 412
+     - 373 and 373
    * - 1/2, 4 dB, 11, 1,000
      - 0
      - 0
      - 0
-     - 10 and 10
+     - 8 and 8
    * - 2/3, 2.5 dB, 11, 1,000
      - 0
      - 0
      - 0
-     - 816 and 816
+     - 817 and 817
    * - 3/4, 3.5 dB, 11, 1,000
      - 0
      - 0
      - 0
-     - 772 and 772
+     - 762 and 762
    * - 5/6, 4.5 dB, 11, 1,000
      - 0
      - 0
      - 0
-     - 793 and 793
+     - 795 and 795
    * - 7/8, 5.5 dB, 11, 1,000
      - 0
      - 0
      - 0
-     - 520 and 520
+     - 524 and 524
 
-The rule ended no search of a real burst. The two searches it did end were links taken on the
+The table was taken with both early ends and the hold of the Interface, on the floating-point
+receiver of the released RTL. Neither early end ended a search of a real burst. The two searches it did end were links taken on the
 payload of a burst that had failed its header (seeds 7092873905499318466 and
 5178660221188328631), and without the rule both ran to the limit at symbol 312, so the rule did
 what it is for. On a real burst the preamble blocks stay far from data whatever phase the loop
