@@ -772,31 +772,34 @@ a row and no hold (``--draws 200 --seed 11``).
      - 10 dB
      - 4 dB
    * - chain, search rules
-     - 0
-     - 0
+     - 1
+     - 1
      - 4
    * - chain, earlier rule
      - 57
      - 53
      - 41
    * - window, search rules
-     - 1
-     - 1
-     - 1
+     - 7
+     - 2
+     - 3
    * - window, earlier rule
      - 53
      - 48
      - 43
    * - carrier, search rules
-     - 44
+     - 45
      - 46
-     - 41
+     - 43
    * - carrier, earlier rule
      - 133
      - 133
      - 132
 
-Every burst still lost behind a carrier payload is on another carrier (README, Known issues). At
+The rows with the search rules were taken on the floating-point receiver of the released RTL, and
+those with the earlier rule on that of revision dcf906c. Of the 134 good bursts still lost behind
+a carrier payload 131 are on another carrier, and of the 18 lost behind a run 13 are (README,
+Known issues). At
 4 dB the good burst is at rate 1/2, and some of the losses there are its own header or payload
 failing after a late detection.
 

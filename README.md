@@ -173,11 +173,11 @@ and check, as the rows above show (Synthesis and timing, Layout).
   the payload's frequency, and the next preamble, read at that frequency, keeps the search holding
   while its UW is missed, or the hold lapses too late. In the floating-point receiver
   (`dv/model/payload_runs.py --case carrier`, 200 draws each, offsets within 0.04 of the symbol rate,
-  half of them on one carrier) 44 good bursts were lost noise-free, 46 at 10 dB and 41 at 4 dB, all
-  on another carrier. Runs of 8 to 24 bytes inside a payload lose 0, 0 and 4 of 200 when a link of
-  the chain reaches them (`--case chain`) and 1, 1 and 1 of 200 when a window opens on them
-  (`--case window`), those three also behind a run followed by fewer than two data blocks, by the
-  same mechanism. `chain_carrier`, whose good bursts are all on other carriers, decodes all 8
+  half of them on one carrier) 45 good bursts were lost noise-free, 46 at 10 dB and 43 at 4 dB, 131
+  of the 134 on another carrier. Runs of 8 to 24 bytes inside a payload lose 1, 1 and 4 of 200 when a link of
+  the chain reaches them (`--case chain`) and 7, 2 and 3 of 200 when a window opens on them
+  (`--case window`), most of them on another carrier behind a run that a single data block
+  follows, by the same mechanism. `chain_carrier`, whose good bursts are all on other carriers, decodes all 8
   at seed 11 in `make test`. Letting the carrier loop follow a carrier while
   the search holds would be the next step. Rarely (3 of 4,000 draws of
   `dv/model/chain_sweep.py`) a link whose FFT window ends fewer than 7.5 symbols into the next
