@@ -146,12 +146,13 @@ the formatter would then share one access per cycle instead of one read and one 
 Results
 -------
 
-The synthesis runs below were made on revision ecf3108, the released RTL, with its equalized
-Es/N0 moments and 1,351-bit loop context (30 context macros). The layout and netlist runs further
-down name their own revisions.
+The large build's synthesis below was made on the released RTL, and the small build's on revision
+ecf3108, the revision before the UW search rules for payload runs and the preamble estimate on
+short blocks. Both have the equalized Es/N0 moments and the 1,351-bit loop context (30 context
+macros). The layout and netlist runs further down name their own revisions.
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
-separate modules, on revision ecf3108 and with the ports' driving cell and load. The run took 40
+separate modules, on the released RTL and with the ports' driving cell and load. The run took 28
 minutes with ``NUM_CORES=4`` and 3.0 GB, most of it in ABC. Area is the sum of cell and macro
 areas. Slack is the worst setup slack at the slow corner over the paths that end in the unit, and
 depth counts the cells between the launching register or port and the capturing one. The control
@@ -168,43 +169,43 @@ row adds the control unit's blocks and the top level's glue.
      - Depth
      - Worst path
    * - ``sw_ingest``
-     - 66,081
-     - 25,808
+     - 66,108
+     - 25,814
      - 34
      - 156
      - 16
      - ``s_axis_tvalid_i`` to a 48-bit sample counter
    * - ``sw_acq``
-     - 84,747
+     - 84,741
      - 17,282
      - 25
      - 255
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 137,994
-     - 18,682
+     - 141,095
+     - 18,974
      - 0
-     - 158
-     - 31
-     - Record FIFO head to the ISI difference of the Es/N0 moments
+     - 9
+     - 33
+     - Record FIFO head to the lag sum of the preamble estimate in the carrier loop
    * - ``sw_frame_sync``
-     - 110,524
-     - 19,089
+     - 110,891
+     - 19,147
      - 12
      - 102
      - 33
      - A pipeline register (``early``) to the first stage of an in-phase product of the UW peak fit
    * - ``sw_viterbi``
-     - 85,622
-     - 23,383
+     - 85,002
+     - 23,309
      - 44
      - 357
      - 30
      - Channel write pointer to the scheduler's grant register
    * - ``sw_rs_decoder``
-     - 68,593
-     - 30,315
+     - 68,521
+     - 30,317
      - 76
      - 313
      - 5
@@ -217,18 +218,20 @@ row adds the control unit's blocks and the top level's glue.
      - 20
      - Acquisition's state write channel to the window-set macro
    * - Whole block
-     - 638,523
-     - 147,214
+     - 641,320
+     - 147,498
      - 203
-     - 102
+     - 9
      -
      -
 
-Every path meets 575 MHz at the slow corner. The worst, with 102 ps, runs in frame sync from a
-pipeline register into the UW peak fit. The demodulator's worst path now ends in the equalized
-moments, 158 ps. Hold slack with ideal clocks is -52 ps at worst, left to the hold repair after
-clock tree synthesis. Before buffering the worst setup slack was -703 ps, on high-fanout nets that
-placement will buffer.
+Every path meets 575 MHz at the slow corner, the worst by only 9 ps. It runs in the demodulator,
+33 cells deep, from the record FIFO head into bit 30 of the preamble estimate's lag sum in the
+carrier loop, which the estimate on short blocks changed. On ecf3108, before the
+estimate took short blocks, the worst path was the frame sync's UW peak fit with 102 ps, which
+still holds, and the demodulator's worst ended in the equalized moments with 158 ps. Hold slack
+with ideal clocks is -52 ps at worst, left to the hold repair after clock tree synthesis. Before
+buffering the worst setup slack was -703 ps, on high-fanout nets that placement will buffer.
 
 The control unit here includes its window registers (23,412 cells, two register-file macros),
 counters (26,332 cells, seven macros), channel registers (14,414 cells) and PPS latches (11,936

@@ -144,7 +144,7 @@ average over 64 preamble symbols.
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 28 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) and M27 surviving, on ecf3108. M27 is killed by the header Es/N0 check since added to `unit-demod` (run alone, `make mutants MUTANT_IDS=M27`); the whole table has not been rerun | `make mutants`, in `.ci/run` |
 | CI on a clean clone with an empty `HOME` | pass in 29 min 41 s with the lanes side by side (`make test` 1,528 s, the mutants 1,762 s at the lowest priority) | `.ci/run` on 84a32e1 |
-| Large build before placement | 638,523 cells, 147,214 um2, 203 macros; worst setup slack +102 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 40 min, 3.0 GB, with the ports' driving cell and load, on ecf3108 | `make synth BUILD=large` |
+| Large build before placement | 641,320 cells, 147,498 um2, 203 macros; worst setup slack +9 ps at the slow corner at 575 MHz (demodulator, the preamble estimate's lag sum), hold -52 ps with ideal clocks; 28 min, 3.0 GB, with the ports' driving cell and load | `make synth BUILD=large` |
 | Small build before placement | 496,326 cells, 85,000 um2, 91 macros; worst setup slack +124 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 34 min in Yosys and ABC, 2.4 GB, with the ports' driving cell and load, on ecf3108 | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
