@@ -685,6 +685,11 @@ took the UW frequency path. On that same form the full ``chain_carrier`` lost 6 
 bursts and reported 2 as ``hdr_fail``, all behind the ``hdr_fail`` carrier and on other carriers
 (README, Known issues).
 
+The full runs of ``chain_carrier`` and ``chain_run_window`` (``make run-top-<test> BUILD=small
+SEED=11``, 4 rounds) on the released RTL lose 6 of 32 and 1 of 32 good bursts. Every one is
+behind a payload that is a carrier to its end and on a carrier of its own, the case that the
+README lists as a known issue, and the full ``coarse_window`` decodes all 16 of its good bursts.
+
 The results on revision ecf3108 follow. ``chain_runs`` decoded all 16 good bursts and failed only
 on the ``hdr_fail`` report of burst 22. ``chain_runs_end`` lost 3 of 8, bursts 7, 9 and 13 at
 rates 5/6 and 7/8, where only about 75 to 91 symbols of parity follow the run before the good

@@ -178,7 +178,9 @@ and check, as the rows above show (Synthesis and timing, Layout).
   the chain reaches them (`--case chain`) and 7, 2 and 3 of 200 when a window opens on them
   (`--case window`), most of them on another carrier behind a run that a single data block
   follows, by the same mechanism. `chain_carrier`, whose good bursts are all on other carriers, decodes all 8
-  at seed 11 in `make test`. Letting the carrier loop follow a carrier while
+  at seed 11 in `make test`, and its full run (`make run-top-chain_carrier`, 32 pairs) loses 6
+  good bursts, all behind a `hdr_fail` carrier and on other carriers. The full `chain_run_window`
+  loses 1 of 32, behind a payload of 0x00 on its own carrier. Letting the carrier loop follow a carrier while
   the search holds would be the next step. Rarely (3 of 4,000 draws of
   `dv/model/chain_sweep.py`) a link whose FFT window ends fewer than 7.5 symbols into the next
   preamble passes, and that burst is lost too.
@@ -295,6 +297,11 @@ and check, as the rows above show (Synthesis and timing, Layout).
   next step. The full run also fails because burst 62 (6 dB, +0.219 of the symbol rate) ends
   `rs_fail` where the testbench's reference model expects `ok`, and the floating-point receiver
   fails it too. The short run in `make test` passes.
+- The large build meets 575 MHz after synthesis by only 9 ps, on a path from the demodulator's
+  record FIFO head into the lag sum of the preamble estimate, which the estimate on short blocks
+  added to (`make synth BUILD=large`). The carrier loop has not been laid out, so whether that path
+  holds after placement and routing is not known. A register between the short-block and the
+  long-block sums would give it a cycle.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
