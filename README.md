@@ -139,11 +139,11 @@ average over 64 preamble symbols.
 | Chain sweep in full, 756 pairs (every 8 symbols of the link's phase and each symbol from 12 to 24 preamble symbols in the window, failed burst 20 dB stronger, equal and 10 dB weaker, noise-free, 10 and 6 dB, centre and both edges) | fails on Es/N0 alone: all 756 good bursts decode, as in the floating-point receiver; 27 `hdr_fail` reports and one good burst read Es/N0 outside the tolerance (28 errors); 3,860 s of CPU time; on the six-block preamble estimate with the load's clean test at 0.48 of a clean block, before it went back to 3/4 in the final RTL | `make top-chain_sweep BUILD=small SEED=11` |
 | Good bursts behind `hdr_fail` bursts, found by a chain link whose FFT window holds 20 to 50 of their preamble symbols, noise-free and at 10 dB | full run: 0 of 64 good bursts lost, 33 of them drawn with a coarse error above 1.1 bins, every pair keeps the chain rule; the short run of `make test` loses 0 of 16; on 11fabef | `make top-chain_coarse BUILD=small SEED=11` |
 | Hold-off spacing in full, 64 pairs (noise-free, thresholds 0 and 1, good bursts 272 to 313 symbols after a failed one, thresholds 2N and 3N) | passes, every good burst `ok`; 320 s of CPU time; on 7a70d8a | `make top-holdoff_spacing BUILD=small SEED=11` |
-| Line and branch coverage, unit and top-level tests merged | 99.8 % lines, 99.6 % branches, every test-plan cover point seen, small build, from the data of `make test`, on ecf3108 | `make coverage BUILD=small SEED=11`, in `.ci/run` |
+| Line and branch coverage, unit and top-level tests merged | 99.6 % lines, 99.0 % branches, every test-plan cover point seen, small build, from the data of `make test`; the demodulator is lowest with 98.8 % and 96.1 % | `make coverage BUILD=small SEED=11`, in `.ci/run` |
 | Line and branch coverage, large build | 99.8 % lines, 99.7 % branches, every unit above 99 %, every test-plan cover point seen; on 7a70d8a, with the short form of each test, where the target failed only because `constant_payload` lost one burst to the timing loop's truncation, since fixed; not rerun | `make coverage BUILD=large SEED=11 SHORT=1` |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
-| Mutants, 30 deliberate one-line faults | 28 killed, 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) and M27 surviving, on ecf3108. M27 is killed by the header Es/N0 check since added to `unit-demod` (run alone, `make mutants MUTANT_IDS=M27`); the whole table has not been rerun | `make mutants`, in `.ci/run` |
-| CI on a clean clone with an empty `HOME` | pass in 29 min 41 s with the lanes side by side (`make test` 1,528 s, the mutants 1,762 s at the lowest priority) | `.ci/run` on 84a32e1 |
+| Mutants, 30 deliberate one-line faults | 29 killed, M27 among them by the header Es/N0 check of `unit-demod`, and 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants`, in `.ci/run` |
+| CI on a clean clone with an empty `HOME` | pass in 17 min 25 s with the lanes side by side (`make test` 904 s, the mutants 1,035 s at the lowest priority) | `.ci/run` on cb9c450 |
 | Large build before placement | 641,320 cells, 147,498 um2, 203 macros; worst setup slack +9 ps at the slow corner at 575 MHz (demodulator, the preamble estimate's lag sum), hold -52 ps with ideal clocks; 28 min, 3.0 GB, with the ports' driving cell and load | `make synth BUILD=large` |
 | Small build before placement | 496,326 cells, 85,000 um2, 91 macros; worst setup slack +124 ps at the slow corner at 575 MHz (frame sync, a UW peak fit product), hold -52 ps with ideal clocks; 34 min in Yosys and ABC, 2.4 GB, with the ports' driving cell and load, on ecf3108 | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
