@@ -434,9 +434,11 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        and 38 of 90 link positions still lose the good burst for two of six seeds, none for the
        other four (54 to 71 without the early miss).
      - Medium
-     - None. The Interface page states it as a residual limit. Firmware that avoids long runs of
-       0x00 and 0xFF avoids it.
-     - ``chain_runs_end``, a listed known issue.
+     - Fixed later by the search rules of row 56: a carrier block alone restarts the run, two data
+       blocks and then two that are not end the search, and a carrier holds it past the last
+       candidate.
+     - ``chain_runs_end`` decodes all its good bursts in ``make test``, and 32 of 32 in its full
+       run on the first form of those rules.
    * - 43
      - A valid burst whose data bytes are all 0x00 codes to a carrier from the header on. The lock
        surplus gets nothing from a stretch without transitions, decays to zero and turns negative

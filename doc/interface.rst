@@ -282,9 +282,10 @@ the sixth data block ends the search before the next preamble begins.
 The chain can still lose a burst in three cases. A link that passes with x below 7.5, or one
 whose coarse frequency is far enough off that the burst misses its UW, is described above. The
 third is common behind a payload that is a carrier to its end when the next burst is on another
-carrier frequency, and rare behind a run that fewer than two data blocks follow. The link that passes on the payload stops its carrier loop at the payload's
-frequency and holds its search, and the next preamble, seen at that frequency, either keeps the
-hold going while its UW is missed or lets the hold lapse too late for the next link to decode it.
+carrier frequency, and rare behind a run that fewer than two data blocks follow. The link that
+passes on the payload stops its carrier loop at the payload's frequency and holds its search, and
+the next preamble, seen at that frequency, either keeps the hold going while its UW is missed or
+lets the hold lapse too late for the next link to decode it.
 
 Each link is a detection and follows the window rule (Windows), with one exception. A link taken
 at the first sample searched after a failed link, whether that failed on its peak test or as a

@@ -640,9 +640,10 @@ floating-point receiver.
      - ``hdr_fail`` bursts at rate 1/2, RS(255,239), I = 1, k' from 100 to 120, with a run of 8
        or 16 bytes of 0x00 or 0xFF at the start, in the middle (moved over 20 bytes) or at the
        end of the data. One case in 13 is k' = 40 with its last 8 data bytes 0x00
-     - A detection that follows a tracked link comes where a UW miss puts it, at D + 1,796 after
-       the limit or at D + 544 + 64 (b + 1) after an early UW miss on block b, within 16 samples
-       of polling. The log gives the tracked symbol on which each such search ended
+     - A detection that follows a tracked link comes where a UW miss puts it, at D + 544 +
+       4 (k + 1) for a search that ended on tracked symbol k, which is the last symbol of a block
+       from block 3 on or any symbol from 312 on, within 16 samples of polling. The log gives the
+       tracked symbol on which each such search ended
    * - ``chain_runs_end``
      - the last 16 data bytes 0x00 or 0xFF at every inner rate, k' from 100 to 120, both bursts at
        0 Hz offset and with one carrier phase
