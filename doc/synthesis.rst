@@ -554,7 +554,7 @@ utilization, which is where the figures below come from.
 ``make pnr BUILD=small`` lays out the whole small build. That is the layout a release runs, but
 it needs a machine with much more memory than ours. The router takes about 18 GB for 60,000 ASAP7
 cells on a 24 GB machine, and the small build's control unit alone has 61,560 cells (``make synth
-BUILD=small SYN_TOP=sw_control``). We have therefore laid out six blocks alone, each with the
+BUILD=small SYN_TOP=sw_control``). We have therefore laid out seven blocks alone, each with the
 block's constraints, port delays, corners and check:
 
 .. list-table::
@@ -582,6 +582,9 @@ block's constraints, port delays, corners and check:
      - The Berlekamp-Massey and Chien-Forney units of the RS decoder, built of GF(2^8) multipliers
        that run in parallel. They are the first units of the decoder side laid out, and no later
        change touched them.
+   * - ``sw_rs_syndrome``, large build
+     - The syndrome unit of the RS decoder, with its syndrome RAM macro, a second unit with a
+       macro beside ``sw_ingest``.
 
 ``sw_esn0`` takes the Es/N0 moments straight from the issue and registers them itself, so every
 path of the unit alone starts at one of its own flops or ends at one, and the ports see only those
@@ -651,6 +654,18 @@ correlator runs were made before both port changes, and the fourth, with both, d
      - not routed
      - 15.5 GB in detailed routing
      - 1 h 16 min to global routing
+   * - ``sw_rs_syndrome``, port drive and load, ``make pnr BUILD=large SYN_TOP=sw_rs_syndrome
+       NUM_CORES=2``
+     - Clock tree synthesis, hold repair fails
+     - 4,109 um2 after synthesis, of which 2,816 in the macro
+     - 4,226
+     - 41%
+     - not reported
+     - -30.9 / -193 at BC after 2,193 hold buffers, on the macro's write data inputs, where the
+       repair reached its buffer limit
+     - not routed
+     - 0.57 GB
+     - 18 min
    * - ``sw_rs_chien``, port drive and load, ``make pnr BUILD=large SYN_TOP=sw_rs_chien
        NUM_CORES=2``
      - Routed, passes
