@@ -657,8 +657,8 @@ correlator runs were made before both port changes, and the fourth, with both, d
    * - ``sw_rs_syndrome``, port drive and load, ``make pnr BUILD=large SYN_TOP=sw_rs_syndrome
        NUM_CORES=2``
      - Clock tree synthesis, hold repair fails
-     - 4,109 um2 after synthesis, of which 2,816 in the macro
-     - 4,226
+     - not reported (one macro)
+     - 4,226, of which 2,816 in the macro
      - 41%
      - not reported
      - -30.9 / -193 at BC after 2,193 hold buffers, on the macro's write data inputs, where the
