@@ -38,9 +38,10 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   the demodulator and both decoders are built once and shared by every channel.
 - Energy detection that, after a failed burst of unknown length, goes on as a chain of peak
   tests and finds the next preamble without waiting for the energy to fall, and holds off to the
-  burst's own last sample where its header gave the length. A UW search that tracks six blocks
-  of modulated data in a row with no UW ends early, so a chain link that passed on a constant
-  run inside a failed payload gives way. A 128-point FFT over the preamble
+  burst's own last sample where its header gave the length. A UW search classes its tracked
+  blocks as data, carrier or neither. It ends early after six data blocks, or after data and then
+  a returning carrier, and it holds past its last candidate while a carrier lasts, so a chain link
+  that passed on a constant run inside a failed payload gives way or meets the next UW itself. A 128-point FFT over the preamble
   with parabolic interpolation for the coarse frequency, cubic Farrow timing recovery with an
   early-late gate on staggered rails, a CORDIC derotator with an OQPSK Costas loop, a data-aided
   frequency estimate over short and then long blocks of the preamble, summed at its own phase and
