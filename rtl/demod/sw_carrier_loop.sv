@@ -90,6 +90,8 @@ module sw_carrier_loop
   logic signed [AngleWidth-1:0] angle_step;
   logic signed [AngleWidth-1:0] mid_angle;
   logic signed [LagWidth-1:0] block_lag;
+  // Weighted a stage ahead of the lag sum, which otherwise missed 575 MHz behind the record FIFO
+  logic signed [LagWidth-1:0] lag_step;
   logic [NcoWidth-1:0] lag_scaled;
   logic [NcoWidth-1:0] lag_fine;
   logic [NcoWidth-1:0] turn_offset;
@@ -358,6 +360,7 @@ module sw_carrier_loop
   always_ff @(posedge clk_i) begin
     if (valid[1]) begin
       block_lag <= (LagWidth'(angle_step) <<< AngleShift) + early_step;
+      lag_step <= lag_weighted(symbol_count_i, (LagWidth'(angle_step) <<< AngleShift) + early_step);
       mid_angle <= last_angle_i + (angle_step >>> 1);
       turn_base <= turn_offset + lag_scaled - early_turn;
       last_angle_o <= block_end ? block_angle_i : last_angle_i;
@@ -374,7 +377,7 @@ module sw_carrier_loop
         lag_sum_o <= '0;
         early_o   <= '0;
       end else begin
-        lag_sum_o <= lag_sum_i + lag_weighted(symbol_count_i, block_lag);
+        lag_sum_o <= lag_sum_i + lag_step;
         if (early_end) begin
           early_o <= (early_i + EarlyWidth'(block_lag)) >>> EarlyShift;
         end else if (symbol_count_i < SymbolCountWidth'(EarlySymbol)) begin
