@@ -654,7 +654,7 @@ correlator runs were made before both port changes, and the fourth, with both, d
      - not routed
      - 15.5 GB in detailed routing
      - 1 h 16 min to global routing
-   * - ``sw_rs_syndrome``, port drive and load, ``make pnr BUILD=large SYN_TOP=sw_rs_syndrome
+   * - ``sw_rs_syndrome``, 20 ps hold margin, ``make pnr BUILD=large SYN_TOP=sw_rs_syndrome
        NUM_CORES=2``
      - Clock tree synthesis, hold repair fails
      - not reported (one macro)
@@ -666,6 +666,17 @@ correlator runs were made before both port changes, and the fourth, with both, d
      - not routed
      - 0.57 GB
      - 18 min
+   * - ``sw_rs_syndrome``, hold repaired to zero, ``make pnr BUILD=large SYN_TOP=sw_rs_syndrome
+       NUM_CORES=2``
+     - Routed, hold fails
+     - 11,572 (10 macros)
+     - 4,397
+     - 42%
+     - 106 / 0
+     - -2 / -5
+     - 0
+     - 5.7 GB (step logs)
+     - about 30 min
    * - ``sw_rs_chien``, port drive and load, ``make pnr BUILD=large SYN_TOP=sw_rs_chien
        NUM_CORES=2``
      - Routed, passes

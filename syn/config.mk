@@ -67,3 +67,9 @@ endif
 ifeq ($(SW_TOP),sw_ingest)
   export HOLD_SLACK_MARGIN = 0
 endif
+
+# The RS syndrome unit alone runs into the same buffer limit on its syndrome macro's write data,
+# with 2,193 hold buffers and -31 ps left at a 20 ps margin, so it also repairs hold to zero
+ifeq ($(SW_TOP),sw_rs_syndrome)
+  export HOLD_SLACK_MARGIN = 0
+endif

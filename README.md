@@ -158,7 +158,7 @@ average over 64 preamble symbols.
 | Layout of `sw_esn0_moments` alone (the Es/N0 moments with the LMS equalizer, the demodulator's worst path after synthesis) | passes: routed, 0 DRC violations, setup +39 ps at WC, hold +16 ps at BC; 23,990 cells, 2,973 um2, 43 % utilization, 7.0 GB peak, 1 h 46 min, with the ports' driving cell and load, on ecf3108 | `make pnr BUILD=large SYN_TOP=sw_esn0_moments NUM_CORES=2` |
 | Layout of `sw_rs_bm` alone (the RS decoder's Berlekamp-Massey unit) | passes: routed, 0 DRC violations, setup +381 ps at WC, hold +16 ps at BC; 24,328 cells, 3,610 um2, 44 % utilization, 7.8 GB peak, 44 min, with the ports' driving cell and load, on dcf906c, whose RS decoder is that of the released RTL | `make pnr BUILD=large SYN_TOP=sw_rs_bm NUM_CORES=2` |
 | Layout of `sw_rs_chien` alone (the RS decoder's Chien search and Forney unit) | passes: routed, 0 DRC violations, setup +361 ps at WC, hold +17 ps at BC; 13,451 cells, 1,902 um2, 43 % utilization, 4.7 GB peak, 40 min, with the ports' driving cell and load, on dcf906c, whose RS decoder is that of the released RTL | `make pnr BUILD=large SYN_TOP=sw_rs_chien NUM_CORES=2` |
-| Layout of `sw_rs_syndrome` alone (the RS decoder's syndrome unit, with its RAM macro) | fails: clock tree synthesis stops when hold repair at BC reaches its buffer limit after 2,193 hold buffers, with -30.9 ps left on the syndrome macro's write data inputs; 4,226 um2 at 41 % utilization, 0.57 GB, 18 min, on cb9c450, the released RTL. First attempt | `make pnr BUILD=large SYN_TOP=sw_rs_syndrome NUM_CORES=2` |
+| Layout of `sw_rs_syndrome` alone (the RS decoder's syndrome unit, with its RAM macro) | fails by 2 ps: routed, 0 DRC violations, setup +106 ps at WC, hold -2 ps at BC (TNS -5 ps); 11,572 cells with 10 macros, 4,397 um2, 42 % utilization, 5.7 GB peak, about 30 min, with hold repaired to zero as for `sw_ingest`, on the released RTL. Second attempt. The first, with the usual 20 ps hold margin, stopped in clock tree synthesis when hold repair reached its buffer limit with -30.9 ps left on the macro's write data inputs | `make pnr BUILD=large SYN_TOP=sw_rs_syndrome NUM_CORES=2` |
 | Layout of `sw_ingest` alone, small build, with its RAM macros | not finished: with 25 % utilization and 5 um macro halos, on aa1f709 with 30 context macros, global routing has no overflow and setup +29.7 ps at WC and hold +0.12 ps at BC after its repair, 36,363 cells, 10,542 um2; detailed routing was stopped at 20 % of its first pass at 19.3 GB, so there is no routed check. Sixth attempt. Earlier, at 40 % and 30 % with 2 um halos and the ports' driving cell and load, global routing overflowed (65 and 835). The best routed attempt, without port drive or load, had 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
@@ -308,9 +308,10 @@ and check, as the rows above show (Synthesis and timing, Layout).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
 - Of the seven blocks laid out alone `sw_esn0`, `sw_esn0_moments`, `sw_rs_bm` and `sw_rs_chien`
-  pass their checks, the first two on ecf3108. `sw_rs_syndrome` fails hold repair in clock tree
-  synthesis on its RAM macro's write data inputs (-30.9 ps at BC when the repair reached its buffer
-  limit), the same kind of macro hold problem as `sw_ingest`, and the whole small build has not been laid out (Synthesis and timing, Layout).
+  pass their checks, the first two on ecf3108. `sw_rs_syndrome` routes with 0 DRC violations and
+  setup +106 ps at WC but misses hold at BC by 2 ps on its second attempt, with hold repaired to
+  zero because a 20 ps margin ran the repair into its buffer limit on the RAM macro's write data
+  inputs, the same kind of macro hold problem as `sw_ingest`, and the whole small build has not been laid out (Synthesis and timing, Layout).
   `sw_ingest`, with the ports' driving cell and load, routes globally with no overflow and no setup
   or hold violation at 25 % utilization and 5 um macro halos, but its detailed routing needs more
   than 19 GB, and it was stopped, so it has no routed check. Its best routed attempt, without port
