@@ -146,9 +146,9 @@ the formatter would then share one access per cycle instead of one read and one 
 Results
 -------
 
-The large build's synthesis below was made on the released RTL, and the small build's on revision
-ecf3108, the revision before the UW search rules for payload runs and the preamble estimate on
-short blocks. Both have the equalized Es/N0 moments and the 1,351-bit loop context (30 context
+The small build's synthesis below was made on the released RTL, and the large build's on the
+revision just before it (3140c93), whose only difference is the register of the lag step in the
+carrier loop. Both have the equalized Es/N0 moments and the 1,351-bit loop context (30 context
 macros). The layout and netlist runs further down name their own revisions.
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
@@ -242,8 +242,8 @@ Es/N0 moments with their equalizer (21,849 cells).
 
 The small build has the same structure with 8 channels and depth 4. Fewer arrays pass 4,096 bits
 at 8 channels, so the control unit has no macro and the other units have fewer. ``make synth
-BUILD=small`` on revision ecf3108, with the ports' driving cell and load, gives the figures below.
-The run took 34 minutes in Yosys and ABC with ``NUM_CORES=4`` and 2.4 GB.
+BUILD=small`` on the released RTL, with the ports' driving cell and load, gives the figures below.
+The run took 22 minutes in Yosys and ABC with ``NUM_CORES=4`` and 2.4 GB.
 
 .. list-table::
    :header-rows: 1
@@ -256,8 +256,8 @@ The run took 34 minutes in Yosys and ABC with ``NUM_CORES=4`` and 2.4 GB.
      - Depth
      - Worst path
    * - ``sw_ingest``
-     - 20,656
-     - 9,663
+     - 20,662
+     - 9,667
      - 31
      - 322
      - 13
@@ -270,29 +270,29 @@ The run took 34 minutes in Yosys and ABC with ``NUM_CORES=4`` and 2.4 GB.
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 137,927
-     - 18,638
+     - 141,587
+     - 19,060
      - 0
-     - 222
+     - 18
      - 31
-     - Record FIFO head to an equalized sample of the Es/N0 moments
+     - ``flush`` to the first stage of the Farrow filter's square
    * - ``sw_frame_sync``
-     - 107,998
-     - 15,918
+     - 108,478
+     - 15,987
      - 20
      - 124
      - 30
      - A pipeline register (``early``) to the first stage of an in-phase product of the UW peak fit
    * - ``sw_viterbi``
-     - 32,763
-     - 7,825
+     - 33,209
+     - 7,885
      - 15
-     - 600
-     - 23
+     - 606
+     - 22
      - ACS logic to a path metric register
    * - ``sw_rs_decoder``
-     - 52,167
-     - 10,578
+     - 52,291
+     - 10,613
      - 17
      - 652
      - 15
@@ -305,15 +305,17 @@ The run took 34 minutes in Yosys and ABC with ``NUM_CORES=4`` and 2.4 GB.
      - 25
      - A window slot's valid bit to the window-set read data
    * - Whole block
-     - 496,326
-     - 85,000
+     - 501,042
+     - 85,590
      - 91
-     - 124
+     - 18
      -
      -
 
-Every path of the small build meets 575 MHz at the slow corner, the worst with 124 ps in frame
-sync. Hold slack with ideal clocks is -52 ps at worst, as for the large build.
+Every path of the small build meets 575 MHz at the slow corner, the worst with 18 ps in the
+demodulator. Hold slack with ideal clocks is -52 ps at worst, as for the large build. Before the
+lag step of the preamble estimate got its own register, the same build missed setup by 26 ps on
+the path from the record FIFO head into the estimate's lag sum, and it was fixed in the RTL.
 
 Netlist simulation
 ------------------
