@@ -152,7 +152,7 @@ carrier loop. Both have the equalized Es/N0 moments and the 1,351-bit loop conte
 macros). The layout and netlist runs further down name their own revisions.
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
-separate modules, on the released RTL and with the ports' driving cell and load. The run took 28
+separate modules, on revision 3140c93 and with the ports' driving cell and load. The run took 28
 minutes with ``NUM_CORES=4`` and 3.0 GB, most of it in ABC. Area is the sum of cell and macro
 areas. Slack is the worst setup slack at the slow corner over the paths that end in the unit, and
 depth counts the cells between the launching register or port and the capturing one. The control
@@ -227,7 +227,8 @@ row adds the control unit's blocks and the top level's glue.
 
 Every path meets 575 MHz at the slow corner, the worst by only 9 ps. It runs in the demodulator,
 33 cells deep, from the record FIFO head into bit 30 of the preamble estimate's lag sum in the
-carrier loop, which the estimate on short blocks changed. On ecf3108, before the
+carrier loop, which the estimate on short blocks changed. The register of the lag step that
+came next, for the small build, takes that path's weighting off into its own cycle. On ecf3108, before the
 estimate took short blocks, the worst path was the frame sync's UW peak fit with 102 ps, which
 still holds, and the demodulator's worst ended in the equalized moments with 158 ps. Hold slack
 with ideal clocks is -52 ps at worst, left to the hold repair after clock tree synthesis. Before
