@@ -144,7 +144,7 @@ average over 64 preamble symbols.
 | Line and branch coverage, large build | 99.8 % lines, 99.7 % branches, every unit above 99 %, every test-plan cover point seen; on 7a70d8a, with the short form of each test, where the target failed only because `constant_payload` lost one burst to the timing loop's truncation, since fixed; not rerun | `make coverage BUILD=large SEED=11 SHORT=1` |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, M27 among them by the header Es/N0 check of `unit-demod`, and 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants`, in `.ci/run` |
-| CI on a clean clone with an empty `HOME` | pass in 17 min 25 s with the lanes side by side (`make test` 904 s, the mutants 1,035 s at the lowest priority) | `.ci/run` on cb9c450 |
+| CI on a clean clone with an empty `HOME` | pass in 20 min 10 s with the lanes side by side (`make test` 1,010 s, the mutants 1,199 s at the lowest priority) | `.ci/run` on 1b52a67 |
 | Large build before placement | 641,320 cells, 147,498 um2, 203 macros; worst setup slack +9 ps at the slow corner at 575 MHz (demodulator, the preamble estimate's lag sum), hold -52 ps with ideal clocks; 28 min, 3.0 GB, with the ports' driving cell and load, on 3140c93, before the lag step register that the small build needed | `make synth BUILD=large` |
 | Small build before placement | 501,042 cells, 85,590 um2, 91 macros; worst setup slack +18 ps at the slow corner at 575 MHz (demodulator, `flush` into the Farrow filter's square), hold -52 ps with ideal clocks; 22 min, 2.4 GB, with the ports' driving cell and load. Before the lag step register of the carrier loop it missed setup by 26 ps, fixed in the RTL | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
