@@ -146,13 +146,11 @@ the formatter would then share one access per cycle instead of one read and one 
 Results
 -------
 
-The small build's synthesis below was made on the released RTL, and the large build's on the
-revision just before it (3140c93), whose only difference is the register of the lag step in the
-carrier loop. Both have the equalized Es/N0 moments and the 1,351-bit loop context (30 context
+The synthesis runs below were made on the released RTL. Both have the equalized Es/N0 moments and the 1,351-bit loop context (30 context
 macros). The layout and netlist runs further down name their own revisions.
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
-separate modules, on revision 3140c93 and with the ports' driving cell and load. The run took 28
+separate modules, on the released RTL and with the ports' driving cell and load. The run took 28
 minutes with ``NUM_CORES=4`` and 3.0 GB, most of it in ABC. Area is the sum of cell and macro
 areas. Slack is the worst setup slack at the slow corner over the paths that end in the unit, and
 depth counts the cells between the launching register or port and the capturing one. The control
@@ -183,12 +181,12 @@ row adds the control unit's blocks and the top level's glue.
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 141,095
-     - 18,974
+     - 141,314
+     - 19,006
      - 0
-     - 9
-     - 33
-     - Record FIFO head to the lag sum of the preamble estimate in the carrier loop
+     - 93
+     - 31
+     - ``flush`` to the first stage of the Farrow filter's square
    * - ``sw_frame_sync``
      - 110,891
      - 19,147
@@ -197,15 +195,15 @@ row adds the control unit's blocks and the top level's glue.
      - 33
      - A pipeline register (``early``) to the first stage of an in-phase product of the UW peak fit
    * - ``sw_viterbi``
-     - 85,002
-     - 23,309
+     - 85,277
+     - 23,338
      - 44
      - 357
      - 30
      - Channel write pointer to the scheduler's grant register
    * - ``sw_rs_decoder``
-     - 68,521
-     - 30,317
+     - 68,635
+     - 30,328
      - 76
      - 313
      - 5
@@ -218,21 +216,20 @@ row adds the control unit's blocks and the top level's glue.
      - 20
      - Acquisition's state write channel to the window-set macro
    * - Whole block
-     - 641,320
-     - 147,498
+     - 641,928
+     - 147,571
      - 203
-     - 9
+     - 93
      -
      -
 
-Every path meets 575 MHz at the slow corner, the worst by only 9 ps. It runs in the demodulator,
-33 cells deep, from the record FIFO head into bit 30 of the preamble estimate's lag sum in the
-carrier loop, which the estimate on short blocks changed. The register of the lag step that
-came next, for the small build, takes that path's weighting off into its own cycle. On ecf3108, before the
-estimate took short blocks, the worst path was the frame sync's UW peak fit with 102 ps, which
-still holds, and the demodulator's worst ended in the equalized moments with 158 ps. Hold slack
-with ideal clocks is -52 ps at worst, left to the hold repair after clock tree synthesis. Before
-buffering the worst setup slack was -703 ps, on high-fanout nets that placement will buffer.
+Every path meets 575 MHz at the slow corner, the worst with 93 ps in the demodulator, from
+``flush`` into the first stage of the Farrow filter's square, and next the frame sync's UW peak
+fit with 102 ps. On revision 3140c93, before the lag step of the preamble estimate had its own
+register, the worst path ran from the record FIFO head into that estimate's lag sum with only
+9 ps. Hold slack with ideal clocks is -52 ps at worst, left to the hold repair after clock tree
+synthesis. Before buffering the worst setup slack was -703 ps, on high-fanout nets that placement
+will buffer.
 
 The control unit here includes its window registers (23,412 cells, two register-file macros),
 counters (26,332 cells, seven macros), channel registers (14,414 cells) and PPS latches (11,936

@@ -145,7 +145,7 @@ average over 64 preamble symbols.
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, M27 among them by the header Es/N0 check of `unit-demod`, and 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants`, in `.ci/run` |
 | CI on a clean clone with an empty `HOME` | pass in 20 min 10 s with the lanes side by side (`make test` 1,010 s, the mutants 1,199 s at the lowest priority) | `.ci/run` on 1b52a67 |
-| Large build before placement | 641,320 cells, 147,498 um2, 203 macros; worst setup slack +9 ps at the slow corner at 575 MHz (demodulator, the preamble estimate's lag sum), hold -52 ps with ideal clocks; 28 min, 3.0 GB, with the ports' driving cell and load, on 3140c93, before the lag step register that the small build needed | `make synth BUILD=large` |
+| Large build before placement | 641,928 cells, 147,571 um2, 203 macros; worst setup slack +93 ps at the slow corner at 575 MHz (demodulator, `flush` into the Farrow filter's square), hold -52 ps with ideal clocks; 28 min, 3.0 GB, with the ports' driving cell and load | `make synth BUILD=large` |
 | Small build before placement | 501,042 cells, 85,590 um2, 91 macros; worst setup slack +18 ps at the slow corner at 575 MHz (demodulator, `flush` into the Farrow filter's square), hold -52 ps with ideal clocks; 22 min, 2.4 GB, with the ports' driving cell and load. Before the lag step register of the carrier loop it missed setup by 26 ps, fixed in the RTL | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
@@ -301,9 +301,9 @@ and check, as the rows above show (Synthesis and timing, Layout).
   fails it too. The short run in `make test` passes.
 - The preamble estimate on short blocks left the demodulator's lag sum as the worst path of
   synthesis: +9 ps in the large build and -26 ps in the small one, from the record FIFO head. The
-  lag step now has its own register, and the small build meets 575 MHz with +18 ps
-  (`make synth BUILD=small`). The large build has not been synthesized again since, and the
-  demodulator has not been laid out, so its margin after placement and routing is not known.
+  lag step now has its own register, and the small and large builds meet 575 MHz with +18 and
+  +93 ps (`make synth`). The demodulator has not been laid out, so its margin after placement and
+  routing is not known.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
