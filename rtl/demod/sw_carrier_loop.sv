@@ -358,9 +358,11 @@ module sw_carrier_loop
   end
 
   always_ff @(posedge clk_i) begin
+    logic signed [LagWidth-1:0] step;
     if (valid[1]) begin
-      block_lag <= (LagWidth'(angle_step) <<< AngleShift) + early_step;
-      lag_step <= lag_weighted(symbol_count_i, (LagWidth'(angle_step) <<< AngleShift) + early_step);
+      step = (LagWidth'(angle_step) <<< AngleShift) + early_step;
+      block_lag <= step;
+      lag_step <= lag_weighted(symbol_count_i, step);
       mid_angle <= last_angle_i + (angle_step >>> 1);
       turn_base <= turn_offset + lag_scaled - early_turn;
       last_angle_o <= block_end ? block_angle_i : last_angle_i;
