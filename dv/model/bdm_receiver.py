@@ -72,6 +72,13 @@ QUIET_BLOCKS_TO_MISS = 2
 # Past the last candidate a search holds while a carrier block ended this many symbols ago or less
 HOLD_SYMBOLS = 112
 SEARCH_SYMBOLS_MAX = 2 ** 15 - 1
+# A search held past its last candidate follows the carrier from block to block. Blocks of 16
+# symbols start at symbol 305, a block is clean at 5/8 of the nominal level, and each step
+# between two clean blocks turns the frequency by half of the residual it shows.
+FOLLOW_START = 305
+FOLLOW_BLOCK_SYMBOLS = 16
+FOLLOW_FRACTION = 5.0 / 8.0
+FOLLOW_GAIN = 0.5
 
 # Lock detector windows and the level that drops lock
 LOCK_LEVEL_SYMBOLS = 32
@@ -235,6 +242,8 @@ class Tracker:
         self.data_score = 0
         self.data_seen = False
         self.loaded = False
+        self.follow_sum = 0j
+        self.follow_reference = None
 
     def tau(self):
         return self.base + 2 + self.mu
@@ -274,6 +283,7 @@ class Tracker:
                 self.carrier_step(error, "phase" if k < PHASE_GEAR_END else
                                   "pull_in" if k < PULL_IN_END else "settle")
             self.preamble_estimate(k, values[1], correction)
+            self.follow_carrier(k, values[1])
         else:
             self.carrier_after_uw(values)
 
@@ -349,6 +359,26 @@ class Tracker:
         else:
             gear = "recover" if self.loaded else "recover_unloaded"
         self.carrier_step(error, gear)
+
+    def follow_carrier(self, k, point):
+        """Past the search's last candidate the loop holds, so the block sums of the point at tau
+        against the NCO follow a carrier that the search holds on, for example the preamble of a
+        burst on another carrier behind a payload that was a carrier to its end. Two clean blocks
+        in a row give the residual frequency, of which half is taken. The reference for the next
+        step is the block's angle moved on by the change over half a block."""
+        if k < FOLLOW_START:
+            return
+        if k > FOLLOW_START and (k - FOLLOW_START) % FOLLOW_BLOCK_SYMBOLS == 0:
+            level = abs(self.follow_sum) / FOLLOW_BLOCK_SYMBOLS
+            angle = cmath.phase(self.follow_sum) / (2.0 * math.pi)
+            clean = level >= FOLLOW_FRACTION * self.amplitude / math.sqrt(2.0)
+            if clean and self.follow_reference is not None:
+                step = wrap(angle - self.follow_reference)
+                self.freq += FOLLOW_GAIN * step / FOLLOW_BLOCK_SYMBOLS
+                angle += FOLLOW_GAIN * step / 2.0
+            self.follow_reference = angle if clean else None
+            self.follow_sum = 0j
+        self.follow_sum += point
 
     def preamble_estimate(self, k, point, correction):
         """The estimate sums the point at tau against the coarse NCO, turned back by its own
