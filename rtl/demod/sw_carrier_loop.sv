@@ -4,7 +4,8 @@
 // loaded with a matching phase early in the hold. A late detection holds the loop from the first
 // UW chip instead. After the UW a detector that uses only the rail transitions pulls in large
 // phase errors before the plain one takes over, for longer and with a wider integrator when the
-// load was missed.
+// load was missed. While the search holds past its last candidate, the loop follows the carrier
+// it holds on from one 16-symbol block to the next.
 
 module sw_carrier_loop
   import sw_pkg::*;
@@ -104,6 +105,19 @@ module sw_carrier_loop
   logic block_clean;
   logic off_preamble;
 
+  logic in_follow;
+  logic follow_restart;
+  logic follow_end;
+  logic follow_reference;
+  logic [LevelWidth-1:0] follow_level;
+  logic follow_clean;
+  logic follow_update;
+  logic signed [FreqWidth-1:0] follow_step;
+  logic signed [FreqWidth-1:0] follow_freq;
+  logic early_load;
+  logic jump;
+  logic signed [FreqWidth-1:0] jump_freq;
+
   assign off_preamble = measure.interp[1].i[InterpWidth-1] || measure.interp[3].q[InterpWidth-1];
 
   // Loop gear from the symbol's place in the burst
@@ -118,7 +132,7 @@ module sw_carrier_loop
       return (track_count_i < MomentCountWidth'(LateTrackGearSymbols)) ? GearRecover : GearTrack;
     end else if (symbol_count_i == SymbolCountWidth'(LoadSymbol)) begin
       return GearLoad;
-    end else if (data_seen_i || since_detect_i >= FreezeCountWidth'(FreezeSamples)) begin
+    end else if (data_seen_i || since_detect_i >= FreezeCountWidth'(FreezeSamples) || in_follow) begin
       return GearHold;
     end else if (symbol_count_i >= SymbolCountWidth'(PhaseGearSymbols) &&
                  (off_preamble || data_score_i != '0)) begin
@@ -248,9 +262,8 @@ module sw_carrier_loop
       phase_o  <= phase_tau_i + turn;
       freq_o   <= estimate;
       loaded_o <= 1'b1;
-    end else if (valid[LoadStages-1] && early_far && block_clean && !uw_found_i &&
-                 symbol_count_i == SymbolCountWidth'(EarlyLoadSymbol)) begin
-      freq_o <= early_freq;
+    end else if (valid[LoadStages-1] && jump) begin
+      freq_o <= jump_freq;
     end
   end
 
@@ -289,18 +302,34 @@ module sw_carrier_loop
   assign early_freq = FreqWidth'(early_i);
   assign early_far = early_freq >= FreqWidth'(EarlyLoadLimit) ||
       early_freq <= -FreqWidth'(EarlyLoadLimit);
+  assign early_load = early_far && block_clean && !uw_found_i &&
+      symbol_count_i == SymbolCountWidth'(EarlyLoadSymbol);
 
-  // The point at tau turned by the estimate's own phase arrives a cycle after the block angle
+  // Follow blocks. Past the load the lag sum is idle, so its low bit carries whether the block
+  // before was clean, and the first block has none before it.
+  assign in_follow = symbol_count_i >= SymbolCountWidth'(FollowStartSymbol);
+  assign follow_restart = symbol_count_i[FollowPositionWidth-1:0] ==
+      FollowPositionWidth'(FollowStartSymbol);
+  assign follow_end = !uw_found_i && follow_block_end(symbol_count_i);
+  assign follow_reference = lag_sum_i[0] &&
+      symbol_count_i != SymbolCountWidth'(FollowStartSymbol + FollowBlockSymbols);
+
+  // The point at tau turned by the estimate's own phase arrives a cycle after the block angle.
+  // A follow block sums the point at tau as the loop NCO turned it instead.
   always_ff @(posedge clk_i) begin
+    cplx_t point;
+    logic  restart;
+    point   = in_follow ? measure.interp[1] : estimate_point_i;
+    restart = in_follow ? follow_restart : block_end;
     if (valid[1]) begin
-      if (uw_found_i || !in_block) begin
+      if (uw_found_i || !(in_block || in_follow)) begin
         estimate_sum_o <= estimate_sum_i;
-      end else if (block_end) begin
-        estimate_sum_o.i <= EstimateSumWidth'(estimate_point_i.i);
-        estimate_sum_o.q <= EstimateSumWidth'(estimate_point_i.q);
+      end else if (restart) begin
+        estimate_sum_o.i <= EstimateSumWidth'(point.i);
+        estimate_sum_o.q <= EstimateSumWidth'(point.q);
       end else begin
-        estimate_sum_o.i <= estimate_sum_i.i + EstimateSumWidth'(estimate_point_i.i);
-        estimate_sum_o.q <= estimate_sum_i.q + EstimateSumWidth'(estimate_point_i.q);
+        estimate_sum_o.i <= estimate_sum_i.i + EstimateSumWidth'(point.i);
+        estimate_sum_o.q <= estimate_sum_i.q + EstimateSumWidth'(point.q);
       end
     end
   end
@@ -362,17 +391,26 @@ module sw_carrier_loop
     if (valid[1]) begin
       step = (LagWidth'(angle_step) <<< AngleShift) + early_step;
       block_lag <= step;
-      lag_step <= lag_weighted(symbol_count_i, step);
+      lag_step  <= lag_weighted(symbol_count_i, step);
       mid_angle <= last_angle_i + (angle_step >>> 1);
       turn_base <= turn_offset + lag_scaled - early_turn;
-      last_angle_o <= block_end ? block_angle_i : last_angle_i;
+      if (follow_end && follow_clean && follow_reference) begin
+        last_angle_o <= block_angle_i + (angle_step >>> 2);
+      end else if (block_end || follow_end) begin
+        last_angle_o <= block_angle_i;
+      end else begin
+        last_angle_o <= last_angle_i;
+      end
     end
   end
 
   // The early sum becomes the early frequency on symbol 33
   always_ff @(posedge clk_i) begin
     if (valid[2]) begin
-      if (!block_end) begin
+      if (follow_end) begin
+        lag_sum_o <= LagWidth'(follow_clean);
+        early_o   <= early_i;
+      end else if (!block_end) begin
         lag_sum_o <= lag_sum_i;
         early_o   <= early_i;
       end else if (lag_start) begin
@@ -403,18 +441,45 @@ module sw_carrier_loop
     end
   end
 
+  // Follow step. The frequency takes half the residual between two clean blocks, which is the
+  // angle step over 32 symbols, and the early load shares the register.
+  always_ff @(posedge clk_i) begin
+    if (valid[1]) begin
+      follow_step   <= FreqWidth'(angle_step >>> 1);
+      follow_update <= follow_end && follow_clean && follow_reference;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid[2]) begin
+      follow_freq <= add_saturate(freq_i, follow_step);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid[3]) begin
+      jump <= early_load || follow_update;
+      jump_freq <= follow_update ? follow_freq : early_freq;
+    end
+  end
+
   // A long block is clean preamble when its magnitude is at least 3/4 of the nominal one. Both
   // come out of the CORDIC with its gain, so the nominal block mean is sqrt(2)/32 x 1.647 times
   // the amplitude, and 3/4 of that is 1/16 - 1/128 of it. A block that runs into the UW falls
   // below and the load is skipped. At half the nominal level a stretch of UW chips inside the
   // last block of a late burst could pass. The test holds at any carrier offset the short blocks
   // unwrap, because the block is summed at the early frequency.
-  assign clean_level = (amplitude_i >> 4) - (amplitude_i >> 7);
+  assign clean_level  = (amplitude_i >> 4) - (amplitude_i >> 7);
+
+  // A follow block is clean at 5/8 of the nominal level. The sum 1/32 + 1/64 - 1/1024 of the
+  // amplitude is 0.631 of the nominal level, which a noise-free block 4 FFT bins off still reaches.
+  assign follow_level = (amplitude_i >> 5) + (amplitude_i >> 6) - (amplitude_i >> 10);
 
   always_ff @(posedge clk_i) begin
     if (valid[0]) begin
       block_clean <= !block_level_i[InterpWidth-1] &&
           (LevelWidth'(block_level_i) >= clean_level);
+      follow_clean <= !block_level_i[InterpWidth-1] && (LevelWidth'(block_level_i) >= follow_level);
     end
   end
 

@@ -221,11 +221,12 @@ module sw_demod
 
   // Block sum requests, and the point at tau turned by the estimate's phase. They queue from
   // issue to the end of the Farrow output, because the next issue can arrive before the filter
-  // has finished this one.
+  // has finished this one. A follow block takes the slot of the preamble blocks, which is idle
+  // from symbol 98 on.
   always_comb begin
     vector_in = '0;
-    vector_in.vector = !first && !flush && !issued_ctx.fsync.uw_found &&
-        estimate_block_end(ctx.carrier.symbol_count);
+    vector_in.vector = !first && !flush && !issued_ctx.fsync.uw_found && (
+        estimate_block_end(ctx.carrier.symbol_count) || follow_block_end(ctx.carrier.symbol_count));
     vector_in.sum = ctx.carrier.estimate_sum;
     vector_in.rotate = !first && !flush && !issued_ctx.fsync.uw_found &&
         ctx.carrier.symbol_count >= SymbolCountWidth'(EstimateStartSymbol) &&

@@ -31,7 +31,8 @@ package sw_demod_pkg;
   localparam int unsigned SquareWidth = 2 * (InterpWidth - 1) + 1;
   localparam int unsigned MomentSquareWidth = SquareWidth + 5;
   localparam int unsigned TimingIntegratorWidth = 24;
-  localparam int unsigned SymbolCountWidth = 8;
+  // The count saturates, and a search holds at most to tracked symbol 32,767
+  localparam int unsigned SymbolCountWidth = 16;
 
   // Es/N0 equalizer. A sample is equalized four symbols after it was taken, once the decisions
   // of the other rail's chips up to 3.5 symbols after it are known. Taps 0 to 7 weigh the other
@@ -109,6 +110,13 @@ package sw_demod_pkg;
   localparam int unsigned EarlyLoadLimit = 2 ** (NcoWidth - 6);
   localparam int unsigned VectorIndex = NumInterp;
   localparam int unsigned EstimateIndex = NumInterp + 1;
+
+  // Carrier follow while a search holds past its last candidate. Blocks of 16 symbols from
+  // symbol 305 are summed at the loop NCO, and each block's angle is taken on the symbol after
+  // it, as for the long preamble blocks.
+  localparam int unsigned FollowStartSymbol = 305;
+  localparam int unsigned FollowBlockSymbols = LongBlockSymbols;
+  localparam int unsigned FollowPositionWidth = $clog2(FollowBlockSymbols);
 
   // Loop gains as left shifts of the normalized error, negative for right shifts
   localparam int PhaseGearKp = 6;
@@ -189,6 +197,12 @@ package sw_demod_pkg;
     end
     return count > SymbolCountWidth'(EarlySymbol) && count <= SymbolCountWidth'(LoadSymbol) &&
         count[3:0] == 4'(EarlySymbol);
+  endfunction
+
+  // Symbol after a follow block, which takes that block's angle
+  function automatic logic follow_block_end(input logic [SymbolCountWidth-1:0] count);
+    return count > SymbolCountWidth'(FollowStartSymbol) &&
+        count[FollowPositionWidth-1:0] == FollowPositionWidth'(FollowStartSymbol);
   endfunction
 
   // Signs of the equalizer's regressors for the sample four symbols back, 1 for -1, Q rail in
