@@ -4,7 +4,8 @@ module sw_demod_chk
   import sw_pkg::*;
   import sw_demod_pkg::SymbolCountWidth, sw_demod_pkg::LoadSymbol, sw_demod_pkg::InterpWidth;
   import sw_demod_pkg::EarlyLoadSymbol;
-  import sw_demod_pkg::estimate_block_end;
+  import sw_demod_pkg::estimate_block_end, sw_demod_pkg::follow_block_end;
+  import sw_demod_pkg::FollowStartSymbol, sw_demod_pkg::FollowBlockSymbols;
   import sw_demod_pkg::LockActivityWidth, sw_demod_pkg::LockActivityGate, sw_demod_pkg::LockActivityRise;
   import sw_ctx_pkg::*;
 #(
@@ -46,8 +47,16 @@ module sw_demod_chk
   logic [GapWidth-1:0] gap;
   logic [NumChannels-1:0] in_flight;
   logic issue_block_end;
+  logic issue_follow_end;
+  logic issue_follow_step;
 
   assign issue_block_end = estimate_block_end(issue_ctx_i.carrier.symbol_count);
+  assign issue_follow_end = follow_block_end(issue_ctx_i.carrier.symbol_count);
+
+  // A follow block end that may step the frequency, with the block before it clean
+  assign issue_follow_step = issue_follow_end && issue_ctx_i.carrier.lag_sum[0] &&
+      issue_ctx_i.carrier.symbol_count !=
+      SymbolCountWidth'(FollowStartSymbol + FollowBlockSymbols);
 
   // Cycles since the last issue, saturating
   always_ff @(posedge clk_i) begin
@@ -111,22 +120,36 @@ module sw_demod_chk
   else $error("flush record changed");
 
   // Once data_seen is set the loop frequency holds until the UW, unless the early or the
-  // preamble load lands
+  // preamble load lands or a follow block steps it
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       symbol_valid_i && !symbol_i.first && $past(
       issue_ctx_i.carrier.score.preamble.data_seen && !issue_ctx_i.fsync.uw_found &&
           issue_ctx_i.carrier.symbol_count != SymbolCountWidth'(LoadSymbol) &&
-          issue_ctx_i.carrier.symbol_count != SymbolCountWidth'(EarlyLoadSymbol),
+          issue_ctx_i.carrier.symbol_count != SymbolCountWidth'(EarlyLoadSymbol) &&
+          !issue_follow_step,
       Latency
   ) |-> symbol_i.ctx.carrier.freq == $past(
       issue_ctx_i.carrier.freq, Latency
   ))
   else $error("loop frequency moved after data_seen");
 
-  // The preamble estimate's angle and lag sum move only on the symbol after one of its blocks
+  // From the hold on symbol 96 to the UW the loop frequency moves only on the load and on the
+  // symbol after a follow block whose block before was clean
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       symbol_valid_i && !symbol_i.first && !symbol_i.flush && $past(
-      issue_ctx_i.fsync.uw_found || !issue_block_end, Latency
+      !issue_ctx_i.fsync.uw_found &&
+          issue_ctx_i.carrier.symbol_count >= SymbolCountWidth'(LoadSymbol - 1) &&
+          issue_ctx_i.carrier.symbol_count != SymbolCountWidth'(LoadSymbol) && !issue_follow_step,
+      Latency
+  ) |-> symbol_i.ctx.carrier.freq == $past(
+      issue_ctx_i.carrier.freq, Latency
+  ))
+  else $error("loop frequency moved in the hold off the load and the follow steps");
+
+  // The block angle and the lag sum move only on the symbol after a preamble or follow block
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i && !symbol_i.first && !symbol_i.flush && $past(
+      issue_ctx_i.fsync.uw_found || !(issue_block_end || issue_follow_end), Latency
   ) |-> symbol_i.ctx.carrier.last_angle == $past(
       issue_ctx_i.carrier.last_angle, Latency
   ) && symbol_i.ctx.carrier.lag_sum == $past(
