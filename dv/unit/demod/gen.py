@@ -28,6 +28,12 @@ HEADER_ESN0 = (8.0, 10.0, 12.0, 14.0)
 HEADER_OFFSET = 0.03
 LATE_SWEEP_DETECT = (0, 8, 16, 24, 32, 40, 50, 60, 70, 80, 90, 100, 105, 110, 115, 119)
 LATE_SWEEP_ESN0 = (None, 10.0)
+# Carrier follow: tracking starts on one carrier, which after FOLLOW_FIRST tracked symbols gives
+# way at the minimum guard to another carrier FOLLOW_SYMBOLS long
+FOLLOW_FIRST = 360
+FOLLOW_GUARD = 8
+FOLLOW_SYMBOLS = 400
+FOLLOW_CHECK_FIRST = 98
 UW_PATTERNS = [
     'ab21157a2776f66a70887c31234cdbab',
     '464fde2cc82c35abc31fc5fc440d9f44',
@@ -66,6 +72,66 @@ def lagrange(y, position):
     return x0 + mu * (c1 + mu * (c2 + mu * c3))
 
 
+def transmit(a, b, t0, total, freq, phase):
+    """Pulses at 32 times the sample rate, I at t0 + 4n and Q half a symbol later, on the carrier."""
+    symbols = len(a)
+    fine = np.zeros(total * OVERSAMPLE, complex)
+    start = int(round(t0 * OVERSAMPLE))
+    step = SPS * OVERSAMPLE
+    fine[start + np.arange(symbols) * step] += 1 - 2 * a
+    fine[start + np.arange(symbols) * step + step // 2] += 1j * (1 - 2 * b)
+    h = rrc(SPS)
+    h_fine = rrc(SPS * OVERSAMPLE)
+    h_fine *= h[len(h) // 2] / h_fine[len(h_fine) // 2]
+    tx = np.convolve(fine, h_fine / np.sqrt(np.sum(h ** 2)), 'same')[::OVERSAMPLE]
+    n = np.arange(total)
+    return tx * np.exp(2j * np.pi * (freq * n / SPS + phase))
+
+
+def receive(rng, tx, config):
+    """Noise, receive RRC and 12-bit quantization."""
+    total = len(tx)
+    if config['esn0'] is not None:
+        sigma = np.sqrt(10 ** (-config['esn0'] / 10))
+        tx = tx + sigma * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
+    h = rrc(SPS)
+    y = np.convolve(tx, h / np.sqrt(np.sum(h ** 2)), 'same') * config['amplitude']
+    return np.clip(np.round(y.real), -2048, 2047) + 1j * np.clip(np.round(y.imag), -2048, 2047)
+
+
+def make_follow_channel(rng, config):
+    """Preamble symbols on one carrier up to tracked symbol FOLLOW_FIRST, then after the guard on
+    another carrier with its own phase, timing and level. The UW never comes."""
+    first = config['detect_symbols'] + TRACK_START // SPS + FOLLOW_FIRST
+    symbols = first + FOLLOW_GUARD + FOLLOW_SYMBOLS
+    total = (LEAD + symbols + TAIL) * SPS
+    t0 = LEAD * SPS + config['delay']
+    zeros = np.zeros(first, int)
+    tx = transmit(zeros, zeros, t0, total, config['freq'], config['phase'])
+    t_next = t0 + SPS * (first + FOLLOW_GUARD) + config['next_delay']
+    zeros = np.zeros(FOLLOW_SYMBOLS, int)
+    tx = tx + config['next_level'] * transmit(zeros, zeros, t_next, total, config['next_freq'],
+                                              config['next_phase'])
+    zeros = np.zeros(symbols, int)
+    return receive(rng, tx, config), zeros, zeros, t0, 0
+
+
+def follow_expected(y, config):
+    """Total loop frequency of the floating-point receiver on the same samples, in 2^-24 cycle per
+    symbol, after the load and after every follow block, keyed by the record's symbol count."""
+    detect = LEAD * SPS + SPS * config['detect_symbols']
+    coarse = round((config['freq'] + config['residual']) * 2 ** 24) / 2 ** 24
+    tracker = bdm_receiver.Tracker(y.tolist(), detect, coarse)
+    expected = []
+    while tracker.fits():
+        tracker.update(tracker.record())
+        k = tracker.count - 1
+        if k + 1 == FOLLOW_CHECK_FIRST or bdm_receiver.FOLLOW_START < k and \
+                (k - bdm_receiver.FOLLOW_START) % bdm_receiver.FOLLOW_BLOCK_SYMBOLS == 0:
+            expected.append((tracker.count, int(round((coarse + tracker.freq) * 2 ** 24))))
+    return expected
+
+
 def error_start(config):
     return DATA_START + (ENTRY_SYMBOLS if config.get('kick', 0.0) != 0.0 else 0)
 
@@ -82,27 +148,10 @@ def make_channel(rng, config):
     symbols = len(a)
     total = (LEAD + symbols + TAIL) * SPS
     t0 = LEAD * SPS + config['delay']
-
-    # Pulses at 32 times the sample rate, I at t0 + 4n and Q half a symbol later
-    fine = np.zeros(total * OVERSAMPLE, complex)
-    start = int(round(t0 * OVERSAMPLE))
-    step = SPS * OVERSAMPLE
-    fine[start + np.arange(symbols) * step] += 1 - 2 * a
-    fine[start + np.arange(symbols) * step + step // 2] += 1j * (1 - 2 * b)
-    h = rrc(SPS)
-    h_fine = rrc(SPS * OVERSAMPLE)
-    h_fine *= h[len(h) // 2] / h_fine[len(h_fine) // 2]
-    tx = np.convolve(fine, h_fine / np.sqrt(np.sum(h ** 2)), 'same')[::OVERSAMPLE]
-
-    n = np.arange(total)
-    tx = tx * np.exp(2j * np.pi * (config['freq'] * n / SPS + config['phase']))
+    tx = transmit(a, b, t0, total, config['freq'], config['phase'])
     if config['drop'] >= 0:
         tx[int(t0) + SPS * config['drop']:] = 0
-    if config['esn0'] is not None:
-        sigma = np.sqrt(10 ** (-config['esn0'] / 10))
-        tx = tx + sigma * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
-    y = np.convolve(tx, h / np.sqrt(np.sum(h ** 2)), 'same') * config['amplitude']
-    y_int = np.clip(np.round(y.real), -2048, 2047) + 1j * np.clip(np.round(y.imag), -2048, 2047)
+    y_int = receive(rng, tx, config)
 
     # Reference receiver with the true timing and carrier. After a phase kick at the UW the
     # symbols of the entry gear are left out on both sides, the pull-in is checked on its own.
@@ -327,6 +376,47 @@ def constant_configs(rng, channels, depth, byte):
     return configs
 
 
+def follow_configs(rng, channels):
+    """Carrier follow past the search's last candidate. The next carrier is up to 3.75 FFT bins
+    (1/128 cycle per symbol) from the tracked one. Its level and offset keep its blocks clear of
+    the clean test, which the block takes at 0.631 of the nominal level and the receiver at 0.625,
+    so that the two do not part on a block at the edge."""
+    configs = []
+    for _ in range(channels):
+        config = draw_config(
+            rng,
+            data_symbols=lambda: 0,
+            freq=lambda: float(rng.uniform(-0.09, 0.09)),
+            esn0=lambda: float(rng.uniform(10, 16)),
+            detect_symbols=lambda: int(rng.integers(8, 24)),
+        )
+        config.update(
+            next_bins=float(rng.choice([-1, 1]) * rng.uniform(1.0, 3.25)),
+            next_delay=float(rng.uniform(0, 4)),
+            next_phase=float(rng.uniform()),
+            next_level=float(rng.uniform(0.95, 1.25)),
+        )
+        configs.append(config)
+
+    # Noise-free and 10 dB steps of either sign, one near the 4 bins at which a block turns by half
+    # a cycle, and a new phase on the same carrier
+    roles = [
+        dict(esn0=None, next_bins=1.0),
+        dict(esn0=None, next_bins=-2.0),
+        dict(esn0=None, next_bins=3.0, next_level=0.9),
+        dict(esn0=None, next_bins=-3.75),
+        dict(esn0=10.0, next_bins=2.0),
+        dict(esn0=10.0, next_bins=-3.0, next_level=1.25),
+        dict(esn0=10.0, next_bins=0.0),
+        dict(esn0=10.0, next_bins=-1.5, freq=0.1),
+    ]
+    for channel, role in enumerate(roles[:channels]):
+        configs[channel].update(role)
+    for config in configs:
+        config['next_freq'] = config['freq'] + config['next_bins'] / 128
+    return configs
+
+
 def late_sweep_bursts():
     """Detection points from the preamble start to the last one whose UW is still found, noise-free
     and at 10 dB, at both edges of the range with the FFT residual of either sign."""
@@ -355,12 +445,17 @@ def late_sweep_configs(rng, roles):
     return configs
 
 
-def write_set(rng, configs, directory, prefix, header=False):
+def write_set(rng, configs, directory, prefix, header=False, follow=False):
     readings = []
+    expected = []
     with open(os.path.join(directory, f'{prefix}channels.txt'), 'w') as index:
         index.write(f'{len(configs)}\n')
         for channel, config in enumerate(configs):
-            y, a, b, t0, errors = make_channel(rng, config)
+            if follow:
+                y, a, b, t0, errors = make_follow_channel(rng, config)
+                expected.append(follow_expected(y, config))
+            else:
+                y, a, b, t0, errors = make_channel(rng, config)
             if header:
                 readings.append(header_reading(y, config, t0))
             base_offset = int(rng.integers(0, 2 ** 48 - 2 ** 20))
@@ -373,9 +468,11 @@ def write_set(rng, configs, directory, prefix, header=False):
             kick_units = int(round(config['kick'] / 360 * 2 ** 24))
             # Allowed decision errors: the ideal receiver's plus margin for loop noise
             max_errors = int(np.ceil(1.5 * errors + 8))
+            # The UW of a follow channel lies past its samples, so the frame sync stand-in never finds it
+            data_start = 2 * len(a) if follow else DATA_START
             fields = [len(y), base_offset, base_offset + detect, base_offset + detect + TRACK_START,
                       coarse, freq_units, phase_units, t0_units, config['uw_select'], len(a),
-                      DATA_START, config['drop'], config['flush'], esn0_quarter, errors, max_errors,
+                      data_start, config['drop'], config['flush'], esn0_quarter, errors, max_errors,
                       kick_units, error_start(config), config['run_end']]
             index.write(' '.join(str(value) for value in fields) + '\n')
             with open(os.path.join(directory, f'{prefix}samples_{channel}.txt'), 'w') as handle:
@@ -388,6 +485,14 @@ def write_set(rng, configs, directory, prefix, header=False):
         with open(os.path.join(directory, f'{prefix}esn0.txt'), 'w') as handle:
             for reading in readings:
                 handle.write(f'{reading:.4f}\n')
+    if follow:
+        # Per channel the number of points, then the next carrier and each point's symbol count
+        # and frequency, all in 2^-24 cycle per symbol
+        with open(os.path.join(directory, f'{prefix}expected.txt'), 'w') as handle:
+            for config, points in zip(configs, expected):
+                handle.write(f"{len(points)} {int(round(config['next_freq'] * 2 ** 24))}\n")
+                for count, freq in points:
+                    handle.write(f'{count} {freq}\n')
 
 
 def main():
@@ -420,6 +525,8 @@ def main():
         for index in range(max(HEADER_BURSTS // args.channels, 1)):
             configs = header_configs(header_rng, args.channels, index * args.channels)
             write_set(header_rng, configs, args.out, f'header{index}_', header=True)
+        follow_rng = np.random.default_rng(args.seed + 4)
+        write_set(follow_rng, follow_configs(follow_rng, args.channels), args.out, 'follow_', follow=True)
 
     late_rng = np.random.default_rng(args.seed + 1)
     bursts = late_sweep_bursts()

@@ -27,6 +27,9 @@ module tb_demod #(
   localparam real UwPhaseLimit = 45.0;  // degrees from the nearest rotation
   localparam int GearPoints[3] = '{1, 32, 96};
   localparam string ConstantSets[2] = '{"zeros_", "ones_"};
+  localparam int FollowRecords = 1024;
+  localparam longint FollowModelTolerance = 64'd6554;  // 0.05 FFT bin
+  localparam longint FollowTolerance = 64'd32768;  // 0.25 FFT bin at the end
 
   typedef struct {
     longint samples;
@@ -121,6 +124,9 @@ module tb_demod #(
   symbol_t together[$];
   bit recording_alone;
   bit late_set;
+  bit follow_set;
+  longint follow_total[NumChannels][FollowRecords];
+  bit follow_seen[NumChannels][FollowRecords];
   bit esn0_checked = 1'b1;
   int trace_channel = -1;
 
@@ -246,6 +252,7 @@ module tb_demod #(
     state[channel].cursor = cfg[channel].track_start - cfg[channel].base_offset;
     state[channel].step.need = StepWidth'(IssueSamples);
     result[channel] = '{default: 0};
+    for (int count = 0; count < FollowRecords; count++) follow_seen[channel][count] = 1'b0;
   endfunction
 
   // Frame sync stand-in: UW found once tau reaches the first symbol after the UW. The rotation
@@ -373,6 +380,13 @@ module tb_demod #(
     state[channel].step = record.step;
     if (state[channel].records == 1) state[channel].ctx.fsync.uw_found = 1'b0;
     tau = longint'(record.tau_position) - (cfg[channel].base_offset << 16);
+
+    // Total loop frequency of every record while a follow channel searches
+    if (follow_set && !state[channel].found && int'(record.ctx.carrier.symbol_count) < FollowRecords) begin
+      follow_total[channel][int'(record.ctx.carrier.symbol_count)] = cfg[channel].coarse +
+          longint'(record.ctx.carrier.freq);
+      follow_seen[channel][int'(record.ctx.carrier.symbol_count)] = 1'b1;
+    end
 
     // The loop holds from the symbol after data_seen is set
     if (!state[channel].found && record.ctx.carrier.score.preamble.data_seen && !result[channel].seen_hold) begin
@@ -598,6 +612,12 @@ module tb_demod #(
       run_late_sweep();
       $finish;
     end
+    if ($test$plusargs("follow")) begin
+      reset_dut(4);
+      run_follow();
+      $display("%s demod carrier follow, %0d errors", (failures == 0) ? "PASS" : "FAIL", failures);
+      $finish;
+    end
     load_vectors("");
     reset_dut(4);
 
@@ -660,6 +680,7 @@ module tb_demod #(
     end
 
     run_header_sets();
+    run_follow();
     if (failures == 0) begin
       $display("PASS demod unit, %0d channels", NumChannels);
     end else begin
@@ -855,6 +876,68 @@ module tb_demod #(
              difference_sum / bursts);
     if (difference_sum / bursts > HeaderMeanLimit || difference_sum / bursts < -HeaderMeanLimit)
       fail($sformatf("header Es/N0 mean %.2f dB off the reference", difference_sum / bursts));
+  endtask
+
+  // Carrier follow while the search holds: the tracked carrier gives way to another one after
+  // tracked symbol 360, and the stand-in never finds a UW. The loop frequency after the load and
+  // after every follow block must match the floating-point receiver's on the same samples, and
+  // it must end on the new carrier.
+  task automatic run_follow();
+    string directory;
+    int handle;
+    if (!$value$plusargs("vectors=%s", directory)) directory = ".";
+    load_vectors("follow_");
+    follow_set = 1'b1;
+    for (int channel = 0; channel < NumChannels; channel++) start_channel(channel);
+    drive(20000000);
+    follow_set = 1'b0;
+    $display("follow_ set");
+    handle = $fopen({directory, "/follow_expected.txt"}, "r");
+    if (handle == 0) $fatal(1, "no follow_expected.txt in %s", directory);
+    for (int channel = 0; channel < NumChannels; channel++) check_follow(handle, channel);
+    $fclose(handle);
+  endtask
+
+  function automatic longint distance(longint a, longint b);
+    return (a > b) ? a - b : b - a;
+  endfunction
+
+  task automatic check_follow(int handle, int channel);
+    int points;
+    longint next_freq;
+    int count;
+    int last;
+    longint expected;
+    longint worst;
+    longint final_error;
+    void'($fscanf(handle, "%d %d", points, next_freq));
+    worst = 0;
+    last  = -1;
+    for (int point = 0; point < points; point++) begin
+      void'($fscanf(handle, "%d %d", count, expected));
+      if (count < 0 || count >= FollowRecords || !follow_seen[channel][count]) begin
+        fail($sformatf("channel %0d no record with symbol count %0d", channel, count));
+        continue;
+      end
+      if (distance(follow_total[channel][count], expected) > worst) begin
+        worst = distance(follow_total[channel][count], expected);
+      end
+      if (distance(follow_total[channel][count], expected) > FollowModelTolerance) begin
+        fail($sformatf("channel %0d follow frequency %0d at symbol count %0d, receiver %0d",
+                       channel, follow_total[channel][count], count, expected));
+      end
+      last = count;
+    end
+    if (last < 0) begin
+      fail($sformatf("channel %0d no follow points", channel));
+      return;
+    end
+    final_error = follow_total[channel][last] - next_freq;
+    $display("channel %0d: tracked carrier %.3f bins from the next, %0d points, worst %.4f bins from the receiver, %.4f bins off the next carrier at symbol count %0d",
+             channel, real'(cfg[channel].freq - next_freq) * 128.0 / 16777216.0, points,
+             real'(worst) * 128.0 / 16777216.0, real'(final_error) * 128.0 / 16777216.0, last);
+    if (distance(follow_total[channel][last], next_freq) > FollowTolerance)
+      fail($sformatf("channel %0d did not follow the next carrier", channel));
   endtask
 
   // Late detection: the hold is checked only where block B lies wholly on the preamble. Every
