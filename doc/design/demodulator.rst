@@ -143,7 +143,7 @@ settled.
        ``data_seen`` is set if that comes first, until the UW is found, and any earlier symbol
        from 16 on that the data score stops
      - none, the phase still advances
-     - none
+     - none, except the follow steps from symbol 321 (Carrier follow)
    * - Load
      - symbol 97, inside the hold, when the last block is clean and the UW has not been found
      - phase set from the preamble estimate
@@ -326,6 +326,40 @@ once, which puts f 4.7e-4 cycle per symbol (0.06 bin) off, and the loaded phase 
 
 Frame sync then adds the residual angle of the UW correlation to the NCO, so the header starts
 with the correlation's own phase error, and the entry gear has to pull in only that.
+
+Carrier follow
+--------------
+
+Past its last candidate a search holds as long as it keeps seeing carrier blocks (frame sync
+page), for example on a payload of 0x00 bytes that runs up to the next burst's preamble. The loop
+is in the hold there, so on its own it would stay at the payload's frequency, and a next burst a
+few FFT bins away would then miss its UW. From tracked symbol 305 until the UW is found we
+therefore let the loop follow the carrier from block to block. The point at tau, as the loop NCO
+turns it (the point the phase detector sees), is summed in blocks of 16 symbols (305 to 320, 321
+to 336, and so on) in ``carrier.estimate_sum``. On the symbol after each block its sum takes the
+vectoring slot of the preamble blocks, which is idle from symbol 98 on, so no CORDIC pass is added.
+A block is clean when its level is at least 5/8 of a clean preamble block (1/32 + 1/64 - 1/1024 of
+the amplitude, 0.631 of the nominal level). When a block and the one before it are both clean, the
+angle step a between them, wrapped to half a cycle, moves the frequency by a/32 cycle per symbol,
+half the residual of a/16 that the step shows. The next step is then taken against the block's
+angle plus a/4, so that it again shows 16 times the residual that is left. A clean block after one
+that was not clean only sets the reference, and the phase is never turned. As an example, a new
+carrier 2 bins (0.0156 cycle per symbol) off turns a block by 0.25 cycle. The first block on it
+sets the reference, the next step takes out 1 bin and every later one half of what is left, so in
+the unit test the loop is 0.026 bin off seven blocks after the new carrier begins, noise-free.
+
+The reference angle is kept in ``carrier.last_angle`` and whether it is valid in the low bit of
+``carrier.lag_sum``. Both are idle after the load, so the context does not grow for them.
+``carrier.symbol_count`` has 16 bits and saturates. It has to count past 305 and on to tracked
+symbol 32,767, where a held search ends at the latest. The gear is held from symbol 305 on in any
+case, because the 16-bit distance from the detection that freezes the loop wraps after 16,384
+symbols. Before symbol 305 and after the UW nothing changes, so no normal burst sees the follow.
+
+The follow keeps the timing of the load path. The angle step and the clean test are registered on
+the cycle after the block angle, the step is halved into a register of its own, and the new
+frequency is formed a stage later. It shares one register with the early frequency of symbol 49,
+so the update of ``freq`` has no more inputs than before. A new carrier 4 bins off turns a block by
+half a cycle and reads at 0.64 of the nominal level, which is the edge of the rule.
 
 After the UW
 ------------
@@ -758,7 +792,8 @@ up to 0.3 bin, and random offsets up to the edge of the range and kicks up to 40
 other channels of the large build. The frame sync stand-in adds the kick to the NCO with the
 rotation. The bound checker ``sw_demod_chk`` asserts the issue rules, the fixed latency, the
 pass-through of the frame sync section and of flush records, the record FIFO, the block sum
-request FIFO and the slot of the block sum after the fifth interpolant.
+request FIFO and the slot of the block sum after the fifth interpolant. It also asserts that from
+symbol 96 to the UW the loop frequency moves only on the load and on a follow step.
 
 .. list-table::
    :header-rows: 1
@@ -830,6 +865,20 @@ the small build reads 0.88 dB below.
 Over seeds 1 to 6 the design reads 0.18 to 0.34 dB below and that mutant 0.80 to 0.99 dB below, so
 the limit sits about four standard deviations of the mean from either. At seed 5 one burst of
 these sets (10 dB) fails the phase check at the hold.
+
+The follow set runs last. Each channel tracks a constant carrier from 8 to 24 symbols into it, and
+after tracked symbol 360 that carrier gives way at the minimum guard of 8 symbols to another one
+with its own phase, timing and level (0.9 to 1.25 of the first). No UW comes, so the frame sync
+stand-in never ends the search. Channels 0 to 3 are noise-free with the next carrier 1, -2, 3 and
+-3.75 bins away, channels 4, 5 and 7 are at 10 dB with 2, -3 and -1.5 bins, and channel 6 has a new
+phase on the same carrier at 10 dB. The other channels of the large build are 1 to 3.25 bins away
+at 10 to 16 dB. The generator runs the floating-point receiver's tracker on the same samples. The
+loop frequency after the load and after every follow block (30 points per channel) must be within
+0.05 bin of the receiver's, and the last one within 0.25 bin of the new carrier. At seed 11 the
+block stays within 0.0003 bin of the receiver in the small build (0.0006 in the large) and ends
+within 0.072 bin of the new carrier (0.095 in the large). The levels and offsets keep the blocks on
+the new carrier clear of the clean test, which the block takes at 0.631 of the nominal level and
+the receiver at 0.625, because a block between the two would part them.
 
 A third set, run on its own with ``+late_detection`` on the simulator command line, moves the
 detection point late into the preamble, at 6 dB and the edge of the range. Here the frame sync
