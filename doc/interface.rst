@@ -279,13 +279,22 @@ bytes 90 to 113 are 0x00 gives a run of 187 constant symbols and then 134 coded 
 that opens on the run tracks the coded symbols as data blocks, with a few that are neither, and
 the sixth data block ends the search before the next preamble begins.
 
+While a search holds past its last candidate, the carrier loop follows the carrier it holds on.
+From tracked symbol 305 it sums the derotated symbols in blocks of 16, and when a block and the
+one before it both read at least 5/8 of a clean preamble block, it moves its frequency by half the
+residual that their phase step shows, without turning its phase. A burst behind a payload that is
+a carrier to its end is therefore found also on another carrier up to about 4 FFT bins from the
+payload's, where a block turns by half a cycle.
+
 The chain can still lose a burst in three cases. A link that passes with x below 7.5, or one
 whose coarse frequency is far enough off that the burst misses its UW, is described above. The
-third is common behind a payload that is a carrier to its end when the next burst is on another
-carrier frequency, and rare behind a run that fewer than two data blocks follow. The link that
-passes on the payload stops its carrier loop at the payload's frequency and holds its search, and
-the next preamble, seen at that frequency, either keeps the hold going while its UW is missed or
-lets the hold lapse too late for the next link to decode it.
+third is a next burst on another carrier behind a payload that is a carrier to its end, or behind
+a run that fewer than two data blocks follow, when the follow does not bring the loop onto its
+carrier. The next preamble, seen near the payload's frequency, then either keeps the hold going
+while its UW is missed or lets the hold lapse too late for the next link to decode it. In the
+floating-point receiver 3, 2 and 8 of 200 good bursts behind a carrier payload were lost
+noise-free, at 10 dB and at 4 dB (Verification, Payload runs in the floating-point receiver), and
+every one lost noise-free or at 10 dB was more than 4 bins from the payload's carrier.
 
 Each link is a detection and follows the window rule (Windows), with one exception. A link taken
 at the first sample searched after a failed link, whether that failed on its peak test or as a
