@@ -107,6 +107,9 @@ module sw_carrier_loop
 
   logic in_follow;
   logic follow_restart;
+  logic sum_hold;
+  logic sum_follow;
+  logic sum_restart;
   logic follow_end;
   logic follow_reference;
   logic [LevelWidth-1:0] follow_level;
@@ -314,17 +317,24 @@ module sw_carrier_loop
   assign follow_reference = lag_sum_i[0] &&
       symbol_count_i != SymbolCountWidth'(FollowStartSymbol + FollowBlockSymbols);
 
+  // Block sum controls, registered so that only the point select stands before the adder
+  always_ff @(posedge clk_i) begin
+    if (valid[0]) begin
+      sum_hold <= uw_found_i || !(in_block || in_follow);
+      sum_follow <= in_follow;
+      sum_restart <= in_follow ? follow_restart : block_end;
+    end
+  end
+
   // The point at tau turned by the estimate's own phase arrives a cycle after the block angle.
   // A follow block sums the point at tau as the loop NCO turned it instead.
   always_ff @(posedge clk_i) begin
     cplx_t point;
-    logic  restart;
-    point   = in_follow ? measure.interp[1] : estimate_point_i;
-    restart = in_follow ? follow_restart : block_end;
+    point = sum_follow ? measure.interp[1] : estimate_point_i;
     if (valid[1]) begin
-      if (uw_found_i || !(in_block || in_follow)) begin
+      if (sum_hold) begin
         estimate_sum_o <= estimate_sum_i;
-      end else if (restart) begin
+      end else if (sum_restart) begin
         estimate_sum_o.i <= EstimateSumWidth'(point.i);
         estimate_sum_o.q <= EstimateSumWidth'(point.q);
       end else begin
@@ -469,11 +479,16 @@ module sw_carrier_loop
   // below and the load is skipped. At half the nominal level a stretch of UW chips inside the
   // last block of a late burst could pass. The test holds at any carrier offset the short blocks
   // unwrap, because the block is summed at the early frequency.
-  assign clean_level  = (amplitude_i >> 4) - (amplitude_i >> 7);
+  assign clean_level = (amplitude_i >> 4) - (amplitude_i >> 7);
 
   // A follow block is clean at 5/8 of the nominal level. The sum 1/32 + 1/64 - 1/1024 of the
   // amplitude is 0.631 of the nominal level, which a noise-free block 4 FFT bins off still reaches.
-  assign follow_level = (amplitude_i >> 5) + (amplitude_i >> 6) - (amplitude_i >> 10);
+  // The three-term sum is registered a cycle ahead, so the compare alone stands before the test.
+  always_ff @(posedge clk_i) begin
+    if (measure.valid) begin
+      follow_level <= (amplitude_i >> 5) + (amplitude_i >> 6) - (amplitude_i >> 10);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid[0]) begin
