@@ -482,8 +482,8 @@ module sw_carrier_loop
   assign clean_level = (amplitude_i >> 4) - (amplitude_i >> 7);
 
   // A follow block is clean at 5/8 of the nominal level. The sum 1/32 + 1/64 - 1/1024 of the
-  // amplitude is 0.631 of the nominal level, which a noise-free block 4 FFT bins off still reaches.
-  // The three-term sum is registered a cycle ahead, so the compare alone stands before the test.
+  // amplitude is 0.631 of the nominal level. It is registered a cycle ahead, so the compare alone
+  // stands before the test.
   always_ff @(posedge clk_i) begin
     if (measure.valid) begin
       follow_level <= (amplitude_i >> 5) + (amplitude_i >> 6) - (amplitude_i >> 10);
