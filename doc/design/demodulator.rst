@@ -358,8 +358,11 @@ symbols. Before symbol 305 and after the UW nothing changes, so no normal burst 
 The follow keeps the timing of the load path. The angle step and the clean test are registered on
 the cycle after the block angle, the step is halved into a register of its own, and the new
 frequency is formed a stage later. It shares one register with the early frequency of symbol 49,
-so the update of ``freq`` has no more inputs than before. A new carrier 4 bins off turns a block by
-half a cycle and reads at 0.64 of the nominal level, which is the edge of the rule.
+so the update of ``freq`` has no more inputs than before. The block sum's controls and the clean
+level are registered a stage ahead, so only the point select stands before the sum's adder and
+only a compare before the clean test. A new carrier 4 bins off turns a block by half a cycle, where
+the step is ambiguous, and its blocks read near the clean level (0.64 of the nominal level before
+the matched filter's loss at the offset), so the follow reaches up to about 4 bins.
 
 After the UW
 ------------
