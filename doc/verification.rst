@@ -690,6 +690,11 @@ The full runs of ``chain_carrier`` and ``chain_run_window`` (``make run-top-<tes
 SEED=11``, 4 rounds) on the released RTL lose 6 of 32 and 1 of 32 good bursts. Every one is
 behind a payload that is a carrier to its end and on a carrier of its own, the case that the
 README lists as a known issue, and the full ``coarse_window`` decodes all 16 of its good bursts.
+With the carrier follow (Demodulator page) the same full runs lose 1 of 32 and none. The burst
+still lost is burst 17 of ``chain_carrier``, at 10 dB on a carrier 5.0 bins from the payload's, and
+that run also keeps its failure on the Es/N0 of the ``hdr_fail`` report of burst 22. In the short
+forms only burst 13 of ``chain_carrier`` changes. It is found while the search holds, and its TOA
+error drops from -4.71 to 0.29 in 1/64 symbol.
 
 The results on revision ecf3108 follow. ``chain_runs`` decoded all 16 good bursts and failed only
 on the ``hdr_fail`` report of burst 22. ``chain_runs_end`` lost 3 of 8, bursts 7, 9 and 13 at
@@ -793,6 +798,10 @@ a row and no hold (``--draws 200 --seed 11``).
      - 53
      - 48
      - 43
+   * - carrier, search rules and follow
+     - 3
+     - 2
+     - 8
    * - carrier, search rules
      - 45
      - 46
@@ -805,7 +814,10 @@ a row and no hold (``--draws 200 --seed 11``).
 The rows with the search rules were taken on the floating-point receiver of the released RTL, and
 those with the earlier rule on that of revision dcf906c. Of the 134 good bursts still lost behind
 a carrier payload 131 are on another carrier, and of the 18 lost behind a run 13 are (README,
-Known issues). At
+Known issues). The row with the follow was taken on the floating-point receiver with the carrier
+follow of the loop (Demodulator page, Carrier follow), which loses as many good bursts in the
+chain and window cases as their rows with the search rules. Of its 13 losses 11 are on another
+carrier, and the 5 noise-free and at 10 dB are all more than 4 bins from the payload's carrier. At
 4 dB the good burst is at rate 1/2, and some of the losses there are its own header or payload
 failing after a late detection.
 
