@@ -72,7 +72,11 @@ interpolants at tau-1 to tau+3 samples. We use them as four timing phases one sa
 rail from the previous record (kept as ``carry_soft``). The eight values are scaled to 6 bits
 with a step taken from the channel's level, the average of \|I\| + \|Q\| at tau with weight 1/16.
 The level follows the first 96 symbols of tracking (up to the carrier freeze point) and is held
-after that. Scaling by 2 or 3 and a shift puts the symbol amplitude between 12 and 18 steps,
+after that. Both rails are read at tau, not Q half a symbol later as the demodulator's amplitude
+is, so that modulated symbols put one rail on its chip and the other between chips at every
+rotation. With Q at its own instant, data turned by 90 or 270 degrees has both rails between
+chips, and a search that tracks such data learns a level near 0.6 of a carrier's. The threshold
+below then sits near a third of the UW peak, and the UW correlation of the data can reach it. Scaling by 2 or 3 and a shift puts the symbol amplitude between 12 and 18 steps,
 with saturation at +/-31. The window used 4 bits until we found that its rounding gave most of
 the TOA error of bursts without noise, where nothing dithers it (see Verification). In the large
 build the 6-bit words need no more macros than 5-bit ones would, three 128x64 macros per phase.
@@ -585,7 +589,10 @@ divider is below one, and that a channel never posts a header while its last hea
 and never leaves a burst with one out. It also keeps its own block sums of the search, wide
 enough never to wrap, and asserts that a search ends before the limit exactly when they complete
 a sixth data block, that the sums written back match its own and that the run written back stays
-below six. The held-header case flushes a burst in ``FsWaitHead`` and returns its header
+below six. The bench keeps its own average of \|I\| + \|Q\| at tau of the records it drives and
+checks the window level written back on every search symbol against it. The unit keeps the level
+in whole units with a step of 1/16 of the difference, which can leave it up to 15 short, so the
+limit is 16. The held-header case flushes a burst in ``FsWaitHead`` and returns its header
 result only after 4000 cycles per channel, well after the same channel's next burst would have
 posted its own header.
 
@@ -597,7 +604,10 @@ of 3 and 4 that the bench makes of a sent symbol still give data blocks.
 * Four carriers turn into random data, whose rails change sign with probability 0.7, from tracked
   symbol 0, 37, 70 and 150, noise-free and at 6 and 2 dB. The miss must come on the symbol k that
   the rule gives, with the cursor at D + 544 + 4(k + 1). The first, at exact timing, ends on
-  symbol 95.
+  symbol 95. With ``SEED=7`` its data arrives turned by 90 degrees, and a level taken with Q at
+  its own instant let a candidate on symbol 87 pass the threshold (834 against 791), so the burst
+  ended as ``hdr_fail`` on symbol 135 instead. The floating-point receiver's search keeps that
+  candidate at 0.64 of its threshold.
 * Three carriers sit 45 degrees off at 2 and 4 dB, so one rail is noise around zero for the whole
   search. They must run to the limit, as must the plain UW miss burst.
 * Two bursts carry data from tracked symbol 80 to their UW (pattern 2). One is confirmed 8

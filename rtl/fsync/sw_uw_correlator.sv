@@ -185,10 +185,13 @@ module sw_uw_correlator
   always_ff @(posedge clk_i) begin
     if (step[0]) begin
       logic [UwHalfSymbols-1:0] pairs;
+      // Both rails at tau, so that data reads one rail on its chip and the other between chips at
+      // every rotation. At their own instants both rails would fall between chips at 90 and 270
+      // degrees, and the low level would put the threshold near a third of the UW peak.
       sample_level <= (SignalLevelWidth + 1)'(magnitude(
           interp[1].i
       )) + (SignalLevelWidth + 1)'(magnitude(
-          interp[3].q
+          interp[1].q
       ));
 
       // A lands between 12 and 18 steps after scaling by 2 or 3 and shifting by msb - 3

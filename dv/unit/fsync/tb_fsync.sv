@@ -47,6 +47,10 @@ module tb_fsync
   localparam int RuleQuietBlocks = 2;
   localparam int SearchLimitSymbol = 312;
   localparam int HoldSymbols = 112;
+  // The UW window level follows |I| + |Q| at tau over the first search symbols. Kept in whole
+  // units with a step of 1/16 of the difference, it can stop up to 15 short of the exact average.
+  localparam int LevelSymbols = 96;
+  localparam real LevelTolerance = 16.0;
   // Symbols of silence and noise that the generator puts after every burst
   localparam int TailSymbols = 40;
   localparam int SearchLastSymbol = 32767;
@@ -211,6 +215,11 @@ module tb_fsync
   int hold_uw_count;
   int hold_data_count;
   int hold_end_count;
+  bit level_search[NumChannels];
+  int level_sample[NumChannels];
+  real level_reference[NumChannels];
+  real level_worst;
+  int level_checks;
   longint twin_toa[int];
   int twin_rotation[int];
 
@@ -595,6 +604,10 @@ module tb_fsync
         if (!ready) continue;
         record = visit(channel, flush, locked);
         decisions[channel].push_back(record.decision);
+        level_search[channel] = !flush && (first_pending[channel] ||
+            !stored_ctx[channel].fsync.uw_found || stored_ctx[channel].fsync.state == FsPreamble);
+        level_sample[channel] = absolute(int'(record.interp[1].i)) +
+            absolute(int'(record.interp[1].q));
         symbol.valid   <= 1'b1;
         symbol.channel <= ChannelIndexWidth'(channel);
         symbol.symbol  <= record;
@@ -769,6 +782,9 @@ module tb_fsync
       if (!in_flight[channel]) fail("write-back without a symbol in flight");
       in_flight[channel] = 1'b0;
       stored_ctx[channel] = writeback.ctx;
+      if (level_search[channel]) begin
+        check_level(channel, writeback.ctx.fsync.level);
+      end
       if (writeback.ctx.fsync.uw_found && !seen[channel].found) begin
         seen[channel].found = 1'b1;
         seen[channel].found_symbol = seen[channel].visits - 1;
@@ -795,6 +811,31 @@ module tb_fsync
       end
     end
   end
+
+  // Window level of a search visit against the average that the bench keeps of the same records
+  task automatic check_level(input int channel, input logic [SignalLevelWidth-1:0] level);
+    int  index;
+    real error;
+    index = seen[channel].visits - 1;
+    if (index == 0) begin
+      level_reference[channel] = real'(level_sample[channel]);
+    end else if (index < LevelSymbols) begin
+      level_reference[channel] += (real'(level_sample[channel]) - level_reference[channel]) / 16.0;
+    end
+    error = real'(level) - level_reference[channel];
+    level_checks++;
+    if (magnitude(error) > level_worst) level_worst = magnitude(error);
+    if (magnitude(error) > LevelTolerance) begin
+      fail($sformatf(
+           "channel %0d scenario %0d: window level %0d on search symbol %0d, expected %0.1f",
+           channel,
+           current[channel],
+           level,
+           index,
+           level_reference[channel]
+           ));
+    end
+  endtask
 
   // A drifting burst stands for a late detection without the preamble estimate. Frame sync must
   // take the frequency error out and start the header without the walk across the UW, within the
@@ -1215,6 +1256,9 @@ module tb_fsync
         hold_end_count == 0) begin
       fail("search end cases not all run");
     end
+    $display("UW window level: %0d search symbols, worst deviation %0.1f, limit %0.1f",
+             level_checks, level_worst, LevelTolerance);
+    if (level_checks == 0) fail("no window level checked");
     $display("%0d bursts in %0d cycles", finished, cycles);
     if (errors == 0) begin
       $display("PASS fsync");
