@@ -618,6 +618,14 @@ of 3 and 4 that the bench makes of a sent symbol still give data blocks.
   as data would end it on symbol 127. The silence comes after symbol 96 because the level that
   scales the UW window is learnt on the first 96 symbols.
 
+That a UW miss burst has no UW to find comes from the floating-point receiver. ``gen.py`` runs the
+receiver's UW search on the records that the bench will drive and redraws the data and noise of
+any UW miss burst whose strongest candidate before the end of its search reaches 3/4 of the
+receiver's threshold. Data whose rails change sign with probability 0.7 can correlate with a UW.
+Over seeds 1 to 12 of both builds, 16 of the 360 UW miss bursts were redrawn, and on two of them
+the receiver would have found a UW (1.09 and 1.02 times its threshold). The margin covers the
+unit's quantizer, whose step moves by 4/3 or 3/2 while the level settles.
+
 Three groups of bursts check the UW estimates directly.
 
 * The timing sweep has 64 noise-free bursts with the UW end at every 1/64 symbol of one symbol,

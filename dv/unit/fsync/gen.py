@@ -1,9 +1,14 @@
 #!/usr/bin/env python3
-"""Stimulus and expected results for the frame sync unit test, from doc/burst_format.rst."""
+"""Stimulus and expected results for the frame sync unit test, from doc/burst_format.rst, with the
+floating-point receiver's UW search as the reference for the bursts that carry no UW."""
 import argparse
 import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
+import bdm_receiver  # noqa: E402
 
 UW_PATTERNS = [0xab21157a2776f66a70887c31234cdbab, 0x464fde2cc82c35abc31fc5fc440d9f44,
                0x33e055da6898e5c16f2c92bbec598335, 0x586e4bfc8e815c31253e6a25e37d0ba6]
@@ -70,6 +75,12 @@ NEITHER_BLOCK = 5
 HOLD_UW_SYMBOL = 400
 HOLD_CARRIER_END = 330
 PUNCTURE_KEPT = {0: [2], 1: [2, 1], 2: [2, 1, 1], 3: [2, 1, 1, 1, 1], 4: [2, 1, 1, 1, 1, 1, 1]}
+# A UW miss burst is redrawn while the floating-point receiver's UW search, run on the records the
+# testbench will drive, reaches this fraction of its threshold before the search ends. The unit's
+# quantizer steps by 4/3 or 3/2 while its level settles, and on these bursts its peaks came out up
+# to a fifth above the receiver's, so the margin keeps the expected miss clear of both.
+MISS_MARGIN = 0.75
+MISS_ATTEMPTS = 20
 
 
 def raised_cosine(t):
@@ -133,6 +144,48 @@ def mcrb_toa_units(esn0_db):
                                  0.5 * (1 + np.cos(np.pi / b * (np.abs(f) - (1 - b) / 2))), 0.0))
     xi = np.sum(f ** 2 * spectrum) / np.sum(spectrum)
     return 64 / np.sqrt(8 * np.pi ** 2 * xi * 64 * 10 ** (esn0_db / 10))
+
+
+def round_away(value):
+    """Nearest integer with halves away from zero, as SystemVerilog converts a real."""
+    return int(np.floor(abs(value) + 0.5)) * (1 if value >= 0 else -1)
+
+
+def search_records(samples_i, samples_q, start, phase16, nco24, visits):
+    """The five derotated interpolants of each search visit as the testbench's demodulator makes
+    them. Visit k has tau = start + 2 + 4k on the sample grid, so the interpolants are the samples
+    themselves, and its NCO phase steps by the top 16 bits of the frequency."""
+    records = []
+    step = nco24 >> 8
+    for k in range(visits):
+        tau = start + 2 + 4 * k
+        phase = (phase16 + k * step) % 65536 / 65536.0
+        values = []
+        for point in range(5):
+            sample = complex(samples_i[tau + point - 1], samples_q[tau + point - 1])
+            turned = sample * np.exp(-2j * np.pi * (phase + (point - 1) * nco24 / float(1 << 26)))
+            values.append(complex(round_away(turned.real), round_away(turned.imag)))
+        records.append(values)
+    return records
+
+
+def miss_peak(s, halves, samples_i, samples_q, start, phase16):
+    """Largest UW metric of the receiver's search on a UW miss burst, in units of its threshold,
+    over the candidates that the early end rules on the sent values leave."""
+    first_tracked = s.detect_offset + TRACK_START // 4
+    trigger = early_miss(halves, first_tracked)[0]
+    visits = (len(samples_i) - start - 8) // 4
+    last = visits if trigger is None else min(trigger, visits)
+    if last <= bdm_receiver.FIRST_VISIT:
+        return 0.0
+    search = bdm_receiver.UwSearch(s.uw)
+    freq24 = int(round(s.freq * (1 << 24)))
+    records = search_records(samples_i, samples_q, start, phase16, freq24, last)
+    for k, values in enumerate(records):
+        search.add(values, start + 2 + 4 * k, k)
+    metrics, _ = search.metrics()
+    strength = np.abs(metrics).reshape(8, -1)[:, bdm_receiver.FIRST_VISIT:last]
+    return float(strength.max()) / (64.0 * bdm_receiver.WINDOW_AMPLITUDE)
 
 
 class Scenario:
@@ -412,7 +465,7 @@ def main():
     twin_cache = {}
     all_i, all_q = [], []
     lines = []
-    for s in scenarios:
+    for index, s in enumerate(scenarios):
         if s.twin in twin_cache:
             template = twin_cache[s.twin]
             for name in ('lead_symbols', 'eps', 'uw', 'rotation', 'amplitude', 'freq', 'channel_phase',
@@ -450,20 +503,6 @@ def main():
                 s.preamble = s.detect_offset + TRACK_START // 4 + HOLD_UW_SYMBOL
             if s.fixed_freq is not None:
                 s.freq = s.fixed_freq
-        if s.twin in twin_cache:
-            template = twin_cache[s.twin]
-            for name in ('header40', 'symbols', 'header_signs', 'payload_signs'):
-                setattr(s, name, getattr(template, name))
-            samples_i, samples_q = template.samples
-        else:
-            halves = make_burst(rng, s, args.depth)
-            samples_i, samples_q = synthesize(rng, s, halves, taps)
-            if s.twin >= 0:
-                s.samples = (samples_i, samples_q)
-                twin_cache[s.twin] = s
-        base = channel_count[s.channel] if s.twin < 0 else 0
-        if s.twin >= 0 and channel_count[s.channel] != 0:
-            raise SystemExit('twin scenarios must come first on their channels')
         detect = 4 * (s.lead_symbols + s.detect_offset)
         start = detect + TRACK_START
         tau0 = start + 2
@@ -473,6 +512,31 @@ def main():
         drift24 = int(round(s.drift * (1 << 24)))
         drift_offset = drift24 / float(1 << 24) * (uw_end - 4 * 31.5 - tau0) / 4
         phase0 = (s.freq * tau0 / 4 + s.channel_phase - s.residual - drift_offset) % 1.0
+        phase16 = int(round(phase0 * 65536)) % 65536
+        if s.twin in twin_cache:
+            template = twin_cache[s.twin]
+            for name in ('header40', 'symbols', 'header_signs', 'payload_signs'):
+                setattr(s, name, getattr(template, name))
+            samples_i, samples_q = template.samples
+        else:
+            halves = make_burst(rng, s, args.depth)
+            samples_i, samples_q = synthesize(rng, s, halves, taps)
+            # Redraws come from a generator of their own, so the bursts after keep their draws
+            attempt = 0
+            while (s.outcome == UW_MISS and
+                   miss_peak(s, halves, samples_i, samples_q, start, phase16) >= MISS_MARGIN):
+                attempt += 1
+                if attempt > MISS_ATTEMPTS:
+                    raise SystemExit('scenario %d: no draw that the receiver misses clearly' % index)
+                redraw = np.random.default_rng([args.seed, index, attempt])
+                halves = make_burst(redraw, s, args.depth)
+                samples_i, samples_q = synthesize(redraw, s, halves, taps)
+            if s.twin >= 0:
+                s.samples = (samples_i, samples_q)
+                twin_cache[s.twin] = s
+        base = channel_count[s.channel] if s.twin < 0 else 0
+        if s.twin >= 0 and channel_count[s.channel] != 0:
+            raise SystemExit('twin scenarios must come first on their channels')
         last_q = uw_end + 4 * (HEADER_SYMBOLS + s.symbols) + 2
         end_cursor = int(np.floor(last_q + 0.5)) + 1
         end_exact = int(abs((last_q % 1.0) - 0.5) > 0.2)
@@ -482,7 +546,7 @@ def main():
         mcrb = mcrb_toa_units(esn0) if s.esn0 is not None else 0.0
         lines.append(' '.join(str(v) for v in [
             s.channel, s.outcome, s.event, s.where, sample_offset, len(samples_i), base, start,
-            base + detect, s.uw, s.rotation, freq24, int(round(phase0 * 65536)) % 65536, s.sym_rate,
+            base + detect, s.uw, s.rotation, freq24, phase16, s.sym_rate,
             '%010x' % s.header40, s.symbols, int(round(16 * (base + uw_end) * 1000)),
             int(s.esn0 is not None), int(esn0), int(round(s.amplitude)), base + end_cursor, end_exact,
             freq_hz, int(round(mcrb * 1000)), s.twin, s.kind, int(round(s.residual * 1e6)),
