@@ -661,14 +661,14 @@ parentheses).
      - small
      - large
    * - TOA RMS at 10 dB, 64 bursts
-     - 0.94 (1.43)
-     - 1.04 (1.43)
+     - 0.96 (1.43)
+     - 0.95 (1.43)
    * - TOA RMS at 6 dB, 64 bursts
-     - 1.61 (2.27)
-     - 1.75 (2.27)
+     - 1.57 (2.27)
+     - 1.66 (2.27)
    * - Worst TOA error of the other noise-free bursts
      - 0.73
-     - 0.92
+     - 0.91
    * - Timing sweep, worst reported TOA error
      - 1.00 (1.00)
      - 1.00 (1.00)
@@ -676,24 +676,26 @@ parentheses).
      - 0.63 (1.00)
      - 0.63 (1.00)
    * - Carrier phase RMS at 6 dB
-     - 2.64 degrees
-     - 2.47 degrees
+     - 2.57 degrees
+     - 2.32 degrees
    * - Carrier phase RMS and worst, 30 and 40 degrees at the UW
-     - 2.90, 4.84 degrees (10)
-     - 2.76, 6.91 degrees (10)
+     - 2.83, 4.84 degrees (10)
+     - 2.26, 4.95 degrees (10)
    * - Drift bursts, phase RMS and worst at the header
      - 4.46, 7.40 degrees
-     - not run
+     - 4.39, 8.98 degrees
    * - Drift bursts, worst frequency error after the step, noise-free and noisy
      - 5.3e-4, 5.8e-4 cycle per symbol
-     - not run
+     - 4.4e-4, 8.4e-4 cycle per symbol
+   * - Worst deviation of the window level from the bench's average
+     - 11.6 (16)
+     - 10.1 (16)
 
-The large-build column was measured before the UW frequency estimate and the drift bursts went
-in, and before ``gen.py`` turned only the UW and what follows by the rotation (it turned whole
-bursts, preamble included). The bursts it shares with the small build keep ``carrier.loaded``
-set, so frame sync treats them as before. The noise-free drift bursts reach the header 0.3 to 7.2
-degrees off with at most 5.3e-4 cycle per symbol left, within the pattern bias described under UW frequency
-estimate.
+Both columns were measured with the window level read on both rails at tau. Before that change
+the small build gave 0.94 and 1.61 for the TOA RMS and 2.64 and 2.90 degrees for the phase RMS,
+with every other figure the same. The noise-free drift bursts reach the header 0.3 to 7.2 degrees
+off in the small build and 2.3 to 5.0 in the large, with at most 5.3e-4 cycle per symbol left,
+within the pattern bias described under UW frequency estimate.
 
 The sweep's true instants fall on the TOA grid, so its reported errors are whole steps and 1.00
 means one step off. With the earlier 4-bit window and the parabola on M alone the same sweep
