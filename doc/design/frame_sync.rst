@@ -76,8 +76,9 @@ after that. Both rails are read at tau, not Q half a symbol later as the demodul
 is, so that modulated symbols put one rail on its chip and the other between chips at every
 rotation. With Q at its own instant, data turned by 90 or 270 degrees has both rails between
 chips, and a search that tracks such data learns a level near 0.6 of a carrier's. The threshold
-below then sits near a third of the UW peak, and the UW correlation of the data can reach it. Scaling by 2 or 3 and a shift puts the symbol amplitude between 12 and 18 steps,
-with saturation at +/-31. The window used 4 bits until we found that its rounding gave most of
+below then sits near a third of the UW peak, and the UW correlation of the data can reach it.
+Scaling by 2 or 3 and a shift puts the symbol amplitude between 12 and 18 steps, with saturation
+at +/-31. The window used 4 bits until we found that its rounding gave most of
 the TOA error of bursts without noise, where nothing dithers it (see Verification). In the large
 build the 6-bit words need no more macros than 5-bit ones would, three 128x64 macros per phase.
 
