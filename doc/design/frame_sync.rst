@@ -72,8 +72,13 @@ interpolants at tau-1 to tau+3 samples. We use them as four timing phases one sa
 rail from the previous record (kept as ``carry_soft``). The eight values are scaled to 6 bits
 with a step taken from the channel's level, the average of \|I\| + \|Q\| at tau with weight 1/16.
 The level follows the first 96 symbols of tracking (up to the carrier freeze point) and is held
-after that. Scaling by 2 or 3 and a shift puts the symbol amplitude between 12 and 18 steps,
-with saturation at +/-31. The window used 4 bits until we found that its rounding gave most of
+after that. Both rails are read at tau, not Q half a symbol later as the demodulator's amplitude
+is, so that modulated symbols put one rail on its chip and the other between chips at every
+rotation. With Q at its own instant, data turned by 90 or 270 degrees has both rails between
+chips, and a search that tracks such data learns a level near 0.6 of a carrier's. The threshold
+below then sits near a third of the UW peak, and the UW correlation of the data can reach it.
+Scaling by 2 or 3 and a shift puts the symbol amplitude between 12 and 18 steps, with saturation
+at +/-31. The window used 4 bits until we found that its rounding gave most of
 the TOA error of bursts without noise, where nothing dithers it (see Verification). In the large
 build the 6-bit words need no more macros than 5-bit ones would, three 128x64 macros per phase.
 
@@ -585,7 +590,10 @@ divider is below one, and that a channel never posts a header while its last hea
 and never leaves a burst with one out. It also keeps its own block sums of the search, wide
 enough never to wrap, and asserts that a search ends before the limit exactly when they complete
 a sixth data block, that the sums written back match its own and that the run written back stays
-below six. The held-header case flushes a burst in ``FsWaitHead`` and returns its header
+below six. The bench keeps its own average of \|I\| + \|Q\| at tau of the records it drives and
+checks the window level written back on every search symbol against it. The unit keeps the level
+in whole units with a step of 1/16 of the difference, which can leave it up to 15 short, so the
+limit is 16. The held-header case flushes a burst in ``FsWaitHead`` and returns its header
 result only after 4000 cycles per channel, well after the same channel's next burst would have
 posted its own header.
 
@@ -597,7 +605,10 @@ of 3 and 4 that the bench makes of a sent symbol still give data blocks.
 * Four carriers turn into random data, whose rails change sign with probability 0.7, from tracked
   symbol 0, 37, 70 and 150, noise-free and at 6 and 2 dB. The miss must come on the symbol k that
   the rule gives, with the cursor at D + 544 + 4(k + 1). The first, at exact timing, ends on
-  symbol 95.
+  symbol 95. With ``SEED=7`` its data arrives turned by 90 degrees, and a level taken with Q at
+  its own instant let a candidate on symbol 87 pass the threshold (834 against 791), so the burst
+  ended as ``hdr_fail`` on symbol 135 instead. The floating-point receiver's search keeps that
+  candidate at 0.64 of its threshold.
 * Three carriers sit 45 degrees off at 2 and 4 dB, so one rail is noise around zero for the whole
   search. They must run to the limit, as must the plain UW miss burst.
 * Two bursts carry data from tracked symbol 80 to their UW (pattern 2). One is confirmed 8
@@ -607,6 +618,14 @@ of 3 and 4 that the bench makes of a sent symbol still give data blocks.
   search must end on symbol 223, six data blocks after the silence, where a rule that took M = 0
   as data would end it on symbol 127. The silence comes after symbol 96 because the level that
   scales the UW window is learnt on the first 96 symbols.
+
+That a UW miss burst has no UW to find comes from the floating-point receiver. ``gen.py`` runs the
+receiver's UW search on the records that the bench will drive and redraws the data and noise of
+any UW miss burst whose strongest candidate before the end of its search reaches 3/4 of the
+receiver's threshold. Data whose rails change sign with probability 0.7 can correlate with a UW.
+Over seeds 1 to 12 of both builds, 16 of the 360 UW miss bursts were redrawn, and on two of them
+the receiver would have found a UW (1.09 and 1.02 times its threshold). The margin covers the
+unit's quantizer, whose step moves by 4/3 or 3/2 while the level settles.
 
 Three groups of bursts check the UW estimates directly.
 
@@ -643,14 +662,14 @@ parentheses).
      - small
      - large
    * - TOA RMS at 10 dB, 64 bursts
-     - 0.94 (1.43)
-     - 1.04 (1.43)
+     - 0.96 (1.43)
+     - 0.95 (1.43)
    * - TOA RMS at 6 dB, 64 bursts
-     - 1.61 (2.27)
-     - 1.75 (2.27)
+     - 1.57 (2.27)
+     - 1.66 (2.27)
    * - Worst TOA error of the other noise-free bursts
      - 0.73
-     - 0.92
+     - 0.91
    * - Timing sweep, worst reported TOA error
      - 1.00 (1.00)
      - 1.00 (1.00)
@@ -658,24 +677,26 @@ parentheses).
      - 0.63 (1.00)
      - 0.63 (1.00)
    * - Carrier phase RMS at 6 dB
-     - 2.64 degrees
-     - 2.47 degrees
+     - 2.57 degrees
+     - 2.32 degrees
    * - Carrier phase RMS and worst, 30 and 40 degrees at the UW
-     - 2.90, 4.84 degrees (10)
-     - 2.76, 6.91 degrees (10)
+     - 2.83, 4.84 degrees (10)
+     - 2.26, 4.95 degrees (10)
    * - Drift bursts, phase RMS and worst at the header
      - 4.46, 7.40 degrees
-     - not run
+     - 4.39, 8.98 degrees
    * - Drift bursts, worst frequency error after the step, noise-free and noisy
      - 5.3e-4, 5.8e-4 cycle per symbol
-     - not run
+     - 4.4e-4, 8.4e-4 cycle per symbol
+   * - Worst deviation of the window level from the bench's average
+     - 11.6 (16)
+     - 10.1 (16)
 
-The large-build column was measured before the UW frequency estimate and the drift bursts went
-in, and before ``gen.py`` turned only the UW and what follows by the rotation (it turned whole
-bursts, preamble included). The bursts it shares with the small build keep ``carrier.loaded``
-set, so frame sync treats them as before. The noise-free drift bursts reach the header 0.3 to 7.2
-degrees off with at most 5.3e-4 cycle per symbol left, within the pattern bias described under UW frequency
-estimate.
+Both columns were measured with the window level read on both rails at tau. Before that change
+the small build gave 0.94 and 1.61 for the TOA RMS and 2.64 and 2.90 degrees for the phase RMS,
+with every other figure the same. The noise-free drift bursts reach the header 0.3 to 7.2 degrees
+off in the small build and 2.3 to 5.0 in the large, with at most 5.3e-4 cycle per symbol left,
+within the pattern bias described under UW frequency estimate.
 
 The sweep's true instants fall on the TOA grid, so its reported errors are whole steps and 1.00
 means one step off. With the earlier 4-bit window and the parabola on M alone the same sweep
