@@ -171,7 +171,7 @@ $(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/ob
 	$(MAKE) --no-print-directory run-top-$*
 
 # The chain tests run one or two rounds per channel in make test and four by name (chain_coarse eight,
-# coarse_window every case of its file)
+# coarse_window every case of its file, carrier_handover the cases its file marks and then all)
 SHORT_ARGS_chain_runs := +rounds=2
 SHORT_ARGS_chain_runs_end := +rounds=1
 SHORT_ARGS_chain_carrier := +rounds=1
@@ -179,6 +179,7 @@ SHORT_ARGS_chain_windows := +rounds=1
 SHORT_ARGS_chain_run_window := +rounds=1
 SHORT_ARGS_chain_coarse := +rounds=2
 SHORT_ARGS_coarse_window := +rounds=1
+SHORT_ARGS_carrier_handover := +short
 
 # A statistical test runs shorter in make test and in full by name (make top-<name>)
 SHORT_ARGS_toa_rms := +bursts=16
@@ -268,7 +269,7 @@ model-compare:
 # The chain tests dump their good bursts for model-compare like the hold-off tests, and
 # constant_payload dumps every burst
 MODEL_ALL_TESTS += chain_runs chain_runs_end chain_carrier chain_windows chain_run_window chain_coarse \
-  constant_payload
+  constant_payload carrier_handover
 
 # Coverage
 

@@ -8,6 +8,7 @@
 `include "tb_tests_chain_sweep.svh"
 `include "tb_tests_chain_coarse.svh"
 `include "tb_tests_coarse_window.svh"
+`include "tb_tests_carrier_handover.svh"
 `include "tb_tests_constant.svh"
 `include "tb_tests_estimates.svh"
 `include "tb_tests_toa.svh"
@@ -80,6 +81,7 @@ class tb_tests;
       "chain_sweep": tb_chain_sweep::start(env, name);
       "chain_coarse": tb_chain_coarse::start(env, name);
       "coarse_window": tb_coarse_window::start(env, name);
+      "carrier_handover": tb_carrier_handover::start(env, name);
       "constant_payload": tb_constant_tests::start(env);
       "esn0_offset": tb_esn0_offset::start(env);
       "esn0_hdr_offset": tb_esn0_hdr_offset::start(env);
