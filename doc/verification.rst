@@ -669,6 +669,19 @@ floating-point receiver.
        detection point and FFT window lie on them, and it stays open past the good burst. The good
        burst continues the failed burst's carrier in phase and timing, or has its own
      - as ``chain_runs``, and the good burst must decode behind the payload of 0x00 too
+   * - ``carrier_handover``
+     - cases from ``dv/tests/cases/carrier_handover.txt``, which ``dv/model/carrier_handover.py``
+       writes (``--pairs 16 --seed 11``). A ``hdr_fail`` burst with a CRC error, every data byte
+       0x00 and a code (any inner rate, RS code, I up to 4) whose payload brings the link that
+       passes on it to tracked symbol 360 to 760 when the good preamble begins. The good burst
+       follows at the minimum guard, 1 to 4 bins away in steps of half a bin with both signs, or
+       on the same carrier in two control cases, at its own phase and timing, with any inner
+       rate, RS code and I up to 4. Case n runs on channel n mod 8, one case per channel and
+       round, in a free-running window that is armed before the case's first sample. ``make
+       test`` runs the six cases that the file marks (``+short``)
+     - as ``chain_runs``, with the good burst's UW rotation held to 0 and the ``hdr_fail``
+       report's Es/N0 not checked. The link on the payload must reach tracked symbol 328 before
+       the good preamble (``placement case <n>``)
 
 With the search rules of the Interface (data, carrier and neither blocks, the early end after
 data and a returning carrier, and the hold past the last candidate), ``make test`` (``SHORT=1``,

@@ -27,6 +27,10 @@ class tb_carrier_handover extends tb_chain_tests;
   function new(tb_env env, string name);
     super.new(env, name);
     env.cycle_limit = 200000000;
+
+    // A good header that begins with zero bits (rate 1/2, RS(255,223) and k' below 16 give
+    // eight) codes to a constant run, so a held search can see its last carrier block there
+    carrier_reach = PreambleSymbols + UwSymbols + HeaderSymbols + BlockSymbols;
   endfunction
 
   static task start(tb_env env, string name);

@@ -82,6 +82,7 @@ class tb_chain_tests;
   tb_env env;
   tb_tests_load load;
   tb_chain_scoreboard board;
+  int carrier_reach = PreambleSymbols + BlockSymbols;
   string name;
   int active;
   int rounds;
@@ -386,13 +387,14 @@ class tb_chain_tests;
 
   // Detections from the failed burst's own to the good burst's end. After a link that passed on
   // a run, the next link must come where a UW miss puts it, and a search held past symbol 312
-  // must end within 113 symbols of the last carrier block, which is at most one block past the
-  // good preamble. ends lists the tracked symbol on which each such search ended.
+  // must end within 113 symbols of the last carrier block, which ends at most carrier_reach
+  // symbols past the good preamble's start. ends lists the tracked symbol on which each such
+  // search ended.
   function string check_links(int s, int k, output string ends);
     tb_burst f = failed[s][k];
     tb_burst g = good[s][k];
     longint header_end = f.preamble_start() + 4 * tb_tests_load::HeaderEndSymbols;
-    longint hold_end = g.preamble_start() + 4 * (PreambleSymbols + BlockSymbols + HoldSymbols + 2) + StampSlack;
+    longint hold_end = g.preamble_start() + 4 * (carrier_reach + HoldSymbols + 2) + StampSlack;
     longint points[$];
     int symbol;
     string verdict = "";
