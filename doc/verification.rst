@@ -704,6 +704,52 @@ SEED=11``, 4 rounds) on the released RTL lose 6 of 32 and 1 of 32 good bursts. E
 behind a payload that is a carrier to its end and on a carrier of its own, the case that the
 README lists as a known issue, and the full ``coarse_window`` decodes all 16 of its good bursts.
 
+``carrier_handover`` aims at that case. Every case puts the good preamble hundreds of symbols
+behind the last UW candidate of the link that passed on the failed payload (tracked symbols 418
+to 727 by the detection stamps), and its carrier 1 to 4 bins from the payload's, or on it in cases
+10 and 15. The table gives the runs at seed 11, before and after the carrier loop followed the
+carrier while a search holds (Interface, Detection after a failed burst). Both forms fail before,
+by losing good bursts. After it every good burst decodes with every byte and field right except
+the UW rotation, and the runs of both builds give identical reports. A good burst that the
+holding link finds reports its rotation against the carrier phase that the loop brought from the
+failed payload, which can be any of the four. Only the bursts of cases 0, 10 and 15 report 0
+among those, and in case 14 a later link finds the burst and reports 0. The floating-point
+receiver of the same revision decodes all 16 noise-free and every one of 16 draws of its own
+noise in each 10 dB case (``dv/model/carrier_handover.py --draws 16``), with another rotation than
+0 in 11 of the 16, so the test stays in the known-issue list. The model comparison passes on
+every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Good bursts
+     - Lost before
+     - Lost after
+     - Wrong UW rotation after
+   * - ``make run-top-carrier_handover BUILD=small SEED=11 SHORT=1``
+     - 6
+     - 4 (cases 0, 1, 4 and 7), 2 more with a wrong rotation
+     - 0
+     - 4 (cases 1, 4, 7 and 13)
+   * - ``make run-top-carrier_handover BUILD=small SEED=11``
+     - 16
+     - 11 of the 14 on another carrier, 4 more with a wrong rotation
+     - 0
+     - 12
+   * - ``make run-top-carrier_handover BUILD=large SEED=11``
+     - 16
+     - not run
+     - 0
+     - 12
+
+After the change the full ``chain_carrier`` (32 pairs, small build) loses 1 good burst, burst 17
+on channel 2, whose carrier is 5.0 bins from the failed payload's. The link on that payload
+reaches the good preamble at about tracked symbol 324. A preamble 5 bins off turns by 0.62 of a
+cycle over a search block, so it gives no carrier block, the hold lapses 124 symbols into it and
+the next link comes too late.
+The run also reads the ``hdr_fail`` report of burst 22 at 11.75 dB for 10 dB (Known issues).
+
 The results on revision ecf3108 follow. ``chain_runs`` decoded all 16 good bursts and failed only
 on the ``hdr_fail`` report of burst 22. ``chain_runs_end`` lost 3 of 8, bursts 7, 9 and 13 at
 rates 5/6 and 7/8, where only about 75 to 91 symbols of parity follow the run before the good

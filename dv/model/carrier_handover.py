@@ -123,8 +123,10 @@ class Case:
             result = "lost"
         elif near[0]["status"] != "ok":
             result = near[0]["status"]
+        elif near[0]["bytes"] != sent:
+            result = "bad payload"
         else:
-            result = "ok" if near[0]["bytes"] == sent else "bad payload"
+            result = f"ok with rotation {near[0]['rotation']}"
         return result, [symbol for _, symbol, _ in misses]
 
     def line(self, short):
@@ -144,7 +146,7 @@ def make_case(job):
     noisy = ""
     if case.level >= 0 and draws:
         rng = np.random.default_rng([seed, index, 1])
-        kept = sum(case.outcome(rng)[0] == "ok" for _ in range(draws))
+        kept = sum(case.outcome(rng)[0].startswith("ok") for _ in range(draws))
         noisy = f", {kept} of {draws} noisy draws decode"
     return case, (f"case {case.index}: {case.difference:+.1f} bins, failed payload of "
                   f"{payload_symbols(case.a['rate'], case.a['rs'], case.a['kprime'], case.a['depth'])} symbols, "

@@ -100,7 +100,8 @@ the full `make top-toa_rms` and `make top-toa_offset` (`make test` runs each wit
 Es/N0), the full `make top-late_4db` (`make test` runs 3 of its 8 rounds), the full `make top-chain_sweep` (756 pairs,
 of which `make test` runs 18), `make top-holdoff_spacing` (8 pairs per channel, 2 in `make test`),
 the full chain tests `make top-chain_runs`, `top-chain_runs_end`, `top-chain_carrier` and
-`top-chain_windows` (`make test` runs 1 or 2 of their 4 rounds) and `make per`. The netlist simulations (`make
+`top-chain_windows` (`make test` runs 1 or 2 of their 4 rounds), the full `make top-carrier_handover` (16 pairs,
+of which `make test` runs the 6 its case file marks) and `make per`. The netlist simulations (`make
 gls`, `make gls-unit-<unit>`, `make gls-reset`) run on the netlist of `make synth` for the same
 build, outside CI. `make test` runs `per_short`, a 32-burst subset of the packet error rate
 comparison.
@@ -186,6 +187,12 @@ and check, as the rows above show (Synthesis and timing, Layout).
   the search holds would be the next step. Rarely (3 of 4,000 draws of
   `dv/model/chain_sweep.py`) a link whose FFT window ends fewer than 7.5 symbols into the next
   preamble passes, and that burst is lost too.
+- A good burst that the link holding on a failed payload finds reports its UW rotation against the
+  carrier phase that the loop brought from that payload, not against its own preamble, so the
+  rotation can read 1, 2 or 3 for 0 sent, with every byte right. `carrier_handover` reads another
+  rotation than 0 on 12 of its 16 good bursts (4 of 6 in `make test`, seed 11), and the
+  floating-point receiver does so on 11 of the 16 noise-free. Setting the rotation reference again
+  from the carrier that the held loop follows would be the next step.
 - A `hdr_fail` report's Es/N0 comes from the 46 header symbols alone and can miss the 1.5 dB
   tolerance. It reads 12.00 dB for 10 dB at 0.125 of the symbol rate in `holdoff_hdr_fail`, 8.00 dB
   for 6 dB in `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 11.75 dB for 10 dB in
