@@ -14,7 +14,8 @@ work on the preamble estimate for links left more than a bin off added 47, the w
 reported UW rotation of late detections 48, the work on the Es/N0 estimate at wide offsets 49,
 the trace of a payload of 0xFF bytes lost in the large build 50, and a review of the
 rotation reference and the equalized Es/N0 moments added those from 51 to 54. The work on the
-preamble estimate for detections left more than 2.5 bins off added 55. Each row gives the
+preamble estimate for detections left more than 2.5 bins off added 55, and the work on bursts
+behind a payload that is a carrier to its end added 57. Each row gives the
 failing case, its severity, the fix that the specification and RTL now carry, and the test or
 run that covers it. Where that test is not yet in the suite, the row says so.
 
@@ -612,4 +613,19 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        UW found there taking the UW frequency path (Interface, Tracking).
      - ``chain_runs_end``, ``chain_run_window``, ``chain_carrier`` with every good burst required,
        and ``dv/model/payload_runs.py``. A next burst on another carrier behind a payload that is
-       a carrier to its end is still lost at times (README, Known issues).
+       a carrier to its end is row 57.
+   * - 57
+     - A link passes on a ``hdr_fail`` payload that is a carrier to its end, and the next burst
+       follows at the minimum guard on another carrier 1 to 4 bins away. Its preamble still reads
+       as carrier blocks at the frequency the loop was loaded with, so the search holds, but the
+       UW correlation at that frequency error fails and the burst is lost (45 of 200 in the
+       floating-point receiver noise-free, nearly all 1 to 4 bins off).
+     - High
+     - From tracked symbol 305, while no UW is found, the loop sums the point at tau in 16-symbol
+       blocks, and two clean blocks in a row (5/8 of the nominal level) turn the frequency by half
+       the residual they show (Interface, Detection after a failed burst). The reach is about 4
+       bins, and everything before symbol 305 is unchanged.
+     - ``carrier_handover`` (16 pairs 1 to 4 bins apart, 11 lost before the change, none after),
+       the full ``chain_carrier`` (6 of 32 lost before, 1 after, about 5 bins off), the follow
+       set of the demodulator unit test, and ``dv/model/payload_runs.py --case carrier`` (3, 2 and
+       8 of 200 lost noise-free, at 10 dB and at 4 dB).

@@ -40,8 +40,9 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   tests and finds the next preamble without waiting for the energy to fall, and holds off to the
   burst's own last sample where its header gave the length. A UW search classes its tracked
   blocks as data, carrier or neither. It ends early after six data blocks, or after data and then
-  a returning carrier, and it holds past its last candidate while a carrier lasts, so a chain link
-  that passed on a constant run inside a failed payload gives way or meets the next UW itself. A 128-point FFT over the preamble
+  a returning carrier, and it holds past its last candidate while a carrier lasts, with the carrier
+  loop following that carrier from block to block, so a chain link that passed on a constant run
+  inside a failed payload gives way or meets the next UW itself. A 128-point FFT over the preamble
   with parabolic interpolation for the coarse frequency, cubic Farrow timing recovery with an
   early-late gate on staggered rails, a CORDIC derotator with an OQPSK Costas loop, a data-aided
   frequency estimate over short and then long blocks of the preamble, summed at its own phase and
@@ -170,23 +171,19 @@ and check, as the rows above show (Synthesis and timing, Layout).
 
 - After `hdr_fail` or a UW miss the chain of peak tests finds the next burst (Interface, Detection
   after a failed burst). A link can pass its peak test on a run of 0x00 or 0xFF bytes in a failed
-  payload, or on a payload that is a carrier to its end, and the UW search then ends or holds so
-  that the next burst is still found. Behind a payload that is a carrier to its end, a next burst on
-  another carrier frequency is still lost often. The link on the payload stops its carrier loop at
-  the payload's frequency, and the next preamble, read at that frequency, keeps the search holding
-  while its UW is missed, or the hold lapses too late. In the floating-point receiver
-  (`dv/model/payload_runs.py --case carrier`, 200 draws each, offsets within 0.04 of the symbol rate,
-  half of them on one carrier) 45 good bursts were lost noise-free, 46 at 10 dB and 43 at 4 dB, 131
-  of the 134 on another carrier. Runs of 8 to 24 bytes inside a payload lose 1, 1 and 4 of 200 when a link of
-  the chain reaches them (`--case chain`) and 7, 2 and 3 of 200 when a window opens on them
-  (`--case window`), most of them on another carrier behind a run that a single data block
-  follows, by the same mechanism. `chain_carrier`, whose good bursts are all on other carriers, decodes all 8
-  at seed 11 in `make test`, and its full run (`make run-top-chain_carrier`, 32 pairs) loses 6
-  good bursts, all behind a `hdr_fail` carrier and on other carriers. The full `chain_run_window`
-  loses 1 of 32, behind a payload of 0x00 on its own carrier. Letting the carrier loop follow a carrier while
-  the search holds would be the next step. Rarely (3 of 4,000 draws of
-  `dv/model/chain_sweep.py`) a link whose FFT window ends fewer than 7.5 symbols into the next
-  preamble passes, and that burst is lost too.
+  payload, or on a payload that is a carrier to its end, and the UW search then ends, or holds and
+  follows the carrier, so that the next burst is still found. The follow reaches about 4 FFT bins,
+  so a next burst further off than that on another carrier can still be lost behind a carrier
+  payload. In the floating-point receiver (`dv/model/payload_runs.py`, 200 draws per column,
+  noise-free, 10 dB and 4 dB) good bursts are lost 3, 2 and 8 times behind a payload that is a
+  carrier to its end (`--case carrier`, 45, 46 and 43 before the follow), 1, 1 and 4 times behind a
+  run that a link of the chain reaches (`--case chain`) and 7, 2 and 3 times behind a run that a
+  window opens on (`--case window`), most of the last behind a run that a single data block
+  follows, where the loop is held at the run's frequency before the follow starts at symbol 305.
+  The full `chain_carrier` (`make run-top-chain_carrier`, 32 pairs) loses 1 good burst, about 5
+  bins from the failed payload's carrier. Rarely (3 of 4,000 draws of `dv/model/chain_sweep.py`) a
+  link whose FFT window ends fewer than 7.5 symbols into the next preamble passes, and that burst
+  is lost too.
 - A good burst that the link holding on a failed payload finds reports its UW rotation against the
   carrier phase that the loop brought from that payload, not against its own preamble, so the
   rotation can read 1, 2 or 3 for 0 sent, with every byte right. `carrier_handover` reads another
@@ -314,6 +311,13 @@ and check, as the rows above show (Synthesis and timing, Layout).
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
+- The frame sync unit bench (`make unit-fsync`) passes at seed 11 in both builds, as `make test`
+  runs it. Over seeds 1 to 12 it still fails on a few of its own cases (the neither and hold-UW
+  kinds, the hold end, a silent channel, and in the large build the residual angle and a missing
+  `ok` report), which fail the same way on the revision before the level fix below and have not
+  been traced. The UW window level now takes both rails at tau, as the frame sync notes give it.
+  With the Q rail at its own instant, data turned by 90 or 270 degrees set the threshold near a
+  third of the UW peak, and a search on coded data could confirm a false UW.
 - Of the seven blocks laid out alone `sw_esn0`, `sw_esn0_moments`, `sw_rs_bm` and `sw_rs_chien`
   pass their checks, the first two on ecf3108. `sw_rs_syndrome` routes with 0 DRC violations and
   setup +106 ps at WC but misses hold at BC by 2 ps on its second attempt, with hold repaired to
