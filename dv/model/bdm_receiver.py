@@ -244,6 +244,7 @@ class Tracker:
         self.loaded = False
         self.follow_sum = 0j
         self.follow_reference = None
+        self.follow_seed = None
 
     def tau(self):
         return self.base + 2 + self.mu
@@ -377,6 +378,7 @@ class Tracker:
                 self.freq += FOLLOW_GAIN * step / FOLLOW_BLOCK_SYMBOLS
                 angle += FOLLOW_GAIN * step / 2.0
             self.follow_reference = angle if clean else None
+            self.follow_seed = cmath.phase(self.follow_sum) / (2.0 * math.pi) if clean else None
             self.follow_sum = 0j
         self.follow_sum += point
 
@@ -558,6 +560,16 @@ class PreambleReference:
             if self.count > 1 or accepted:
                 self.score = max(0, self.score - 1) if near else min(DATA_SCORE_LIMIT, self.score + 2)
         self.phase = wrap(self.phase - step)
+
+    def reseed(self, angle):
+        """Opens the reference again at a clean follow block's mean angle, at full weight, so
+        that a burst met past the last candidate gets its rotation against its own preamble and
+        not against the carrier that the link first tracked."""
+        self.phase = wrap(angle - 0.125)
+        self.count = 2 ** REFERENCE_SHIFT_LIMIT
+        self.score = 0
+        self.closed = False
+        self.since = 0
 
     def usable(self):
         return not self.closed or self.since < REFERENCE_STALE
@@ -856,6 +868,10 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         derotation = tracker.phase
         tracker.update(values)
         reference.add(values[1], visit, tracker.phase - derotation)
+        # A clean follow block is the preamble the held search may meet a UW after
+        if tracker.follow_seed is not None:
+            reference.reseed(tracker.follow_seed)
+            tracker.follow_seed = None
         references.append((reference.phase, reference.usable()))
         states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded))
 

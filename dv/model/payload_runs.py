@@ -78,7 +78,7 @@ def trial(job):
     reports = bdm_receiver.receive_all(rail_i + 1j * rail_q, 0.6 * 2 * amplitude ** 2, ACQ_BINS, 0, 4, window=window)
     sent = [value for codeword in good_data for value in codeword]
     ok = [r for r in reports if r["status"] == "ok" and r["bytes"] == sent]
-    return len(ok) == 1, (seed, rate, length, same, good_rate)
+    return len(ok) == 1, len(ok) == 1 and ok[0]["rotation"] != 0, (seed, rate, length, same, good_rate)
 
 
 def main():
@@ -93,9 +93,11 @@ def main():
         jobs = [(args.seed * 100000 + n, args.case, esn0_db) for n in range(args.draws)]
         with Pool(args.processes) as pool:
             results = pool.map(trial, jobs)
-        lost = [draw for good, draw in results if not good]
+        lost = [draw for good, _, draw in results if not good]
+        turned = sum(1 for _, wrong, _ in results if wrong)
         label = "noise-free" if esn0_db is None else f"{esn0_db:.0f} dB"
-        print(f"{args.case}, {label}: {len(lost)} of {len(results)} good bursts lost")
+        print(f"{args.case}, {label}: {len(lost)} of {len(results)} good bursts lost, "
+              f"{turned} decoded with another UW rotation than the one sent (0)")
         for seed, rate, length, same, good_rate in lost:
             print(f"  seed {seed}: failed rate {model.RATE_LABEL[rate]}, run of {length} bytes, "
                   f"{'same' if same else 'other'} carrier, good rate {model.RATE_LABEL[good_rate]}")
