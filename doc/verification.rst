@@ -669,6 +669,19 @@ floating-point receiver.
        detection point and FFT window lie on them, and it stays open past the good burst. The good
        burst continues the failed burst's carrier in phase and timing, or has its own
      - as ``chain_runs``, and the good burst must decode behind the payload of 0x00 too
+   * - ``carrier_handover``
+     - cases from ``dv/tests/cases/carrier_handover.txt``, which ``dv/model/carrier_handover.py``
+       writes (``--pairs 16 --seed 11``). A ``hdr_fail`` burst with a CRC error, every data byte
+       0x00 and a code (any inner rate, RS code, I up to 4) whose payload brings the link that
+       passes on it to tracked symbol 360 to 760 when the good preamble begins. The good burst
+       follows at the minimum guard, 1 to 4 bins away in steps of half a bin with both signs, or
+       on the same carrier in two control cases, at its own phase and timing, with any inner
+       rate, RS code and I up to 4. Case n runs on channel n mod 8, one case per channel and
+       round, in a free-running window that is armed before the case's first sample. ``make
+       test`` runs the six cases that the file marks (``+short``)
+     - as ``chain_runs``, with the good burst's UW rotation held to 0 and the ``hdr_fail``
+       report's Es/N0 not checked. The link on the payload must reach tracked symbol 328 before
+       the good preamble (``placement case <n>``)
 
 With the search rules of the Interface (data, carrier and neither blocks, the early end after
 data and a returning carrier, and the hold past the last candidate), ``make test`` (``SHORT=1``,
@@ -690,6 +703,57 @@ The full runs of ``chain_carrier`` and ``chain_run_window`` (``make run-top-<tes
 SEED=11``, 4 rounds) on the released RTL lose 6 of 32 and 1 of 32 good bursts. Every one is
 behind a payload that is a carrier to its end and on a carrier of its own, the case that the
 README lists as a known issue, and the full ``coarse_window`` decodes all 16 of its good bursts.
+With the carrier follow (Demodulator page) the same full runs lose 1 of 32 and none. The burst
+still lost is burst 17 of ``chain_carrier``, at 10 dB on a carrier 5.0 bins from the payload's, and
+that run also keeps its failure on the Es/N0 of the ``hdr_fail`` report of burst 22. In the short
+forms only burst 13 of ``chain_carrier`` changes. It is found while the search holds, and its TOA
+error drops from -4.71 to 0.29 in 1/64 symbol.
+
+``carrier_handover`` aims at that case. Every case puts the good preamble hundreds of symbols
+behind the last UW candidate of the link that passed on the failed payload (tracked symbols 418
+to 727 by the detection stamps), and its carrier 1 to 4 bins from the payload's, or on it in cases
+10 and 15. The table gives the runs at seed 11, before and after the carrier loop followed the
+carrier while a search holds (Interface, Detection after a failed burst). Both forms fail before,
+by losing good bursts. After it every good burst decodes with every byte and field right except
+the UW rotation, and the runs of both builds give identical reports. A good burst that the
+holding link finds reports its rotation against the carrier phase that the loop brought from the
+failed payload, which can be any of the four. Only the bursts of cases 0, 10 and 15 report 0
+among those, and in case 14 a later link finds the burst and reports 0. The floating-point
+receiver of the same revision decodes all 16 noise-free and every one of 16 draws of its own
+noise in each 10 dB case (``dv/model/carrier_handover.py --draws 16``), with another rotation than
+0 in 11 of the 16, so the test stays in the known-issue list. The model comparison passes on
+every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Good bursts
+     - Lost before
+     - Lost after
+     - Wrong UW rotation after
+   * - ``make run-top-carrier_handover BUILD=small SEED=11 SHORT=1``
+     - 6
+     - 4 (cases 0, 1, 4 and 7), 2 more with a wrong rotation
+     - 0
+     - 4 (cases 1, 4, 7 and 13)
+   * - ``make run-top-carrier_handover BUILD=small SEED=11``
+     - 16
+     - 11 of the 14 on another carrier, 4 more with a wrong rotation
+     - 0
+     - 12
+   * - ``make run-top-carrier_handover BUILD=large SEED=11``
+     - 16
+     - not run
+     - 0
+     - 12
+
+After the change the full ``chain_carrier`` (32 pairs, small build) loses 1 good burst, burst 17
+on channel 2, whose carrier is 5.0 bins from the failed payload's. The link on that payload
+reaches the good preamble at about tracked symbol 324. A preamble 5 bins off turns by 0.62 of a
+cycle over a search block, so it gives no carrier block, the hold lapses 124 symbols into it and
+the next link comes too late.
+The run also reads the ``hdr_fail`` report of burst 22 at 11.75 dB for 10 dB (Known issues).
 
 The results on revision ecf3108 follow. ``chain_runs`` decoded all 16 good bursts and failed only
 on the ``hdr_fail`` report of burst 22. ``chain_runs_end`` lost 3 of 8, bursts 7, 9 and 13 at
@@ -793,6 +857,10 @@ a row and no hold (``--draws 200 --seed 11``).
      - 53
      - 48
      - 43
+   * - carrier, search rules and follow
+     - 3
+     - 2
+     - 8
    * - carrier, search rules
      - 45
      - 46
@@ -805,7 +873,10 @@ a row and no hold (``--draws 200 --seed 11``).
 The rows with the search rules were taken on the floating-point receiver of the released RTL, and
 those with the earlier rule on that of revision dcf906c. Of the 134 good bursts still lost behind
 a carrier payload 131 are on another carrier, and of the 18 lost behind a run 13 are (README,
-Known issues). At
+Known issues). The row with the follow was taken on the floating-point receiver with the carrier
+follow of the loop (Demodulator page, Carrier follow), which loses as many good bursts in the
+chain and window cases as their rows with the search rules. Of its 13 losses 11 are on another
+carrier, and the 5 noise-free and at 10 dB are all more than 4 bins from the payload's carrier. At
 4 dB the good burst is at rate 1/2, and some of the losses there are its own header or payload
 failing after a late detection.
 
