@@ -7,6 +7,7 @@ module sw_fsync_chk
   import sw_fsync_pkg::SearchSymbolsMax;
   import sw_fsync_pkg::BlockWidth, sw_fsync_pkg::RunWidth, sw_fsync_pkg::search_t;
   import sw_fsync_pkg::fsync_state_e, sw_fsync_pkg::FsPreamble;
+  import sw_fsync_pkg::ReferenceWidth, sw_fsync_pkg::reference_seed_t;
 #(
     parameter int unsigned NumChannels = 32,
     localparam int unsigned ChannelIndexWidth = $clog2(NumChannels)
@@ -63,6 +64,7 @@ module sw_fsync_chk
 
     input logic         [ChannelIndexWidth-1:0] record_channel_i,
     input soft_t                                record_decision_i,
+    input reference_seed_t                      record_seed_i,
     input fsync_state_e                         writeback_state_i,
     input search_t                              writeback_search_i
 );
@@ -73,6 +75,7 @@ module sw_fsync_chk
   localparam logic [1:0] KindBurst = 2'd1;
   localparam logic [1:0] KindMarker = 2'd2;
   localparam logic [1:0] KindAbort = 2'd3;
+  localparam logic [ReferenceWidth-1:0] SeedOffset = ReferenceWidth'(1) << (ReferenceWidth - 3);
 
   typedef enum logic [1:0] {
     BurstIdle,
@@ -390,6 +393,21 @@ module sw_fsync_chk
       ShadowWidth'(writeback_search_i.absolute_sum) == (block_end ? '0 : block_absolute))
   else $error("UW search sums lost");
 
+  // Seeds come only while a search holds past its last candidate, and a seeded symbol that goes
+  // on searching leaves the reference open at the seed's preamble point, at full weight
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i && record_seed_i.valid |->
+      search_visit_i && search_count_i > 16'(LastCandidate))
+  else $error("preamble reference seed outside a held search");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i && writeback_mode_i == ModeTrack && writeback_state_i == FsPreamble &&
+      record_seed_i.valid |->
+      writeback_search_i.preamble.phase == record_seed_i.angle - SeedOffset &&
+      writeback_search_i.preamble.count == '1 && writeback_search_i.preamble.score == '0 &&
+      !writeback_search_i.preamble.closed)
+  else $error("preamble reference not reseeded");
+
   // Only the UW frequency step of a burst without the preamble estimate moves the loop frequency
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       writeback_valid_i && !uw_estimate_i |-> writeback_freq_i == record_freq_i);
@@ -442,6 +460,7 @@ bind sw_frame_sync sw_fsync_chk #(
     .event_valid_i      (events.valid),
     .record_channel_i   (late.channel),
     .record_decision_i  (late.decision),
+    .record_seed_i      (late.seed),
     .writeback_state_i  (writeback.ctx.fsync.state),
     .writeback_search_i (writeback.ctx.fsync.progress.search)
 );

@@ -10,6 +10,7 @@
 module sw_carrier_loop
   import sw_pkg::*;
   import sw_demod_pkg::*;
+  import sw_fsync_pkg::ReferenceWidth;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -45,6 +46,8 @@ module sw_carrier_loop
     output logic signed [ EarlyWidth-1:0] early_o,
     output logic signed [ AngleWidth-1:0] last_angle_o,
     output logic signed [   LagWidth-1:0] lag_sum_o,
+    output logic                          seed_valid_o,
+    output logic        [ReferenceWidth-1:0] seed_angle_o,
 
     input  logic signed [InterpWidth-1:0] previous_half_i_i,
     input  logic                          previous_sign_i_i,
@@ -71,6 +74,8 @@ module sw_carrier_loop
   } gear_e;
 
   localparam int unsigned LoadStages = 5;
+  localparam int unsigned SeedShift = AngleWidth - ReferenceWidth;
+  localparam logic [AngleWidth-1:0] SeedRound = AngleWidth'(1) << (SeedShift - 1);
   // Preamble point at 45 degrees
   localparam logic [NcoWidth-1:0] EighthCycle = NcoWidth'(1) << (NcoWidth - 3);
 
@@ -463,6 +468,15 @@ module sw_carrier_loop
   always_ff @(posedge clk_i) begin
     if (valid[2]) begin
       follow_freq <= add_saturate(freq_i, follow_step);
+    end
+  end
+
+  // Preamble reference seed. Every clean follow block hands its own angle, rounded to the
+  // reference's width, to frame sync, whether or not the frequency moved on it.
+  always_ff @(posedge clk_i) begin
+    if (valid[1]) begin
+      seed_valid_o <= follow_end && follow_clean;
+      seed_angle_o <= ReferenceWidth'((AngleWidth'(block_angle_i) + SeedRound) >> SeedShift);
     end
   end
 

@@ -7,6 +7,7 @@
 module sw_demod
   import sw_pkg::*;
   import sw_demod_pkg::*;
+  import sw_fsync_pkg::ReferenceWidth;
   import sw_ctx_pkg::*;
 #(
     parameter int unsigned NumChannels = 32,
@@ -126,6 +127,8 @@ module sw_demod
   logic signed [EarlyWidth-1:0] early;
   logic signed [AngleWidth-1:0] last_angle;
   logic signed [LagWidth-1:0] lag_sum;
+  logic seed_valid;
+  logic [ReferenceWidth-1:0] seed_angle;
   logic signed [InterpWidth-1:0] previous_half_i;
   logic previous_sign_i;
   logic previous_sign_q;
@@ -443,6 +446,8 @@ module sw_demod
       .early_o         (early),
       .last_angle_o    (last_angle),
       .lag_sum_o       (lag_sum),
+      .seed_valid_o    (seed_valid),
+      .seed_angle_o    (seed_angle),
 
       .previous_half_i_i(entry.ctx.carrier.previous_half_i),
       .previous_sign_i_i(entry.ctx.carrier.previous_sign_i),
@@ -552,6 +557,8 @@ module sw_demod
         record.step.advance = loop_advance;
         record.step.fetch_offset = '0;
         record.step.need = StepWidth'(IssueSamples);
+        record.seed.valid = seed_valid;
+        record.seed.angle = seed_angle;
         record.ctx.timing.mu = loop_mu;
         record.ctx.timing.integrator = loop_integrator;
         record.ctx.carrier.phase = loop_phase[NcoWidth-1-:PhaseWidth];

@@ -58,6 +58,7 @@ module sw_frame_sync
     soft_t decision;
     logic [CountWidth+MuWidth-1:0] tau_position;
     step_t step;
+    reference_seed_t seed;
     ctx_t ctx;
     logic signed [FreqWidth:0] freq_total;
     logic signed [31:0] freq_hz;
@@ -179,6 +180,7 @@ module sw_frame_sync
     incoming.decision = symbol.symbol.decision;
     incoming.tau_position = symbol.symbol.tau_position;
     incoming.step = symbol.symbol.step;
+    incoming.seed = symbol.symbol.seed;
     incoming.ctx = symbol.symbol.ctx;
     if (symbol.symbol.first) begin
       incoming.ctx.fsync = '0;
@@ -445,6 +447,7 @@ module sw_frame_sync
       .hold_i             (stage[7]),
       .measure_i          (stage[13]),
       .symbol_count_i     (middle.ctx.fsync.symbol_count),
+      .seed_i             (middle.seed),
       .reference_i        (middle.ctx.fsync.progress.search.preamble),
       .reference_o        (reference_next),
       .anchor_i           (stage[19]),

@@ -2,8 +2,10 @@
 // and the UW rotation reported for a burst without the preamble estimate. Every search record
 // measures the angle of its point at tau, pulls the reference towards it when it lies within 45
 // degrees and takes the loop's own step off, so the first UW chips that turn the NCO leave the
-// reference where the preamble put it. At confirmation the rotation is the UW's angle against the
-// reference, walked back from the middle of the UW to its start.
+// reference where the preamble put it. While the search holds past its last candidate, a clean
+// follow block of the carrier loop opens it again at the block's angle. At confirmation the
+// rotation is the UW's angle against the reference, walked back from the middle of the UW to its
+// start.
 
 module sw_uw_reference
   import sw_demod_pkg::InterpWidth, sw_demod_pkg::NcoWidth, sw_demod_pkg::PhaseWidth;
@@ -21,6 +23,7 @@ module sw_uw_reference
     input  logic                         hold_i,
     input  logic                         measure_i,
     input  logic        [          15:0] symbol_count_i,
+    input  reference_seed_t              seed_i,
     input  reference_t                   reference_i,
     output reference_t                   reference_o,
 
@@ -42,6 +45,7 @@ module sw_uw_reference
   localparam int unsigned ReferenceLsb = PhaseWidth - ReferenceWidth;
   localparam logic [PhaseWidth-1:0] HalfCycle = PhaseWidth'(1) << (PhaseWidth - 1);
   localparam logic [PhaseWidth-1:0] EighthCycle = PhaseWidth'(1) << (PhaseWidth - 3);
+  localparam logic [ReferenceWidth-1:0] SeedOffset = ReferenceWidth'(1) << (ReferenceWidth - 3);
   localparam logic [ReferenceScoreWidth-1:0] ScoreMax = '1;
   localparam logic [ReferenceCountWidth-1:0] CountMax = '1;
 
@@ -67,6 +71,8 @@ module sw_uw_reference
   logic [ReferenceCountWidth-1:0] updated_count;
   logic [ReferenceScoreWidth-1:0] updated_score;
   logic updated_closed;
+  logic seeded;
+  logic [ReferenceWidth-1:0] seed_phase;
 
   logic [PhaseWidth-1:0] rotation_anchor;
   logic [PhaseWidth-1:0] rotation_base;
@@ -132,6 +138,8 @@ module sw_uw_reference
       step_rounded <= step_held;
       first <= symbol_count_i == '0;
       held <= reference_i;
+      seeded <= seed_i.valid;
+      seed_phase <= seed_i.angle - SeedOffset;
     end
   end
 
@@ -182,14 +190,22 @@ module sw_uw_reference
     end
   end
 
-  // Loop step off, then rounded to the stored width
+  // Loop step off, then rounded to the stored width. A seeded symbol opens the reference again
+  // at the seed's preamble point with full weight, in place of its own update.
   always_ff @(posedge clk_i) begin
     if (step_valid[1]) begin
-      reference_o.phase <= ReferenceWidth'((pulled - step_rounded + PhaseWidth'(2 ** (ReferenceLsb - 1)))
-                                           >> ReferenceLsb);
-      reference_o.count <= updated_count;
-      reference_o.score <= updated_score;
-      reference_o.closed <= updated_closed;
+      if (seeded) begin
+        reference_o.phase <= seed_phase;
+        reference_o.count <= CountMax;
+        reference_o.score <= '0;
+        reference_o.closed <= 1'b0;
+      end else begin
+        reference_o.phase <= ReferenceWidth'((pulled - step_rounded +
+                                              PhaseWidth'(2 ** (ReferenceLsb - 1))) >> ReferenceLsb);
+        reference_o.count <= updated_count;
+        reference_o.score <= updated_score;
+        reference_o.closed <= updated_closed;
+      end
     end
   end
 

@@ -111,6 +111,13 @@ package sw_fsync_pkg;
     logic closed;
   } reference_t;
 
+  // Block angle of a clean follow block, on the symbol after it, in the reference's own scale
+  // (2^ReferenceWidth per cycle). The reference restarts from it at full weight.
+  typedef struct packed {
+    logic valid;
+    logic [ReferenceWidth-1:0] angle;
+  } reference_seed_t;
+
   // Soft block sums of the UW search and the preamble reference, together the width of payload_t
   typedef struct packed {
     reference_t preamble;
