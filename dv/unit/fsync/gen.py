@@ -26,9 +26,10 @@ OK, HDR_FAIL, TRUNCATED, UW_MISS, QUIET = range(5)
 # that turns into data, a carrier with one rail near zero, a UW after a run of data, data with a
 # silent block after its fifth block, data blocks between carriers, a block that is neither
 # between data blocks, a UW behind a carrier that runs past the last candidate, and a carrier up
-# to symbol 330 followed by data or by data with every other block unbalanced)
+# to symbol 330 followed by data or by data with every other block unbalanced), and a UW behind a
+# carrier whose phase jumps past the last candidate, which needs the preamble reference seeds
 (PLAIN, SWEEP, ANGLE, DRIFT, EARLY, ONE_RAIL, RUN, SILENT, RETURN, NEITHER, HOLD_UW, HOLD_DATA,
- HOLD_END) = range(13)
+ HOLD_END, HOLD_SEED) = range(14)
 SWEEP_STEPS = 64
 ANGLE_DEGREES = (30.0, -30.0, 40.0, -40.0)
 ANGLE_REPEATS = 4
@@ -74,6 +75,15 @@ NEITHER_BLOCK = 5
 # The hold bursts keep their carrier up to tracked symbol 399 before the UW, or up to 330
 HOLD_UW_SYMBOL = 400
 HOLD_CARRIER_END = 330
+# The seeded burst's carrier jumps by 0.3 cycle at the start of tracked symbol 337, so the
+# reference closes on it and is stale by the UW, whose own rotation then reads one step off. The
+# bench's stand-in for the carrier loop seeds the reference where the receiver's follow blocks are
+# clean.
+SEED_JUMP_SYMBOL = 337
+SEED_JUMP = 0.3
+# Rotation 1 and the jump put the UW at rotation 2 against the bench's NCO, so its peak lies on
+# the symbol alignment, where the bench expects the confirmation
+SEED_ROTATION = 1
 PUNCTURE_KEPT = {0: [2], 1: [2, 1], 2: [2, 1, 1], 3: [2, 1, 1, 1, 1], 4: [2, 1, 1, 1, 1, 1, 1]}
 # A UW miss burst is redrawn while the floating-point receiver's UW search, run on the records the
 # testbench will drive, reaches this fraction of its threshold before the search ends. The unit's
@@ -186,6 +196,53 @@ def miss_peak(s, halves, samples_i, samples_q, start, phase16):
     metrics, _ = search.metrics()
     strength = np.abs(metrics).reshape(8, -1)[:, bdm_receiver.FIRST_VISIT:last]
     return float(strength.max()) / (64.0 * bdm_receiver.WINDOW_AMPLITUDE)
+
+
+def reference_seeds(s, samples_i, samples_q, start, phase16, index):
+    """Preamble reference seeds of a seeded hold burst as (tracked symbol, angle in 2^-13 cycle),
+    from the receiver's follow blocks on the records the testbench will drive, up to the UW
+    candidate. The receiver's own reference must then give the UW its sent rotation, and without
+    the seeds another one, or the case does not stand for the seed."""
+    visits = HOLD_UW_SYMBOL + UW_SYMBOLS + 4
+    freq24 = int(round(s.freq * (1 << 24)))
+    records = search_records(samples_i, samples_q, start, phase16, freq24, visits)
+    search = bdm_receiver.UwSearch(s.uw)
+    for k, values in enumerate(records):
+        search.add(values, start + 2 + 4 * k, k)
+    found = search.find(end=visits - 1)
+    if found is None:
+        raise SystemExit('scenario %d: the receiver finds no UW' % index)
+    candidate = found[0]
+
+    # The bench's records come at its NCO, which has no loop, so the reference takes no step off
+    follow = bdm_receiver.Tracker([0.0] * 8, 0, 0.0)
+    plain = bdm_receiver.PreambleReference()
+    seeded = bdm_receiver.PreambleReference()
+    seeds = []
+    for k, values in enumerate(records[:candidate + 1]):
+        if k < bdm_receiver.AMPLITUDE_SYMBOLS:
+            step = 2.0 ** min(int(k + 1).bit_length() - 1, bdm_receiver.AMPLITUDE_SHIFT_MAX)
+            follow.amplitude += (abs(values[1].real) + abs(values[3].imag) - follow.amplitude) / step
+        follow.follow_carrier(k, values[1])
+        plain.add(values[1], k, 0.0)
+        seeded.add(values[1], k, 0.0)
+        if follow.follow_seed is not None:
+            angle = int(round(follow.follow_seed * 8192)) % 8192
+            seeds.append((k, angle))
+            seeded.reseed(angle / 8192.0)
+            follow.follow_seed = None
+
+    def rotation(reference):
+        _, alignment, _, sign, _, theta, theta_half = found
+        uw_rotation = {(0, 1.0): 0, (1, 1.0): 1, (0, -1.0): 2, (1, -1.0): 3}[(alignment, sign)]
+        drift = bdm_receiver.wrap((theta - theta_half) / (2.0 * np.pi))
+        turn = uw_rotation / 4.0 + theta / (2.0 * np.pi) - reference.phase - 2.0 * drift
+        return int(np.floor(4.0 * turn + 0.5)) % 4 if reference.usable() else uw_rotation
+
+    if rotation(seeded) != s.rotation or rotation(plain) == s.rotation or not seeds:
+        raise SystemExit('scenario %d: rotation %d with the seeds and %d without, sent %d' %
+                         (index, rotation(seeded), rotation(plain), s.rotation))
+    return seeds
 
 
 class Scenario:
@@ -370,6 +427,8 @@ def synthesize(rng, scenario, halves, taps):
         i_rail = np.convolve(train_i, raised_cosine(offsets - s.eps))[4 * SPAN:4 * SPAN + length]
         q_rail = np.convolve(train_q, raised_cosine(offsets - s.eps - 0.5))[4 * SPAN:4 * SPAN + length]
         z += turn * s.amplitude * (i_rail + 1j * q_rail)
+    if s.jump:
+        z[s.jump_sample:] *= np.exp(2j * np.pi * s.jump)
     if s.esn0 is not None:
         sigma = s.amplitude / np.sqrt(10 ** (s.esn0 / 10))
         noise = rng.normal(0, sigma, length + len(taps)) + 1j * rng.normal(0, sigma, length + len(taps))
@@ -388,6 +447,7 @@ def plan(rng, channels, max_depth):
             detect_offset=None, data_blocks=0):
         s = Scenario()
         s.drift = drift
+        s.jump, s.jump_sample = 0.0, 0
         s.data_start, s.fixed_detect, s.data_blocks = data_start, detect_offset, data_blocks
         s.channel, s.outcome, s.esn0, s.event, s.where, s.bad_field, s.twin = (
             channel, outcome, esn0, event, where, bad_field, twin)
@@ -447,6 +507,7 @@ def plan(rng, channels, max_depth):
     add(4 % channels, OK, kind=HOLD_UW, eps=0.5)
     add(5 % channels, UW_MISS, kind=HOLD_DATA)
     add(6 % channels, UW_MISS, kind=HOLD_END)
+    add(1 % channels, OK, kind=HOLD_SEED, eps=0.5)
     return scenarios
 
 
@@ -465,6 +526,7 @@ def main():
     twin_cache = {}
     all_i, all_q = [], []
     lines = []
+    seeds = []
     for index, s in enumerate(scenarios):
         if s.twin in twin_cache:
             template = twin_cache[s.twin]
@@ -495,11 +557,13 @@ def main():
             elif s.kind == RUN:
                 s.eps, s.uw, s.rotation = s.sweep_eps, RUN_UW, 0
                 s.detect_offset = s.fixed_detect
-            elif s.kind == HOLD_UW:
+            elif s.kind in (HOLD_UW, HOLD_SEED):
                 s.eps = s.sweep_eps
+                if s.kind == HOLD_SEED:
+                    s.rotation = SEED_ROTATION
             # The hold burst's preamble reaches from its start to tracked symbol 399
             s.preamble = PREAMBLE
-            if s.kind == HOLD_UW:
+            if s.kind in (HOLD_UW, HOLD_SEED):
                 s.preamble = s.detect_offset + TRACK_START // 4 + HOLD_UW_SYMBOL
             if s.fixed_freq is not None:
                 s.freq = s.fixed_freq
@@ -519,8 +583,13 @@ def main():
                 setattr(s, name, getattr(template, name))
             samples_i, samples_q = template.samples
         else:
+            if s.kind == HOLD_SEED:
+                s.jump, s.jump_sample = SEED_JUMP, start + 4 * SEED_JUMP_SYMBOL
             halves = make_burst(rng, s, args.depth)
             samples_i, samples_q = synthesize(rng, s, halves, taps)
+            if s.kind == HOLD_SEED:
+                for symbol, angle in reference_seeds(s, samples_i, samples_q, start, phase16, index):
+                    seeds.append('%d %d %d' % (index, symbol, angle))
             # Redraws come from a generator of their own, so the bursts after keep their draws
             attempt = 0
             while (s.outcome == UW_MISS and
@@ -551,7 +620,7 @@ def main():
             int(s.esn0 is not None), int(esn0), int(round(s.amplitude)), base + end_cursor, end_exact,
             freq_hz, int(round(mcrb * 1000)), s.twin, s.kind, int(round(s.residual * 1e6)),
             '%024x' % s.header_signs, '%x' % s.payload_signs, drift24,
-            int(round(drift_offset * 1e6))]))
+            int(round(drift_offset * 1e6)), int(round(s.jump * 1e6))]))
         channel_count[s.channel] += len(samples_i)
         sample_offset += len(samples_i)
         all_i.append(samples_i)
@@ -560,6 +629,9 @@ def main():
     with open(os.path.join(args.out, 'scenarios.txt'), 'w') as handle:
         handle.write('%d\n' % len(lines))
         handle.write('\n'.join(lines) + '\n')
+    with open(os.path.join(args.out, 'seeds.txt'), 'w') as handle:
+        handle.write('%d\n' % len(seeds))
+        handle.write(''.join(line + '\n' for line in seeds))
     samples = np.stack([np.concatenate(all_i), np.concatenate(all_q)], axis=1)
     with open(os.path.join(args.out, 'samples.txt'), 'w') as handle:
         handle.write('%d\n' % len(samples))

@@ -40,6 +40,7 @@ module tb_fsync
   localparam int KindHoldUw = 10;
   localparam int KindHoldData = 11;
   localparam int KindHoldEnd = 12;
+  localparam int KindHoldSeed = 13;
   // Search end rules, on the decisions that the bench drives
   localparam int RuleBlockSymbols = 16;
   localparam int RuleDataBlocks = 6;
@@ -113,6 +114,7 @@ module tb_fsync
     logic [SignBits-1:0] payload_signs;
     int drift24;
     int drift_offset_micro;
+    int jump_micro;
   } scenario_t;
 
   // What the monitors saw during the current burst of a channel
@@ -215,6 +217,9 @@ module tb_fsync
   int hold_uw_count;
   int hold_data_count;
   int hold_end_count;
+  int hold_seed_count;
+  // Preamble reference seeds by scenario and tracked symbol, angles in 2^-ReferenceWidth cycle
+  int seed_angle[int][int];
   bit level_search[NumChannels];
   int level_sample[NumChannels];
   real level_reference[NumChannels];
@@ -244,7 +249,7 @@ module tb_fsync
       scenario_t s;
       status = $fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %d",
           s.channel,
           s.outcome,
           s.event_kind,
@@ -275,12 +280,29 @@ module tb_fsync
           s.header_signs,
           s.payload_signs,
           s.drift24,
-          s.drift_offset_micro
+          s.drift_offset_micro,
+          s.jump_micro
       );
-      if (status != 31) begin
+      if (status != 32) begin
         $fatal(1, "scenario %0d: read %0d fields", index, status);
       end
       scenario.push_back(s);
+    end
+    $fclose(file);
+    file = $fopen({directory, "/seeds.txt"}, "r");
+    if (file == 0) begin
+      $fatal(1, "cannot open %s/seeds.txt", directory);
+    end
+    status = $fscanf(file, "%d", count);
+    for (int index = 0; index < count; index++) begin
+      int scenario_index;
+      int symbol_index;
+      int angle;
+      status = $fscanf(file, "%d %d %d", scenario_index, symbol_index, angle);
+      if (status != 3) begin
+        $fatal(1, "seed %0d: read %0d fields", index, status);
+      end
+      seed_angle[scenario_index][symbol_index] = angle;
     end
     $fclose(file);
     file = $fopen({directory, "/samples.txt"}, "r");
@@ -390,6 +412,13 @@ module tb_fsync
     record.phase_tau = {record.ctx.carrier.phase, record.ctx.carrier.phase_fraction};
     // Only a drifting burst stands for one that missed the preamble estimate
     record.ctx.carrier.loaded = (s.kind != KindDrift);
+    // Seeds stand for the carrier loop's clean follow blocks, which only the seeded burst has
+    if (!first_pending[channel] && stored_ctx[channel].fsync.state == FsPreamble &&
+        seed_angle.exists(current[channel]) &&
+        seed_angle[current[channel]].exists(seen[channel].visits)) begin
+      record.seed.valid = 1'b1;
+      record.seed.angle = ReferenceWidth'(seed_angle[current[channel]][seen[channel].visits]);
+    end
 
     // Phase error at the first header symbol, after the UW preset
     if (stored_ctx[channel].fsync.uw_found && stored_ctx[channel].fsync.state == FsHeader &&
@@ -397,7 +426,8 @@ module tb_fsync
       real correct;
       real error;
       correct = real'(s.phase0) / 65536.0 +
-          real'(s.residual_micro + s.drift_offset_micro) / 1.0e6 + real'(s.rotation) / 4.0 +
+          real'(s.residual_micro + s.drift_offset_micro + s.jump_micro) / 1.0e6 +
+          real'(s.rotation) / 4.0 +
           real'(s.freq24) / 16777216.0 * (tau - real'(s.start) - 2.0) / 4.0;
       header_freq_error[channel] = nco_freq - s.freq24;
       error = real'(phase) / 65536.0 - correct;
@@ -719,9 +749,11 @@ module tb_fsync
         expect_q = index < HeaderSymbols ? s.header_signs[90-2*index] : 1'b0;
         seen[channel].header_written++;
       end
-      // This bench has no carrier loop, so what is left of a drift turns the payload and only the
-      // header signs of a drifting burst are checked
-      if ((s.noisy == 0) && !(s.kind == KindDrift && seen[channel].burst_posted) &&
+      // This bench has no carrier loop, so what is left of a drift or of the UW frequency
+      // estimate turns the payload, and only the header signs of a drifting or seeded burst are
+      // checked
+      if ((s.noisy == 0) && !((s.kind == KindDrift || s.kind == KindHoldSeed) &&
+                              seen[channel].burst_posted) &&
           (soft_ring.data.i[SoftWidth-1] != expect_i || soft_ring.data.q[SoftWidth-1] != expect_q ||
            soft_ring.data.i == '0 || soft_ring.data.q == '0)) begin
         seen[channel].sign_errors++;
@@ -974,7 +1006,7 @@ module tb_fsync
           fail({name, ": report header"});
         end
         // A UW past the last candidate takes the UW frequency path, as a late detection does
-        if (s.kind == KindDrift || s.kind == KindHoldUw) begin
+        if (s.kind == KindDrift || s.kind == KindHoldUw || s.kind == KindHoldSeed) begin
           check_drift(channel, name, report);
         end else if (report.freq_hz != s.freq_hz) begin
           fail($sformatf("%s: frequency %0d Hz, expected %0d", name, report.freq_hz, s.freq_hz));
@@ -1039,6 +1071,10 @@ module tb_fsync
         end
         if (s.kind == KindHoldUw) begin
           check_hold_uw(channel, name);
+        end
+        if (s.kind == KindHoldSeed) begin
+          check_hold_uw(channel, name);
+          if (int'(report.rotation) == s.rotation) hold_seed_count++;
         end
         if (s.twin >= 0) begin
           if (twin_toa.exists(s.twin)) begin
@@ -1250,10 +1286,12 @@ module tb_fsync
              neither_count);
     $display("Hold past the last candidate: %0d UWs found, %0d searches ended by data, %0d by the hold",
              hold_uw_count, hold_data_count, hold_end_count);
+    $display("Preamble reference seeds: %0d UWs behind a carrier phase jump with the sent rotation",
+             hold_seed_count);
     if (early_miss_count == 0 || one_rail_count == 0 || run_partial_count == 0 ||
         run_complete_count == 0 || silent_count == 0 || return_count == 0 ||
         neither_count == 0 || hold_uw_count == 0 || hold_data_count == 0 ||
-        hold_end_count == 0) begin
+        hold_end_count == 0 || hold_seed_count == 0) begin
       fail("search end cases not all run");
     end
     $display("UW window level: %0d search symbols, worst deviation %0.1f, limit %0.1f",
