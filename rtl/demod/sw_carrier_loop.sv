@@ -472,11 +472,13 @@ module sw_carrier_loop
   end
 
   // Preamble reference seed. Every clean follow block hands its own angle, rounded to the
-  // reference's width, to frame sync, whether or not the frequency moved on it.
+  // reference's width, to frame sync, whether or not the frequency moved on it. The angle is
+  // zero without a seed, because the block angle register otherwise holds another channel's.
   always_ff @(posedge clk_i) begin
     if (valid[1]) begin
       seed_valid_o <= follow_end && follow_clean;
-      seed_angle_o <= ReferenceWidth'((AngleWidth'(block_angle_i) + SeedRound) >> SeedShift);
+      seed_angle_o <= (follow_end && follow_clean) ?
+          ReferenceWidth'((AngleWidth'(block_angle_i) + SeedRound) >> SeedShift) : '0;
     end
   end
 
