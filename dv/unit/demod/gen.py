@@ -118,7 +118,9 @@ def make_follow_channel(rng, config):
 
 def follow_expected(y, config):
     """Total loop frequency of the floating-point receiver on the same samples, in 2^-24 cycle per
-    symbol, after the load and after every follow block, keyed by the record's symbol count."""
+    symbol, after the load and after every follow block, keyed by the record's symbol count, with
+    the preamble reference seed that the receiver takes on that symbol (its block angle in 2^-24
+    cycle, or None after a block that is not clean)."""
     detect = LEAD * SPS + SPS * config['detect_symbols']
     coarse = round((config['freq'] + config['residual']) * 2 ** 24) / 2 ** 24
     tracker = bdm_receiver.Tracker(y.tolist(), detect, coarse)
@@ -126,9 +128,12 @@ def follow_expected(y, config):
     while tracker.fits():
         tracker.update(tracker.record())
         k = tracker.count - 1
+        seed = tracker.follow_seed
+        tracker.follow_seed = None
         if k + 1 == FOLLOW_CHECK_FIRST or bdm_receiver.FOLLOW_START < k and \
                 (k - bdm_receiver.FOLLOW_START) % bdm_receiver.FOLLOW_BLOCK_SYMBOLS == 0:
-            expected.append((tracker.count, int(round((coarse + tracker.freq) * 2 ** 24))))
+            seed_units = None if seed is None else int(round(seed * 2 ** 24)) % 2 ** 24
+            expected.append((tracker.count, int(round((coarse + tracker.freq) * 2 ** 24)), seed_units))
     return expected
 
 
@@ -487,12 +492,13 @@ def write_set(rng, configs, directory, prefix, header=False, follow=False):
                 handle.write(f'{reading:.4f}\n')
     if follow:
         # Per channel the number of points, then the next carrier and each point's symbol count
-        # and frequency, all in 2^-24 cycle per symbol
+        # and frequency, all in 2^-24 cycle per symbol, and its seed angle in 2^-24 cycle (-1 for
+        # none)
         with open(os.path.join(directory, f'{prefix}expected.txt'), 'w') as handle:
             for config, points in zip(configs, expected):
                 handle.write(f"{len(points)} {int(round(config['next_freq'] * 2 ** 24))}\n")
-                for count, freq in points:
-                    handle.write(f'{count} {freq}\n')
+                for count, freq, seed in points:
+                    handle.write(f'{count} {freq} {-1 if seed is None else seed}\n')
 
 
 def main():

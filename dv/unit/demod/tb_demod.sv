@@ -30,6 +30,7 @@ module tb_demod #(
   localparam int FollowRecords = 1024;
   localparam longint FollowModelTolerance = 64'd6554;  // 0.05 FFT bin
   localparam longint FollowTolerance = 64'd32768;  // 0.25 FFT bin at the end
+  localparam longint SeedTolerance = 64'd46603;  // 1 degree
 
   typedef struct {
     longint samples;
@@ -127,6 +128,10 @@ module tb_demod #(
   bit follow_set;
   longint follow_total[NumChannels][FollowRecords];
   bit follow_seen[NumChannels][FollowRecords];
+  bit follow_seeded[NumChannels][FollowRecords];
+  logic [sw_fsync_pkg::ReferenceWidth-1:0] follow_seed[NumChannels][FollowRecords];
+  longint seed_worst;
+  int seed_count;
   bit esn0_checked = 1'b1;
   int trace_channel = -1;
 
@@ -252,7 +257,10 @@ module tb_demod #(
     state[channel].cursor = cfg[channel].track_start - cfg[channel].base_offset;
     state[channel].step.need = StepWidth'(IssueSamples);
     result[channel] = '{default: 0};
-    for (int count = 0; count < FollowRecords; count++) follow_seen[channel][count] = 1'b0;
+    for (int count = 0; count < FollowRecords; count++) begin
+      follow_seen[channel][count] = 1'b0;
+      follow_seeded[channel][count] = 1'b0;
+    end
   endfunction
 
   // Frame sync stand-in: UW found once tau reaches the first symbol after the UW. The rotation
@@ -386,6 +394,8 @@ module tb_demod #(
       follow_total[channel][int'(record.ctx.carrier.symbol_count)] = cfg[channel].coarse +
           longint'(record.ctx.carrier.freq);
       follow_seen[channel][int'(record.ctx.carrier.symbol_count)] = 1'b1;
+      follow_seeded[channel][int'(record.ctx.carrier.symbol_count)] = record.seed.valid;
+      follow_seed[channel][int'(record.ctx.carrier.symbol_count)] = record.seed.angle;
     end
 
     // The loop holds from the symbol after data_seen is set
@@ -881,7 +891,8 @@ module tb_demod #(
   // Carrier follow while the search holds: the tracked carrier gives way to another one after
   // tracked symbol 360, and the stand-in never finds a UW. The loop frequency after the load and
   // after every follow block must match the floating-point receiver's on the same samples, and
-  // it must end on the new carrier.
+  // it must end on the new carrier. A record carries a preamble reference seed exactly where the
+  // receiver takes one, at the receiver's block angle.
   task automatic run_follow();
     string directory;
     int handle;
@@ -894,13 +905,38 @@ module tb_demod #(
     $display("follow_ set");
     handle = $fopen({directory, "/follow_expected.txt"}, "r");
     if (handle == 0) $fatal(1, "no follow_expected.txt in %s", directory);
+    seed_worst = 0;
+    seed_count = 0;
     for (int channel = 0; channel < NumChannels; channel++) check_follow(handle, channel);
     $fclose(handle);
+    $display("follow seeds: %0d, worst angle %.3f degrees from the receiver's block angle",
+             seed_count, real'(seed_worst) * 360.0 / 16777216.0);
+    if (seed_count == 0) fail("no follow seeds");
   endtask
 
   function automatic longint distance(longint a, longint b);
     return (a > b) ? a - b : b - a;
   endfunction
+
+  // Seed of one follow point against the receiver's, angles in 2^-24 cycle and -1 for none
+  task automatic check_seed(int channel, int count, longint expected);
+    longint error;
+    if (follow_seeded[channel][count] != (expected >= 0)) begin
+      fail($sformatf("channel %0d seed %0d at symbol count %0d, receiver %0d", channel,
+                     follow_seeded[channel][count], count, expected >= 0));
+      return;
+    end
+    if (expected < 0) return;
+    error = (longint'(follow_seed[channel][count]) << (24 - sw_fsync_pkg::ReferenceWidth)) - expected;
+    error = ((error % (64'd1 << 24)) + (64'd1 << 24) + (64'd1 << 23)) % (64'd1 << 24) - (64'd1 << 23);
+    if (error < 0) error = -error;
+    seed_count++;
+    if (error > seed_worst) seed_worst = error;
+    if (error > SeedTolerance) begin
+      fail($sformatf("channel %0d seed angle %.3f degrees from the receiver's at symbol count %0d",
+                     channel, real'(error) * 360.0 / 16777216.0, count));
+    end
+  endtask
 
   task automatic check_follow(int handle, int channel);
     int points;
@@ -910,15 +946,20 @@ module tb_demod #(
     longint expected;
     longint worst;
     longint final_error;
+    longint seed;
+    int seeds;
     void'($fscanf(handle, "%d %d", points, next_freq));
     worst = 0;
     last  = -1;
+    seeds = 0;
     for (int point = 0; point < points; point++) begin
-      void'($fscanf(handle, "%d %d", count, expected));
+      void'($fscanf(handle, "%d %d %d", count, expected, seed));
       if (count < 0 || count >= FollowRecords || !follow_seen[channel][count]) begin
         fail($sformatf("channel %0d no record with symbol count %0d", channel, count));
         continue;
       end
+      check_seed(channel, count, seed);
+      if (seed >= 0) seeds++;
       if (distance(follow_total[channel][count], expected) > worst) begin
         worst = distance(follow_total[channel][count], expected);
       end
@@ -932,6 +973,12 @@ module tb_demod #(
       fail($sformatf("channel %0d no follow points", channel));
       return;
     end
+
+    // No seed off the receiver's
+    for (int other = 0; other < FollowRecords; other++) begin
+      if (follow_seen[channel][other] && follow_seeded[channel][other]) seeds--;
+    end
+    if (seeds < 0) fail($sformatf("channel %0d %0d seeds the receiver does not take", channel, -seeds));
     final_error = follow_total[channel][last] - next_freq;
     $display("channel %0d: tracked carrier %.3f bins from the next, %0d points, worst %.4f bins from the receiver, %.4f bins off the next carrier at symbol count %0d",
              channel, real'(cfg[channel].freq - next_freq) * 128.0 / 16777216.0, points,
