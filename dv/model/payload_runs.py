@@ -31,7 +31,9 @@ def place(symbols, start, freq, phase, amplitude, total):
 
 
 def trial(job):
-    """Whether the good burst gives its ok report with every byte right, and the draw."""
+    """Whether the good burst gives its ok report with every byte right, whether that report has
+    another UW rotation than the one sent, whether its UW came past the last candidate of the link
+    that found it, and the draw."""
     seed, case, esn0_db = job
     rng = np.random.default_rng(seed)
     amplitude = float(rng.integers(160, 851))
@@ -78,7 +80,10 @@ def trial(job):
     reports = bdm_receiver.receive_all(rail_i + 1j * rail_q, 0.6 * 2 * amplitude ** 2, ACQ_BINS, 0, 4, window=window)
     sent = [value for codeword in good_data for value in codeword]
     ok = [r for r in reports if r["status"] == "ok" and r["bytes"] == sent]
-    return len(ok) == 1, len(ok) == 1 and ok[0]["rotation"] != 0, (seed, rate, length, same, good_rate)
+    if len(ok) != 1:
+        return False, False, False, (seed, rate, length, same, good_rate)
+    visit = (ok[0]["toa"] / 16.0 - ok[0]["detection"] - bdm_receiver.TRACK_START) / 4.0
+    return True, ok[0]["rotation"] != 0, visit > bdm_receiver.LAST_VISIT, (seed, rate, length, same, good_rate)
 
 
 def main():
@@ -93,11 +98,14 @@ def main():
         jobs = [(args.seed * 100000 + n, args.case, esn0_db) for n in range(args.draws)]
         with Pool(args.processes) as pool:
             results = pool.map(trial, jobs)
-        lost = [draw for good, _, draw in results if not good]
-        turned = sum(1 for _, wrong, _ in results if wrong)
+        lost = [draw for good, _, _, draw in results if not good]
+        turned = sum(1 for _, wrong, _, _ in results if wrong)
+        held = sum(1 for _, _, late, _ in results if late)
+        held_turned = sum(1 for _, wrong, late, _ in results if wrong and late)
         label = "noise-free" if esn0_db is None else f"{esn0_db:.0f} dB"
         print(f"{args.case}, {label}: {len(lost)} of {len(results)} good bursts lost, "
-              f"{turned} decoded with another UW rotation than the one sent (0)")
+              f"{turned} decoded with another UW rotation than the one sent (0), "
+              f"{held} found past a link's last candidate and {held_turned} of those turned")
         for seed, rate, length, same, good_rate in lost:
             print(f"  seed {seed}: failed rate {model.RATE_LABEL[rate]}, run of {length} bytes, "
                   f"{'same' if same else 'other'} carrier, good rate {model.RATE_LABEL[good_rate]}")
