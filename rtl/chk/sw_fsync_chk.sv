@@ -62,11 +62,11 @@ module sw_fsync_chk
     input logic        writeback_found_i,
     input logic        event_valid_i,
 
-    input logic         [ChannelIndexWidth-1:0] record_channel_i,
-    input soft_t                                record_decision_i,
-    input reference_seed_t                      record_seed_i,
-    input fsync_state_e                         writeback_state_i,
-    input search_t                              writeback_search_i
+    input logic            [ChannelIndexWidth-1:0] record_channel_i,
+    input soft_t                                   record_decision_i,
+    input reference_seed_t                         record_seed_i,
+    input fsync_state_e                            writeback_state_i,
+    input search_t                                 writeback_search_i
 );
 
   localparam int unsigned Latency = 24;

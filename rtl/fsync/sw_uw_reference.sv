@@ -16,16 +16,16 @@ module sw_uw_reference
     input logic rst_ni,
 
     // Record with symbol.valid, the context at t = 13 and 14, the next state from t = 16
-    input  logic                         start_i,
-    input  cplx_t                        point_i,
-    input  logic        [  NcoWidth-1:0] derotation_i,
-    input  logic        [  NcoWidth-1:0] nco_i,
-    input  logic                         hold_i,
-    input  logic                         measure_i,
-    input  logic        [          15:0] symbol_count_i,
-    input  reference_seed_t              seed_i,
-    input  reference_t                   reference_i,
-    output reference_t                   reference_o,
+    input  logic                           start_i,
+    input  cplx_t                          point_i,
+    input  logic            [NcoWidth-1:0] derotation_i,
+    input  logic            [NcoWidth-1:0] nco_i,
+    input  logic                           hold_i,
+    input  logic                           measure_i,
+    input  logic            [        15:0] symbol_count_i,
+    input  reference_seed_t                seed_i,
+    input  reference_t                     reference_i,
+    output reference_t                     reference_o,
 
     // Confirmation at t = 19 and 20, rotation from t = 22
     input  logic                         anchor_i,
