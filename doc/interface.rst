@@ -286,6 +286,14 @@ residual that their phase step shows, without turning its phase. A burst behind 
 a carrier to its end is therefore found also on another carrier up to about 4 FFT bins from the
 payload's, where a block turns by half a cycle.
 
+The UW rotation r of a burst whose UW is found past the last candidate is taken against the
+preamble in front of that UW, not against the carrier that the link tracked before. Every follow
+block that reads at least 5/8 of a clean preamble block sets the reference of r to its own phase
+on the symbol after it, so r is measured against the last such block before the UW and the
+preamble symbols after it. The floating-point receiver reported the rotation sent for every one of the 478 good
+bursts that a held link found behind a carrier payload (Verification, Payload runs in the
+floating-point receiver).
+
 The chain can still lose a burst in three cases. A link that passes with x below 7.5, or one
 whose coarse frequency is far enough off that the burst misses its UW, is described above. The
 third is a next burst on another carrier behind a payload that is a carrier to its end, or behind

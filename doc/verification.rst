@@ -713,16 +713,14 @@ error drops from -4.71 to 0.29 in 1/64 symbol.
 behind the last UW candidate of the link that passed on the failed payload (tracked symbols 418
 to 727 by the detection stamps), and its carrier 1 to 4 bins from the payload's, or on it in cases
 10 and 15. The table gives the runs at seed 11, before and after the carrier loop followed the
-carrier while a search holds (Interface, Detection after a failed burst). Both forms fail before,
-by losing good bursts. After it every good burst decodes with every byte and field right except
-the UW rotation, and the runs of both builds give identical reports. A good burst that the
-holding link finds reports its rotation against the carrier phase that the loop brought from the
-failed payload, which can be any of the four. Only the bursts of cases 0, 10 and 15 report 0
-among those, and in case 14 a later link finds the burst and reports 0. The floating-point
-receiver of the same revision decodes all 16 noise-free and every one of 16 draws of its own
-noise in each 10 dB case (``dv/model/carrier_handover.py --draws 16``), with another rotation than
-0 in 11 of the 16, so the test stays in the known-issue list. The model comparison passes on
-every run.
+carrier while a search holds (Interface, Detection after a failed burst), and with the preamble
+reference seeded from the clean follow blocks (Frame sync page, Reported rotation). Both forms
+fail before the follow, by losing good bursts. With the follow alone every good burst decodes with
+every byte and field right except the UW rotation, and the runs of both builds give identical
+reports. A good burst that the holding link finds then reports its rotation against the carrier
+phase that the loop brought from the failed payload, which can be any of the four. With the seeds
+every good burst of both forms decodes and reports rotation 0, and the test passes. The model
+comparison passes on every run.
 
 .. list-table::
    :header-rows: 1
@@ -730,23 +728,27 @@ every run.
    * - Run
      - Good bursts
      - Lost before
-     - Lost after
-     - Wrong UW rotation after
+     - Lost with the follow
+     - Wrong UW rotation with the follow
+     - Lost or wrong UW rotation with the seeds
    * - ``make run-top-carrier_handover BUILD=small SEED=11 SHORT=1``
      - 6
      - 4 (cases 0, 1, 4 and 7), 2 more with a wrong rotation
      - 0
      - 4 (cases 1, 4, 7 and 13)
+     - 0
    * - ``make run-top-carrier_handover BUILD=small SEED=11``
      - 16
      - 11 of the 14 on another carrier, 4 more with a wrong rotation
      - 0
      - 12
+     - 0
    * - ``make run-top-carrier_handover BUILD=large SEED=11``
      - 16
      - not run
      - 0
      - 12
+     - not run
 
 After the change the full ``chain_carrier`` (32 pairs, small build) loses 1 good burst, burst 17
 on channel 2, whose carrier is 5.0 bins from the failed payload's. The link on that payload
@@ -879,6 +881,14 @@ chain and window cases as their rows with the search rules. Of its 13 losses 11 
 carrier, and the 5 noise-free and at 10 dB are all more than 4 bins from the payload's carrier. At
 4 dB the good burst is at rate 1/2, and some of the losses there are its own header or payload
 failing after a late detection.
+
+The same draws also count the UW rotation of the good bursts kept in the carrier case
+(``payload_runs.py --case carrier --draws 200 --seed 11``). A link that holds on the carrier
+payload finds 162, 161 and 155 of them (noise-free, 10 dB, 4 dB), and with the preamble reference
+seeded from the clean follow blocks (Frame sync page, Reported rotation) every one reports the
+rotation sent. With the seeds left out of the receiver, 44, 41 and 79 of them reported another
+one. The other kept bursts are found by later links, and 2 noise-free and 1 at 4 dB of those
+report another rotation.
 
 Links that hold part of a preamble
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

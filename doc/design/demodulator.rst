@@ -348,6 +348,12 @@ carrier 2 bins (0.0156 cycle per symbol) off turns a block by 0.25 cycle. The fi
 sets the reference, the next step takes out 1 bin and every later one half of what is left, so in
 the unit test the loop is 0.026 bin off seven blocks after the new carrier begins, noise-free.
 
+Every clean block also hands its own angle to frame sync, rounded to 13 bits of a cycle, in the
+record of the symbol after it (``seed``, with a valid bit). There it restarts the preamble
+reference of the reported UW rotation (Frame sync page, Reported rotation), so a UW found past the
+last candidate is reported against the preamble in front of it. The seed is registered with the
+angle step and taken into the record like the loop's other results.
+
 The reference angle is kept in ``carrier.last_angle`` and whether it is valid in the low bit of
 ``carrier.lag_sum``. Both are idle after the load, so the context does not grow for them.
 ``carrier.symbol_count`` has 16 bits and saturates. It has to count past 305 and on to tracked
@@ -879,9 +885,12 @@ at 10 to 16 dB. The generator runs the floating-point receiver's tracker on the 
 loop frequency after the load and after every follow block (30 points per channel) must be within
 0.05 bin of the receiver's, and the last one within 0.25 bin of the new carrier. At seed 11 the
 block stays within 0.0003 bin of the receiver in the small build (0.0006 in the large) and ends
-within 0.072 bin of the new carrier (0.095 in the large). The levels and offsets keep the blocks on
-the new carrier clear of the clean test, which the block takes at 0.631 of the nominal level and
-the receiver at 0.625, because a block between the two would part them.
+within 0.072 bin of the new carrier (0.095 in the large). A record must carry a preamble reference
+seed exactly where the receiver takes one, after each clean follow block, and its angle must be
+within 1 degree of the receiver's block angle. At seed 11 the 224 seeds of the small build are
+within 0.21 degrees, and the 896 of the large build within 0.37. The levels and offsets keep the
+blocks on the new carrier clear of the clean test, which the block takes at 0.631 of the nominal
+level and the receiver at 0.625, because a block between the two would part them.
 
 A third set, run on its own with ``+late_detection`` on the simulator command line, moves the
 detection point late into the preamble, at 6 dB and the edge of the range. Here the frame sync

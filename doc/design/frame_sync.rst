@@ -432,6 +432,15 @@ CORDIC (``sw_uw_reference``), and updates P as follows:
 * A score of 8 closes P. Its bits then count every eighth symbol, up to 15.
 * Every record takes its own loop step off P, the NCO after the update less the phase it was
   derotated with. P thus follows whatever the loop does to the NCO, on the UW chips as well.
+* A record that carries a seed sets P to the seed less 45 degrees, with count 7, score 0 and P
+  open, in place of its own update.
+
+Seeds come from the carrier follow while a search holds past its last candidate (Demodulator
+page, Carrier follow). Every follow block that passes the clean test hands its angle, rounded to
+the 13 bits of P, to frame sync in the record of the symbol after it (symbols 321, 337 and so on).
+A UW found past the last candidate follows a preamble of its own, which need not continue the
+carrier that the link first tracked. The last clean block before the UW sets P, and the preamble
+symbols after it pull P as usual, so r is taken against the preamble in front of the UW.
 
 UW chips arrive at whole quarter cycles from the preamble, so three in four of them miss P by more
 than 45 degrees and close it within a few symbols, and the chips that fall near carry the
@@ -460,10 +469,12 @@ mod 4 = 0.
 P keeps the top 13 bits of a 16-bit phase and takes 21 bits of the search view of ``progress``
 with its count (3 bits), score (4 bits) and closed flag, which fills that view to the 48 bits of
 the payload view. The record carries the phase it was derotated with (``phase_tau``) for the loop
-step. The point is turned at t = 0 and its angle is out at t = 13. P is updated at t = 13 to 15
-and written back from t = 16 with the rest of the search view. On confirmation the rotation is
-formed at t = 19 to 21 from the P that the visit read, and the write-back stores it in
-``rotation``, from which the descriptor takes it at the end of the burst.
+step, and the seed in ``seed`` (a valid bit and 13 bits of angle, 2^13 per cycle), which rides in
+the early and middle stages to the reference unit and needs no context bits. The point is turned
+at t = 0 and its angle is out at t = 13. P is updated at t = 13 to 15 and written back from
+t = 16 with the rest of the search view. On confirmation the rotation is formed at t = 19 to 21
+from the P that the visit read, and the write-back stores it in ``rotation``, from which the
+descriptor takes it at the end of the burst.
 
 Header and payload
 ------------------
@@ -648,8 +659,19 @@ Three groups of bursts check the UW estimates directly.
   reference, must be the one sent. The bench has no carrier loop, so only the header signs of
   these bursts are checked.
 
-All other bursts have ``carrier.loaded`` set, as from a demodulator that loaded the preamble
-estimate.
+One noise-free burst checks the seeds of the preamble reference. Its preamble runs to tracked
+symbol 399 as that of the hold burst does, but its carrier phase jumps by 0.3 cycle at symbol 337,
+so without seeds P closes on the jump, is stale by the UW and the UW reads one rotation off.
+``gen.py`` runs the floating-point receiver's follow blocks and reference on the records that the
+bench will drive. It hands the bench the seeds of the clean blocks (symbols 321 to 401) and checks
+that the receiver gives the sent rotation with them and another one without them. The unit must
+report the sent rotation, and ``sw_fsync_chk`` asserts that every seeded symbol that goes on
+searching writes back P at the seed less 45 degrees, open and at full weight, and that seeds come
+only while a search holds past its last candidate. The bench has no carrier loop, so only the
+header signs of this burst are checked.
+
+Every burst but the drift bursts has ``carrier.loaded`` set, as from a demodulator that loaded the
+preamble estimate, and no burst but the seeded one carries a seed.
 
 The testbench also prints the carrier phase error at the first header symbol of every good
 burst. The results below are from ``make unit-fsync SEED=11`` (errors in 1/64 symbol, limits in

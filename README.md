@@ -187,12 +187,6 @@ and check, as the rows above show (Synthesis and timing, Layout).
   the search holds would be the next step. Rarely (3 of 4,000 draws of
   `dv/model/chain_sweep.py`) a link whose FFT window ends fewer than 7.5 symbols into the next
   preamble passes, and that burst is lost too.
-- A good burst that the link holding on a failed payload finds reports its UW rotation against the
-  carrier phase that the loop brought from that payload, not against its own preamble, so the
-  rotation can read 1, 2 or 3 for 0 sent, with every byte right. `carrier_handover` reads another
-  rotation than 0 on 12 of its 16 good bursts (4 of 6 in `make test`, seed 11), and the
-  floating-point receiver does so on 11 of the 16 noise-free. Setting the rotation reference again
-  from the carrier that the held loop follows would be the next step.
 - A `hdr_fail` report's Es/N0 comes from the 46 header symbols alone and can miss the 1.5 dB
   tolerance. It reads 12.00 dB for 10 dB at 0.125 of the symbol rate in `holdoff_hdr_fail`, 8.00 dB
   for 6 dB in `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 11.75 dB for 10 dB in
