@@ -10,6 +10,7 @@
 module sw_carrier_loop
   import sw_pkg::*;
   import sw_demod_pkg::*;
+  import sw_fsync_pkg::ReferenceWidth;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -33,18 +34,20 @@ module sw_carrier_loop
     output logic        [        NcoWidth-1:0] phase_o,
     output logic signed [       FreqWidth-1:0] freq_o,
 
-    input  logic signed [ AngleWidth-1:0] block_angle_i,
-    input  logic signed [InterpWidth-1:0] block_level_i,
-    input  cplx_t                         estimate_point_i,
-    input  logic        [   NcoWidth-1:0] estimate_tau_i,
-    input  cplx_estimate_t                estimate_sum_i,
-    input  logic signed [ EarlyWidth-1:0] early_i,
-    input  logic signed [ AngleWidth-1:0] last_angle_i,
-    input  logic signed [   LagWidth-1:0] lag_sum_i,
-    output cplx_estimate_t                estimate_sum_o,
-    output logic signed [ EarlyWidth-1:0] early_o,
-    output logic signed [ AngleWidth-1:0] last_angle_o,
-    output logic signed [   LagWidth-1:0] lag_sum_o,
+    input  logic signed    [    AngleWidth-1:0] block_angle_i,
+    input  logic signed    [   InterpWidth-1:0] block_level_i,
+    input  cplx_t                               estimate_point_i,
+    input  logic           [      NcoWidth-1:0] estimate_tau_i,
+    input  cplx_estimate_t                      estimate_sum_i,
+    input  logic signed    [    EarlyWidth-1:0] early_i,
+    input  logic signed    [    AngleWidth-1:0] last_angle_i,
+    input  logic signed    [      LagWidth-1:0] lag_sum_i,
+    output cplx_estimate_t                      estimate_sum_o,
+    output logic signed    [    EarlyWidth-1:0] early_o,
+    output logic signed    [    AngleWidth-1:0] last_angle_o,
+    output logic signed    [      LagWidth-1:0] lag_sum_o,
+    output logic                                seed_valid_o,
+    output logic           [ReferenceWidth-1:0] seed_angle_o,
 
     input  logic signed [InterpWidth-1:0] previous_half_i_i,
     input  logic                          previous_sign_i_i,
@@ -71,6 +74,8 @@ module sw_carrier_loop
   } gear_e;
 
   localparam int unsigned LoadStages = 5;
+  localparam int unsigned SeedShift = AngleWidth - ReferenceWidth;
+  localparam logic [AngleWidth-1:0] SeedRound = AngleWidth'(1) << (SeedShift - 1);
   // Preamble point at 45 degrees
   localparam logic [NcoWidth-1:0] EighthCycle = NcoWidth'(1) << (NcoWidth - 3);
 
@@ -463,6 +468,17 @@ module sw_carrier_loop
   always_ff @(posedge clk_i) begin
     if (valid[2]) begin
       follow_freq <= add_saturate(freq_i, follow_step);
+    end
+  end
+
+  // Preamble reference seed. Every clean follow block hands its own angle, rounded to the
+  // reference's width, to frame sync, whether or not the frequency moved on it. The angle is
+  // zero without a seed, because the block angle register otherwise holds another channel's.
+  always_ff @(posedge clk_i) begin
+    if (valid[1]) begin
+      seed_valid_o <= follow_end && follow_clean;
+      seed_angle_o <= (follow_end && follow_clean) ?
+          ReferenceWidth'((AngleWidth'(block_angle_i) + SeedRound) >> SeedShift) : '0;
     end
   end
 
