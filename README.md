@@ -147,8 +147,8 @@ average over 64 preamble symbols.
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, M27 among them by the header Es/N0 check of `unit-demod`, and 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants`, in `.ci/run` |
 | CI on a clean clone with an empty `HOME` | pass in 20 min 10 s with the lanes side by side (`make test` 1,010 s, the mutants 1,199 s at the lowest priority) | `.ci/run` on 1b52a67 |
-| Large build before placement | 641,928 cells, 147,571 um2, 203 macros; worst setup slack +93 ps at the slow corner at 575 MHz (demodulator, `flush` into the Farrow filter's square), hold -52 ps with ideal clocks; 28 min, 3.0 GB, with the ports' driving cell and load | `make synth BUILD=large` |
-| Small build before placement | 501,042 cells, 85,590 um2, 91 macros; worst setup slack +18 ps at the slow corner at 575 MHz (demodulator, `flush` into the Farrow filter's square), hold -52 ps with ideal clocks; 22 min, 2.4 GB, with the ports' driving cell and load. Before the lag step register of the carrier loop it missed setup by 26 ps, fixed in the RTL | `make synth BUILD=small` |
+| Large build before placement | 644,301 cells, 147,933 um2, 203 macros; worst setup slack -6 ps at the slow corner at 575 MHz (demodulator, `flush` into the Farrow filter's square), the only failing path; 26 min, 3.0 GB. The revision before the carrier follow had +93 ps on the same path | `make synth BUILD=large` |
+| Small build before placement | 501,157 cells, 85,697 um2, 91 macros; worst setup slack +80 ps at the slow corner at 575 MHz (demodulator, record FIFO head into the carrier loop's lag step); 21 min, 2.4 GB | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
 | Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, netlist of the earlier revision above |
@@ -302,6 +302,8 @@ and check, as the rows above show (Synthesis and timing, Layout).
   lag step now has its own register, and the small and large builds meet 575 MHz with +18 and
   +93 ps (`make synth`). The demodulator has not been laid out, so its margin after placement and
   routing is not known.
+- `make synth BUILD=large` misses 575 MHz by 6 ps on this revision, on the demodulator's path from
+  `flush` into the Farrow filter's square, which the revision before had met by 93 ps.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
