@@ -77,7 +77,9 @@ SEARCH_SYMBOLS_MAX = 2 ** 15 - 1
 # between two clean blocks turns the frequency by half of the residual it shows.
 FOLLOW_START = 305
 FOLLOW_BLOCK_SYMBOLS = 16
+FOLLOW_HALF_SYMBOLS = 8
 FOLLOW_FRACTION = 5.0 / 8.0
+FOLLOW_FLOOR = 1.0 / 4.0
 FOLLOW_GAIN = 0.5
 
 # Lock detector windows and the level that drops lock
@@ -245,6 +247,9 @@ class Tracker:
         self.follow_sum = 0j
         self.follow_reference = None
         self.follow_seed = None
+        self.follow_magnitude = 0.0
+        self.follow_halves = []
+        self.follow_levels = []
 
     def tau(self):
         return self.base + 2 + self.mu
@@ -362,25 +367,51 @@ class Tracker:
         self.carrier_step(error, gear)
 
     def follow_carrier(self, k, point):
-        """Past the search's last candidate the loop holds, so the block sums of the point at tau
+        """Past the search's last candidate the loop holds, so the sums of the point at tau
         against the NCO follow a carrier that the search holds on, for example the preamble of a
-        burst on another carrier behind a payload that was a carrier to its end. Two clean blocks
-        in a row give the residual frequency, of which half is taken. The reference for the next
-        step is the block's angle moved on by the change over half a block."""
+        burst on another carrier behind a payload that was a carrier to its end. Each block is
+        summed as two halves of 8 symbols. A half is clean when its sum reaches 5/8 of the sum of
+        its points' magnitudes and 1/4 of the nominal level, so UW chips and noise fail at any
+        level, and a block is clean when both halves are and the smaller reaches 5/8 of the
+        larger. Two clean blocks in a row whose four halves all reach 5/8 of the largest give a
+        step, so a guard between two carriers, which leaves a weak half, never enters one. The
+        step is unwrapped around twice the turn between the block's own halves, and half of it is
+        taken. The reference for the next step is the block's angle moved on by the change over
+        half a block."""
         if k < FOLLOW_START:
             return
-        if k > FOLLOW_START and (k - FOLLOW_START) % FOLLOW_BLOCK_SYMBOLS == 0:
-            level = abs(self.follow_sum) / FOLLOW_BLOCK_SYMBOLS
-            angle = cmath.phase(self.follow_sum) / (2.0 * math.pi)
-            clean = level >= FOLLOW_FRACTION * self.amplitude / math.sqrt(2.0)
-            if clean and self.follow_reference is not None:
-                step = wrap(angle - self.follow_reference)
-                self.freq += FOLLOW_GAIN * step / FOLLOW_BLOCK_SYMBOLS
-                angle += FOLLOW_GAIN * step / 2.0
-            self.follow_reference = angle if clean else None
-            self.follow_seed = cmath.phase(self.follow_sum) / (2.0 * math.pi) if clean else None
-            self.follow_sum = 0j
+        position = (k - FOLLOW_START) % FOLLOW_HALF_SYMBOLS
+        if k > FOLLOW_START and position == 0:
+            self.follow_halves.append(self.follow_half_end())
+        if len(self.follow_halves) == 2:
+            self.follow_block(*self.follow_halves)
+            self.follow_halves = []
         self.follow_sum += point
+        self.follow_magnitude += magnitude_estimate(point)
+
+    def follow_half_end(self):
+        """Angle and level of a half, and whether it is clean"""
+        level = abs(self.follow_sum)
+        clean = (level >= FOLLOW_FRACTION * self.follow_magnitude and
+                 level >= FOLLOW_FLOOR * FOLLOW_HALF_SYMBOLS * self.amplitude / math.sqrt(2.0))
+        half = (cmath.phase(self.follow_sum) / (2.0 * math.pi), level, clean)
+        self.follow_sum = 0j
+        self.follow_magnitude = 0.0
+        return half
+
+    def follow_block(self, first, second):
+        levels = [first[1], second[1]]
+        clean = first[2] and second[2] and min(levels) >= FOLLOW_FRACTION * max(levels)
+        turn = wrap(second[0] - first[0])
+        angle = first[0] + turn / 2.0
+        four = levels + self.follow_levels
+        if clean and self.follow_reference is not None and min(four) >= FOLLOW_FRACTION * max(four):
+            step = 2.0 * turn + wrap(angle - self.follow_reference - 2.0 * turn)
+            self.freq += FOLLOW_GAIN * step / FOLLOW_BLOCK_SYMBOLS
+            angle += FOLLOW_GAIN * step / 2.0
+        self.follow_reference = angle if clean else None
+        self.follow_levels = levels if clean else []
+        self.follow_seed = first[0] + turn / 2.0 if clean else None
 
     def preamble_estimate(self, k, point, correction):
         """The estimate sums the point at tau against the coarse NCO, turned back by its own
@@ -620,6 +651,13 @@ class DataBlocks:
             self.run = 0
         self.quiet += 1
         return self.seen == DATA_BLOCKS_SEEN and self.quiet == QUIET_BLOCKS_TO_MISS
+
+
+def magnitude_estimate(point):
+    """Magnitude of a point as the larger rail plus half the smaller, 0 to 12 % high"""
+    larger = max(abs(point.real), abs(point.imag))
+    smaller = min(abs(point.real), abs(point.imag))
+    return larger + smaller / 2.0
 
 
 def search_soft(value, amplitude):
