@@ -5,7 +5,7 @@
 // UW chip instead. After the UW a detector that uses only the rail transitions pulls in large
 // phase errors before the plain one takes over, for longer and with a wider integrator when the
 // load was missed. While the search holds past its last candidate, the loop follows the carrier
-// it holds on from one 16-symbol block to the next.
+// it holds on from one 16-symbol block to the next, each block judged by its two 8-symbol halves.
 
 module sw_carrier_loop
   import sw_pkg::*;
@@ -38,11 +38,13 @@ module sw_carrier_loop
     input  logic signed    [   InterpWidth-1:0] block_level_i,
     input  cplx_t                               estimate_point_i,
     input  logic           [      NcoWidth-1:0] estimate_tau_i,
+    input  logic           [      NcoWidth-1:0] estimate_phase_i,
     input  cplx_estimate_t                      estimate_sum_i,
     input  logic signed    [    EarlyWidth-1:0] early_i,
     input  logic signed    [    AngleWidth-1:0] last_angle_i,
     input  logic signed    [      LagWidth-1:0] lag_sum_i,
     output cplx_estimate_t                      estimate_sum_o,
+    output logic           [      NcoWidth-1:0] estimate_phase_o,
     output logic signed    [    EarlyWidth-1:0] early_o,
     output logic signed    [    AngleWidth-1:0] last_angle_o,
     output logic signed    [      LagWidth-1:0] lag_sum_o,
@@ -110,18 +112,47 @@ module sw_carrier_loop
   logic block_clean;
   logic off_preamble;
 
+  localparam int unsigned FollowStepWidth = AngleWidth + 2;
+
   logic in_follow;
+  logic follow_active;
   logic follow_restart;
   logic sum_hold;
   logic sum_follow;
   logic sum_restart;
+  logic half_end;
+  logic first_half_end;
   logic follow_end;
-  logic follow_reference;
-  logic [LevelWidth-1:0] follow_level;
+  follow_half_t half_state;
+  follow_half_t half_next;
+  follow_block_t block_state;
+  follow_block_t block_next;
+  logic signed [AngleWidth-1:0] first_angle;
+  logic [InterpWidth-1:0] rail_i;
+  logic [InterpWidth-1:0] rail_q;
+  logic [InterpWidth-1:0] rail_larger;
+  logic [InterpWidth-1:0] rail_smaller;
+  logic [FollowMagnitudeWidth-1:0] point_magnitude;
+  logic [FollowLevelWidth-1:0] magnitude_level;
+  logic [LevelWidth-1:0] floor_level;
+  logic [FollowLevelWidth-1:0] half_level;
+  logic half_clean;
+  logic [FollowLevelWidth-1:0] first_fraction;
+  logic [FollowLevelWidth-1:0] second_fraction;
+  logic [FollowLevelWidth-1:0] previous_fraction;
+  logic second_larger;
+  logic second_even;
+  logic second_above_previous;
+  logic first_above_previous;
+  logic previous_above_first;
   logic follow_clean;
+  logic four_even;
+  logic signed [AngleWidth-1:0] angle_offset;
+  logic signed [AngleWidth-1:0] turn_halves;
+  logic signed [AngleWidth-1:0] follow_angle;
+  logic signed [AngleWidth-1:0] residual;
+  logic signed [FollowStepWidth-1:0] follow_step;
   logic follow_update;
-  logic signed [FreqWidth-1:0] follow_step;
-  logic signed [FreqWidth-1:0] follow_freq;
   logic early_load;
   logic jump;
   logic signed [FreqWidth-1:0] jump_freq;
@@ -313,14 +344,16 @@ module sw_carrier_loop
   assign early_load = early_far && block_clean && !uw_found_i &&
       symbol_count_i == SymbolCountWidth'(EarlyLoadSymbol);
 
-  // Follow blocks. Past the load the lag sum is idle, so its low bit carries whether the block
-  // before was clean, and the first block has none before it.
+  // Follow halves and blocks
   assign in_follow = symbol_count_i >= SymbolCountWidth'(FollowStartSymbol);
-  assign follow_restart = symbol_count_i[FollowPositionWidth-1:0] ==
-      FollowPositionWidth'(FollowStartSymbol);
+  assign follow_active = in_follow && !uw_found_i;
+  assign follow_restart = symbol_count_i[FollowHalfWidth-1:0] == FollowHalfWidth'(FollowStartSymbol);
+  assign half_end = !uw_found_i && follow_half_end(symbol_count_i);
   assign follow_end = !uw_found_i && follow_block_end(symbol_count_i);
-  assign follow_reference = lag_sum_i[0] &&
-      symbol_count_i != SymbolCountWidth'(FollowStartSymbol + FollowBlockSymbols);
+  assign first_half_end = half_end && !follow_end;
+  assign half_state = follow_half_t'(lag_sum_i);
+  assign block_state = follow_block_t'(early_i[FollowBlockStateWidth-1:0]);
+  assign first_angle = estimate_phase_i[NcoWidth-1-:AngleWidth];
 
   // Block sum controls, registered so that only the point select stands before the adder
   always_ff @(posedge clk_i) begin
@@ -409,22 +442,18 @@ module sw_carrier_loop
       lag_step  <= lag_weighted(symbol_count_i, step);
       mid_angle <= last_angle_i + (angle_step >>> 1);
       turn_base <= turn_offset + lag_scaled - early_turn;
-      if (follow_end && follow_clean && follow_reference) begin
-        last_angle_o <= block_angle_i + (angle_step >>> 2);
-      end else if (block_end || follow_end) begin
-        last_angle_o <= block_angle_i;
-      end else begin
-        last_angle_o <= last_angle_i;
-      end
+      last_angle_o <= block_end ? block_angle_i : last_angle_i;
+    end else if (valid[3] && follow_end) begin
+      last_angle_o <= follow_angle + (follow_update ? AngleWidth'(follow_step >>> 2) : '0);
     end
   end
 
   // The early sum becomes the early frequency on symbol 33
   always_ff @(posedge clk_i) begin
     if (valid[2]) begin
-      if (follow_end) begin
-        lag_sum_o <= LagWidth'(follow_clean);
-        early_o   <= early_i;
+      if (follow_active) begin
+        lag_sum_o <= LagWidth'(half_next);
+        early_o   <= EarlyWidth'(block_next);
       end else if (!block_end) begin
         lag_sum_o <= lag_sum_i;
         early_o   <= early_i;
@@ -456,18 +485,94 @@ module sw_carrier_loop
     end
   end
 
-  // Follow step. The frequency takes half the residual between two clean blocks, which is the
-  // angle step over 32 symbols, and the early load shares the register.
+  // Magnitude estimate of the point at tau, the larger rail plus half the smaller
+  function automatic logic [InterpWidth-1:0] rail_magnitude(
+      input logic signed [InterpWidth-1:0] value);
+    return value[InterpWidth-1] ? InterpWidth'(-value) : InterpWidth'(value);
+  endfunction
+
+  function automatic logic [FollowLevelWidth-1:0] five_eighths(
+      input logic [FollowLevelWidth-1:0] level);
+    return (level >> 1) + (level >> 3);
+  endfunction
+
+  // A half is clean when its level reaches 5/8 of its magnitude sum and 1/4 of the nominal
+  // level of 8 symbols. The level carries the CORDIC gain and a sixteenth of the sum, so the
+  // first test takes 1/16 + 1/512 of the magnitude sum, an effective 0.626. The nominal level is
+  // sqrt(2)/64 x 1.647 of the amplitude, and 1/128 + 1/1024 + 1/4096 of it is 0.248 of that.
   always_ff @(posedge clk_i) begin
-    if (valid[1]) begin
-      follow_step   <= FreqWidth'(angle_step >>> 1);
-      follow_update <= follow_end && follow_clean && follow_reference;
+    if (measure.valid) begin
+      rail_i <= rail_magnitude(measure.interp[1].i);
+      rail_q <= rail_magnitude(measure.interp[1].q);
+      magnitude_level <= FollowLevelWidth'((half_state.magnitude >> 4) + (half_state.magnitude >> 9));
+      floor_level <= (amplitude_i >> 7) + (amplitude_i >> 10) + (amplitude_i >> 12);
+      first_fraction <= five_eighths(half_state.first_level);
+      previous_fraction <= five_eighths(block_state.previous_max);
+      angle_offset <= first_angle - last_angle_i;
     end
   end
 
+  // Half level and angle turn
+  always_ff @(posedge clk_i) begin
+    logic [FollowLevelWidth-1:0] level;
+    level = FollowLevelWidth'(block_level_i);
+    if (valid[0]) begin
+      rail_larger <= (rail_i >= rail_q) ? rail_i : rail_q;
+      rail_smaller <= (rail_i >= rail_q) ? rail_q : rail_i;
+      half_level <= level;
+      half_clean <= !block_level_i[InterpWidth-1] && level >= magnitude_level &&
+          LevelWidth'(level) >= floor_level;
+      second_fraction <= five_eighths(level);
+      second_larger <= level >= half_state.first_level;
+      second_even <= level >= first_fraction;
+      second_above_previous <= level >= previous_fraction;
+      first_above_previous <= half_state.first_level >= previous_fraction;
+      previous_above_first <= block_state.previous_min >= first_fraction;
+      turn_halves <= block_angle_i - first_angle;
+    end
+  end
+
+  // Block tests, block angle and the step residual. A block is clean when both halves are and
+  // the smaller level reaches 5/8 of the larger. The last clean block passed the same test, so
+  // the four levels are even when each of this block's reaches 5/8 of the other's larger and
+  // the other's smaller reaches 5/8 of each of this block's.
+  always_ff @(posedge clk_i) begin
+    if (valid[1]) begin
+      point_magnitude <= FollowMagnitudeWidth'(rail_larger) + FollowMagnitudeWidth'(rail_smaller >> 1);
+      follow_clean <= half_clean && half_state.first_clean && second_even &&
+          half_state.first_level >= second_fraction;
+      four_even <= block_state.reference_valid && second_above_previous && first_above_previous &&
+          previous_above_first && block_state.previous_min >= second_fraction;
+      follow_angle <= first_angle + (turn_halves >>> 1);
+      residual <= angle_offset + (turn_halves >>> 1) - (turn_halves <<< 1);
+    end
+  end
+
+  // Follow state write-back. The first symbol clears the reference, and its half state is not
+  // read before the first half has written it.
+  always_comb begin
+    half_next = half_state;
+    half_next.magnitude = follow_restart ? point_magnitude : half_state.magnitude + point_magnitude;
+    if (first_half_end) begin
+      half_next.first_level = half_level;
+      half_next.first_clean = half_clean;
+    end
+    block_next = block_state;
+    if (symbol_count_i == SymbolCountWidth'(FollowStartSymbol)) begin
+      block_next = '0;
+    end else if (follow_end) begin
+      block_next.previous_min = second_larger ? half_state.first_level : half_level;
+      block_next.previous_max = second_larger ? half_level : half_state.first_level;
+      block_next.reference_valid = follow_clean;
+    end
+  end
+
+  // Follow step. The step between blocks is unwrapped around twice the turn between the
+  // block's halves, and the frequency takes half of it over the 16 symbols, which is step / 32.
   always_ff @(posedge clk_i) begin
     if (valid[2]) begin
-      follow_freq <= add_saturate(freq_i, follow_step);
+      follow_step   <= (FollowStepWidth'(turn_halves) <<< 1) + FollowStepWidth'(residual);
+      follow_update <= follow_end && follow_clean && four_even;
     end
   end
 
@@ -475,17 +580,31 @@ module sw_carrier_loop
   // reference's width, to frame sync, whether or not the frequency moved on it. The angle is
   // zero without a seed, because the block angle register otherwise holds another channel's.
   always_ff @(posedge clk_i) begin
-    if (valid[1]) begin
+    if (valid[2]) begin
       seed_valid_o <= follow_end && follow_clean;
       seed_angle_o <= (follow_end && follow_clean) ?
-          ReferenceWidth'((AngleWidth'(block_angle_i) + SeedRound) >> SeedShift) : '0;
+          ReferenceWidth'((AngleWidth'(follow_angle) + SeedRound) >> SeedShift) : '0;
     end
   end
 
+  // The early load and the follow step share the jump register
   always_ff @(posedge clk_i) begin
     if (valid[3]) begin
       jump <= early_load || follow_update;
-      jump_freq <= follow_update ? follow_freq : early_freq;
+      jump_freq <= follow_update ? add_saturate(freq_i, FreqWidth'(follow_step >>> 1)) : early_freq;
+    end
+  end
+
+  // Past the follow start the estimate phase keeps the first half's angle
+  always_ff @(posedge clk_i) begin
+    if (valid[1]) begin
+      if (!follow_active) begin
+        estimate_phase_o <= estimate_tau_i;
+      end else if (first_half_end) begin
+        estimate_phase_o <= {block_angle_i, (NcoWidth - AngleWidth)'(0)};
+      end else begin
+        estimate_phase_o <= estimate_phase_i;
+      end
     end
   end
 
@@ -497,20 +616,10 @@ module sw_carrier_loop
   // unwrap, because the block is summed at the early frequency.
   assign clean_level = (amplitude_i >> 4) - (amplitude_i >> 7);
 
-  // A follow block is clean at 5/8 of the nominal level. The sum 1/32 + 1/64 - 1/1024 of the
-  // amplitude is 0.631 of the nominal level. It is registered a cycle ahead, so the compare alone
-  // stands before the test.
-  always_ff @(posedge clk_i) begin
-    if (measure.valid) begin
-      follow_level <= (amplitude_i >> 5) + (amplitude_i >> 6) - (amplitude_i >> 10);
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (valid[0]) begin
       block_clean <= !block_level_i[InterpWidth-1] &&
           (LevelWidth'(block_level_i) >= clean_level);
-      follow_clean <= !block_level_i[InterpWidth-1] && (LevelWidth'(block_level_i) >= follow_level);
     end
   end
 

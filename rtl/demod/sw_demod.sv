@@ -124,6 +124,7 @@ module sw_demod
   logic signed [InterpWidth-1:0] block_level;
   cplx_t estimate_point;
   cplx_estimate_t estimate_sum;
+  logic [NcoWidth-1:0] estimate_phase;
   logic signed [EarlyWidth-1:0] early;
   logic signed [AngleWidth-1:0] last_angle;
   logic signed [LagWidth-1:0] lag_sum;
@@ -224,12 +225,12 @@ module sw_demod
 
   // Block sum requests, and the point at tau turned by the estimate's phase. They queue from
   // issue to the end of the Farrow output, because the next issue can arrive before the filter
-  // has finished this one. A follow block takes the slot of the preamble blocks, which is idle
+  // has finished this one. A follow half takes the slot of the preamble blocks, which is idle
   // from symbol 98 on.
   always_comb begin
     vector_in = '0;
-    vector_in.vector = !first && !flush && !issued_ctx.fsync.uw_found && (
-        estimate_block_end(ctx.carrier.symbol_count) || follow_block_end(ctx.carrier.symbol_count));
+    vector_in.vector = !first && !flush && !issued_ctx.fsync.uw_found &&
+        (estimate_block_end(ctx.carrier.symbol_count) || follow_half_end(ctx.carrier.symbol_count));
     vector_in.sum = ctx.carrier.estimate_sum;
     vector_in.rotate = !first && !flush && !issued_ctx.fsync.uw_found &&
         ctx.carrier.symbol_count >= SymbolCountWidth'(EstimateStartSymbol) &&
@@ -438,11 +439,13 @@ module sw_demod
       .block_level_i   (block_level),
       .estimate_point_i(estimate_point),
       .estimate_tau_i  (entry.estimate_tau),
+      .estimate_phase_i(entry.ctx.carrier.estimate_phase),
       .estimate_sum_i  (entry.ctx.carrier.estimate_sum),
       .early_i         (entry.ctx.carrier.early),
       .last_angle_i    (entry.ctx.carrier.last_angle),
       .lag_sum_i       (entry.ctx.carrier.lag_sum),
       .estimate_sum_o  (estimate_sum),
+      .estimate_phase_o(estimate_phase),
       .early_o         (early),
       .last_angle_o    (last_angle),
       .lag_sum_o       (lag_sum),
@@ -575,7 +578,7 @@ module sw_demod
         record.ctx.carrier.moment_abs = moment_abs;
         record.ctx.carrier.moment_square = moment_square;
         record.ctx.carrier.estimate_sum = estimate_sum;
-        record.ctx.carrier.estimate_phase = entry.estimate_tau;
+        record.ctx.carrier.estimate_phase = estimate_phase;
         record.ctx.carrier.early = early;
         record.ctx.carrier.last_angle = last_angle;
         record.ctx.carrier.lag_sum = lag_sum;

@@ -111,12 +111,17 @@ package sw_demod_pkg;
   localparam int unsigned VectorIndex = NumInterp;
   localparam int unsigned EstimateIndex = NumInterp + 1;
 
-  // Carrier follow while a search holds past its last candidate. Blocks of 16 symbols from
-  // symbol 305 are summed at the loop NCO, and each block's angle is taken on the symbol after
-  // it, as for the long preamble blocks.
+  // Carrier follow while a search holds past its last candidate. Halves of 8 symbols from
+  // symbol 305 are summed at the loop NCO, each half's angle and level are taken on the symbol
+  // after it, and two halves make a block.
   localparam int unsigned FollowStartSymbol = 305;
   localparam int unsigned FollowBlockSymbols = LongBlockSymbols;
+  localparam int unsigned FollowHalfSymbols = FollowBlockSymbols / 2;
   localparam int unsigned FollowPositionWidth = $clog2(FollowBlockSymbols);
+  localparam int unsigned FollowHalfWidth = $clog2(FollowHalfSymbols);
+  localparam int unsigned FollowLevelWidth = InterpWidth - 1;
+  // Magnitude estimates of a half, each below 1.5 times full scale
+  localparam int unsigned FollowMagnitudeWidth = InterpWidth + FollowHalfWidth;
 
   // Loop gains as left shifts of the normalized error, negative for right shifts
   localparam int PhaseGearKp = 6;
@@ -190,6 +195,23 @@ package sw_demod_pkg;
     logic loaded;
   } carrier_ctx_t;
 
+  // Follow state in the preamble estimate's fields, which are idle past the load. The lag sum
+  // holds the half being summed and the first half of the block, the early sum the levels of
+  // the last clean block, and the estimate phase the first half's angle in its top bits.
+  typedef struct packed {
+    logic [FollowMagnitudeWidth-1:0] magnitude;
+    logic [FollowLevelWidth-1:0] first_level;
+    logic first_clean;
+  } follow_half_t;
+
+  typedef struct packed {
+    logic [FollowLevelWidth-1:0] previous_min;
+    logic [FollowLevelWidth-1:0] previous_max;
+    logic reference_valid;
+  } follow_block_t;
+
+  localparam int unsigned FollowBlockStateWidth = $bits(follow_block_t);
+
   // Symbol after a block of the preamble estimate, which takes that block's angle
   function automatic logic estimate_block_end(input logic [SymbolCountWidth-1:0] count);
     if (count > SymbolCountWidth'(EstimateStartSymbol) && count <= SymbolCountWidth'(EarlySymbol)) begin
@@ -199,7 +221,13 @@ package sw_demod_pkg;
         count[3:0] == 4'(EarlySymbol);
   endfunction
 
-  // Symbol after a follow block, which takes that block's angle
+  // Symbol after a follow half, which takes that half's angle and level
+  function automatic logic follow_half_end(input logic [SymbolCountWidth-1:0] count);
+    return count > SymbolCountWidth'(FollowStartSymbol) &&
+        count[FollowHalfWidth-1:0] == FollowHalfWidth'(FollowStartSymbol);
+  endfunction
+
+  // Symbol after a follow block, which ends on its second half
   function automatic logic follow_block_end(input logic [SymbolCountWidth-1:0] count);
     return count > SymbolCountWidth'(FollowStartSymbol) &&
         count[FollowPositionWidth-1:0] == FollowPositionWidth'(FollowStartSymbol);
