@@ -5,7 +5,8 @@ module sw_demod_chk
   import sw_demod_pkg::SymbolCountWidth, sw_demod_pkg::LoadSymbol, sw_demod_pkg::InterpWidth;
   import sw_demod_pkg::EarlyLoadSymbol;
   import sw_demod_pkg::estimate_block_end, sw_demod_pkg::follow_block_end;
-  import sw_demod_pkg::FollowStartSymbol, sw_demod_pkg::FollowBlockSymbols;
+  import sw_demod_pkg::FollowStartSymbol;
+  import sw_demod_pkg::follow_block_t, sw_demod_pkg::FollowBlockStateWidth;
   import sw_demod_pkg::LockActivityWidth, sw_demod_pkg::LockActivityGate, sw_demod_pkg::LockActivityRise;
   import sw_ctx_pkg::*;
 #(
@@ -49,14 +50,17 @@ module sw_demod_chk
   logic issue_block_end;
   logic issue_follow_end;
   logic issue_follow_step;
+  logic issue_in_follow;
+  follow_block_t issue_follow_block;
 
   assign issue_block_end = estimate_block_end(issue_ctx_i.carrier.symbol_count);
   assign issue_follow_end = follow_block_end(issue_ctx_i.carrier.symbol_count);
 
+  assign issue_in_follow = issue_ctx_i.carrier.symbol_count >= SymbolCountWidth'(FollowStartSymbol);
+  assign issue_follow_block = follow_block_t'(issue_ctx_i.carrier.early[FollowBlockStateWidth-1:0]);
+
   // A follow block end that may step the frequency, with the block before it clean
-  assign issue_follow_step = issue_follow_end && issue_ctx_i.carrier.lag_sum[0] &&
-      issue_ctx_i.carrier.symbol_count !=
-      SymbolCountWidth'(FollowStartSymbol + FollowBlockSymbols);
+  assign issue_follow_step = issue_follow_end && issue_follow_block.reference_valid;
 
   // Cycles since the last issue, saturating
   always_ff @(posedge clk_i) begin
@@ -146,16 +150,35 @@ module sw_demod_chk
   ))
   else $error("loop frequency moved in the hold off the load and the follow steps");
 
-  // The block angle and the lag sum move only on the symbol after a preamble or follow block
+  // The block angle moves only on the symbol after a preamble or follow block, and the lag sum
+  // only after a preamble block or in the follow, which sums its halves there
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       symbol_valid_i && !symbol_i.first && !symbol_i.flush && $past(
       issue_ctx_i.fsync.uw_found || !(issue_block_end || issue_follow_end), Latency
   ) |-> symbol_i.ctx.carrier.last_angle == $past(
       issue_ctx_i.carrier.last_angle, Latency
-  ) && symbol_i.ctx.carrier.lag_sum == $past(
+  ))
+  else $error("estimate block angle moved between blocks");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i && !symbol_i.first && !symbol_i.flush && $past(
+      issue_ctx_i.fsync.uw_found || !(issue_block_end || issue_in_follow), Latency
+  ) |-> symbol_i.ctx.carrier.lag_sum == $past(
       issue_ctx_i.carrier.lag_sum, Latency
   ))
-  else $error("estimate block state moved between blocks");
+  else $error("lag sum moved between blocks");
+
+  // In the follow the kept levels and the reference flag move only after a block, and the first
+  // symbol clears them
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i && !symbol_i.first && !symbol_i.flush && $past(
+      !issue_ctx_i.fsync.uw_found && issue_in_follow && !issue_follow_end, Latency
+  ) |-> symbol_i.ctx.carrier.early == (($past(
+      issue_ctx_i.carrier.symbol_count, Latency
+  ) == SymbolCountWidth'(FollowStartSymbol)) ? '0 : $past(
+      issue_ctx_i.carrier.early, Latency
+  )))
+  else $error("follow block state moved inside a block");
 
   // After the UW the lock surplus holds while the decision activity is low, and the activity
   // follows its own rule
