@@ -100,17 +100,27 @@ def receive(rng, tx, config):
 
 
 def make_follow_channel(rng, config):
-    """Preamble symbols on one carrier up to tracked symbol FOLLOW_FIRST, then after the guard on
-    another carrier with its own phase, timing and level. The UW never comes."""
-    first = config['detect_symbols'] + TRACK_START // SPS + FOLLOW_FIRST
+    """Preamble symbols on one carrier up to tracked symbol FOLLOW_FIRST, or the channel's own
+    end, then after the guard on another carrier with its own phase, timing and level. Where the
+    channel has one, the next carrier's UW and random data follow its preamble, and the frame
+    sync stand-in never finds that UW."""
+    first = config['detect_symbols'] + TRACK_START // SPS + config.get('follow_first', FOLLOW_FIRST)
     symbols = first + FOLLOW_GUARD + FOLLOW_SYMBOLS
     total = (LEAD + symbols + TAIL) * SPS
     t0 = LEAD * SPS + config['delay']
     zeros = np.zeros(first, int)
     tx = transmit(zeros, zeros, t0, total, config['freq'], config['phase'])
     t_next = t0 + SPS * (first + FOLLOW_GUARD) + config['next_delay']
-    zeros = np.zeros(FOLLOW_SYMBOLS, int)
-    tx = tx + config['next_level'] * transmit(zeros, zeros, t_next, total, config['next_freq'],
+    next_a = np.zeros(FOLLOW_SYMBOLS, int)
+    next_b = np.zeros(FOLLOW_SYMBOLS, int)
+    if config.get('next_preamble') is not None:
+        uw_start = config['next_preamble']
+        next_a[uw_start:uw_start + UW_SYMBOLS], next_b[uw_start:uw_start + UW_SYMBOLS] = \
+            uw_bits(config['uw_select'])
+        data = FOLLOW_SYMBOLS - uw_start - UW_SYMBOLS
+        next_a[uw_start + UW_SYMBOLS:] = rng.integers(0, 2, data)
+        next_b[uw_start + UW_SYMBOLS:] = rng.integers(0, 2, data)
+    tx = tx + config['next_level'] * transmit(next_a, next_b, t_next, total, config['next_freq'],
                                               config['next_phase'])
     zeros = np.zeros(symbols, int)
     return receive(rng, tx, config), zeros, zeros, t0, 0
@@ -422,6 +432,45 @@ def follow_configs(rng, channels):
     return configs
 
 
+def follow_case_configs(rng, channels):
+    """Carrier follow cases that a whole-block clean test failed. A guard that straddles a half
+    puts the guard and the next burst's own phase into one block, 1.5 to 3 FFT bins off. A next
+    burst 10 or 16 dB stronger than the tracked carrier on or near its frequency runs on into its
+    UW and data, whose chips must not step the frequency."""
+    roles = [
+        dict(esn0=None, follow_first=366, next_bins=-2.5),
+        dict(esn0=None, follow_first=366, next_bins=2.5),
+        dict(esn0=10.0, follow_first=363, next_bins=-3.0),
+        dict(esn0=10.0, follow_first=366, next_bins=1.5),
+        dict(esn0=None, next_level=10 ** 0.5, next_bins=0.0, next_preamble=256),
+        dict(esn0=None, next_level=10 ** 0.5, next_bins=1.0, next_preamble=256),
+        dict(esn0=10.0, next_level=10 ** 0.5, next_bins=-2.0, next_preamble=256),
+        dict(esn0=10.0, next_level=10 ** 0.8, next_bins=0.0, next_preamble=256),
+    ]
+    configs = []
+    for channel in range(channels):
+        config = draw_config(
+            rng,
+            data_symbols=lambda: 0,
+            freq=lambda: float(rng.uniform(-0.09, 0.09)),
+            esn0=lambda: None,
+            detect_symbols=lambda: int(rng.integers(8, 24)),
+        )
+        config.update(
+            next_delay=float(rng.uniform(0, 4)),
+            next_phase=float(rng.uniform()),
+            next_level=1.0,
+            next_preamble=None,
+        )
+        config.update(roles[channel % len(roles)])
+        # The stronger bursts stay inside the 12-bit range
+        if config['next_level'] > 1.0:
+            config['amplitude'] = float(rng.uniform(128, 1024 / config['next_level']))
+        config['next_freq'] = config['freq'] + config['next_bins'] / 128
+        configs.append(config)
+    return configs
+
+
 def late_sweep_bursts():
     """Detection points from the preamble start to the last one whose UW is still found, noise-free
     and at 10 dB, at both edges of the range with the FFT residual of either sign."""
@@ -533,6 +582,9 @@ def main():
             write_set(header_rng, configs, args.out, f'header{index}_', header=True)
         follow_rng = np.random.default_rng(args.seed + 4)
         write_set(follow_rng, follow_configs(follow_rng, args.channels), args.out, 'follow_', follow=True)
+        cases_rng = np.random.default_rng(args.seed + 5)
+        write_set(cases_rng, follow_case_configs(cases_rng, args.channels), args.out, 'follow_cases_',
+                  follow=True)
 
     late_rng = np.random.default_rng(args.seed + 1)
     bursts = late_sweep_bursts()

@@ -888,23 +888,29 @@ module tb_demod #(
       fail($sformatf("header Es/N0 mean %.2f dB off the reference", difference_sum / bursts));
   endtask
 
-  // Carrier follow while the search holds: the tracked carrier gives way to another one after
+  // Carrier follow while the search holds: the tracked carrier gives way to another one near
   // tracked symbol 360, and the stand-in never finds a UW. The loop frequency after the load and
   // after every follow block must match the floating-point receiver's on the same samples, and
   // it must end on the new carrier. A record carries a preamble reference seed exactly where the
-  // receiver takes one, at the receiver's block angle.
+  // receiver takes one, at the receiver's block angle. The second set holds a guard across a
+  // half and next bursts 10 and 16 dB stronger that run on into their UW and data.
   task automatic run_follow();
+    run_follow_set("follow_");
+    run_follow_set("follow_cases_");
+  endtask
+
+  task automatic run_follow_set(string prefix);
     string directory;
     int handle;
     if (!$value$plusargs("vectors=%s", directory)) directory = ".";
-    load_vectors("follow_");
+    load_vectors(prefix);
     follow_set = 1'b1;
     for (int channel = 0; channel < NumChannels; channel++) start_channel(channel);
     drive(20000000);
     follow_set = 1'b0;
-    $display("follow_ set");
-    handle = $fopen({directory, "/follow_expected.txt"}, "r");
-    if (handle == 0) $fatal(1, "no follow_expected.txt in %s", directory);
+    $display("%sset", prefix);
+    handle = $fopen({directory, "/", prefix, "expected.txt"}, "r");
+    if (handle == 0) $fatal(1, "no %sexpected.txt in %s", prefix, directory);
     seed_worst = 0;
     seed_count = 0;
     for (int channel = 0; channel < NumChannels; channel++) check_follow(handle, channel);
