@@ -280,19 +280,23 @@ that opens on the run tracks the coded symbols as data blocks, with a few that a
 the sixth data block ends the search before the next preamble begins.
 
 While a search holds past its last candidate, the carrier loop follows the carrier it holds on.
-From tracked symbol 305 it sums the derotated symbols in blocks of 16, and when a block and the
-one before it both read at least 5/8 of a clean preamble block, it moves its frequency by half the
-residual that their phase step shows, without turning its phase. A burst behind a payload that is
-a carrier to its end is therefore found also on another carrier up to about 4 FFT bins from the
-payload's, where a block turns by half a cycle.
+From tracked symbol 305 it sums the derotated symbols in halves of 8, two halves to a block of 16.
+A half is clean when the magnitude of its sum reaches 5/8 of the sum of its symbols' magnitude
+estimates max(\|I\|, \|Q\|) + min(\|I\|, \|Q\|)/2 and 1/4 of the nominal level, and a block is clean when both halves are and the smaller half
+level reaches 5/8 of the larger. When a block and the one before it are both clean and all four
+half levels reach 5/8 of the largest, the loop moves its frequency by half the residual that the
+phase step between the blocks shows, without turning its phase. The step is unwrapped around twice
+the turn between the block's own halves. A burst behind a payload that is a carrier to its end is
+therefore found also on another carrier a few FFT bins from the payload's, and neither a guard
+with the next burst's own phase nor the UW of a next burst stronger than the payload moves the
+frequency.
 
 The UW rotation r of a burst whose UW is found past the last candidate is taken against the
-preamble in front of that UW, not against the carrier that the link tracked before. Every follow
-block that reads at least 5/8 of a clean preamble block sets the reference of r to its own phase
-on the symbol after it, so r is measured against the last such block before the UW and the
-preamble symbols after it. The floating-point receiver reported the rotation sent for every one of the 478 good
-bursts that a held link found behind a carrier payload (Verification, Payload runs in the
-floating-point receiver).
+preamble in front of that UW, not against the carrier that the link tracked before. Every clean
+follow block sets the reference of r to its own phase on the symbol after it, so r is measured
+against the last such block before the UW and the preamble symbols after it. The floating-point
+receiver reported the rotation sent for every one of the 478 good bursts that a held link found
+behind a carrier payload (Verification, Payload runs in the floating-point receiver).
 
 The chain can still lose a burst in three cases. A link that passes with x below 7.5, or one
 whose coarse frequency is far enough off that the burst misses its UW, is described above. The

@@ -143,7 +143,7 @@ settled.
        ``data_seen`` is set if that comes first, until the UW is found, and any earlier symbol
        from 16 on that the data score stops
      - none, the phase still advances
-     - none, except the follow steps from symbol 321 (Carrier follow)
+     - none, except the follow steps from symbol 337 (Carrier follow)
    * - Load
      - symbol 97, inside the hold, when the last block is clean and the UW has not been found
      - phase set from the preamble estimate
@@ -335,40 +335,74 @@ page), for example on a payload of 0x00 bytes that runs up to the next burst's p
 is in the hold there, so on its own it would stay at the payload's frequency, and a next burst a
 few FFT bins away would then miss its UW. From tracked symbol 305 until the UW is found we
 therefore let the loop follow the carrier from block to block. The point at tau, as the loop NCO
-turns it (the point the phase detector sees), is summed in blocks of 16 symbols (305 to 320, 321
-to 336, and so on) in ``carrier.estimate_sum``. On the symbol after each block its sum takes the
-vectoring slot of the preamble blocks, which is idle from symbol 98 on, so no CORDIC pass is added.
-A block is clean when its level is at least 5/8 of a clean preamble block (1/32 + 1/64 - 1/1024 of
-the amplitude, 0.631 of the nominal level). When a block and the one before it are both clean, the
-angle step a between them, wrapped to half a cycle, moves the frequency by a/32 cycle per symbol,
-half the residual of a/16 that the step shows. The next step is then taken against the block's
-angle plus a/4, so that it again shows 16 times the residual that is left. A clean block after one
-that was not clean only sets the reference, and the phase is never turned. As an example, a new
-carrier 2 bins (0.0156 cycle per symbol) off turns a block by 0.25 cycle. The first block on it
-sets the reference, the next step takes out 1 bin and every later one half of what is left, so in
-the unit test the loop is 0.026 bin off seven blocks after the new carrier begins, noise-free.
+turns it (the point the phase detector sees), is summed in halves of 8 symbols (305 to 312, 313
+to 320, and so on) in ``carrier.estimate_sum``, and two halves make a block (305 to 320, 321 to
+336). Beside each half's sum we add up the magnitude estimates max(\|I\|, \|Q\|) + min(\|I\|,
+\|Q\|)/2 of its points. On the symbol after each half its sum takes the vectoring slot of the
+preamble blocks, which is idle from symbol 98 on, so no CORDIC pass is added.
 
-Every clean block also hands its own angle to frame sync, rounded to 13 bits of a cycle, in the
+The tests compare each half with its own points, so they hold at any level of the carrier:
+
+* A half is clean when its level reaches 5/8 of its magnitude sum and 1/4 of the nominal level of
+  8 preamble symbols. UW chips and noise fail the first test, and a guard fails the second.
+* A block is clean when both halves are clean and the smaller level is at least 5/8 of the
+  larger.
+* The block angle is the first half's angle plus half the turn t between the halves, with t
+  wrapped to half a cycle.
+* A step is taken when the block is clean, the block before it was clean, and all four half
+  levels reach 5/8 of the largest of them. The step s between the block angle and the reference
+  is unwrapped around 2t, s = 2t + wrap(angle - reference - 2t), so it is unambiguous up to 8 bins.
+  The frequency moves by s/32 cycle per symbol, half the residual the step shows, and the
+  reference becomes the block angle plus s/4.
+* A clean block without a step makes its angle the reference and keeps its two levels. A block
+  that is not clean clears the reference.
+
+The phase is never turned. As an example, a new carrier 2 bins (0.0156 cycle per symbol) off
+turns a half by 0.125 cycle and a block by 0.25 cycle. The first clean block on it sets the
+reference, the next step takes out 1 bin and every later one half of what is left. A guard of 8
+symbols always leaves one half around it weak, so a block that holds the new burst's own phase
+jump never takes part in a step, and a next burst 10 dB stronger than the payload takes no step
+inside its UW, because a half of UW chips sums to well below 5/8 of its magnitudes.
+
+The half level out of the CORDIC carries its gain and 1/16 of the sum. The magnitude test
+compares it with 1/16 + 1/512 of the magnitude sum, an effective fraction of 0.626. The nominal
+level of a half is sqrt(2)/64 x 1.647 of the amplitude, and the floor of 1/128 + 1/1024 + 1/4096
+of the amplitude is 0.248 of it. The four-level test needs only four compares, because the kept
+levels of the block before have passed the block test already: each of this block's levels must
+reach 5/8 of the kept larger one, and the kept smaller one must reach 5/8 of each of this block's.
+
+Every clean block also hands its block angle to frame sync, rounded to 13 bits of a cycle, in the
 record of the symbol after it (``seed``, with a valid bit). There it restarts the preamble
 reference of the reported UW rotation (Frame sync page, Reported rotation), so a UW found past the
-last candidate is reported against the preamble in front of it. The seed is registered with the
-angle step and taken into the record like the loop's other results.
+last candidate is reported against the preamble in front of it.
 
-The reference angle is kept in ``carrier.last_angle`` and whether it is valid in the low bit of
-``carrier.lag_sum``. Both are idle after the load, so the context does not grow for them.
-``carrier.symbol_count`` has 16 bits and saturates. It has to count past 305 and on to tracked
-symbol 32,767, where a held search ends at the latest. The gear is held from symbol 305 on in any
-case, because the 16-bit distance from the detection that freezes the loop wraps after 16,384
-symbols. Before symbol 305 and after the UW nothing changes, so no normal burst sees the follow.
+The follow state lives in fields that are idle after the load, so the context does not grow:
 
-The follow keeps the timing of the load path. The angle step and the clean test are registered on
-the cycle after the block angle, the step is halved into a register of its own, and the new
-frequency is formed a stage later. It shares one register with the early frequency of symbol 49,
-so the update of ``freq`` has no more inputs than before. The block sum's controls and the clean
-level are registered a stage ahead, so only the point select stands before the sum's adder and
-only a compare before the clean test. A new carrier 4 bins off turns a block by half a cycle, where
-the step is ambiguous, and its blocks read near the clean level (0.64 of the nominal level before
-the matched filter's loss at the offset), so the follow reaches up to about 4 bins.
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Contents from symbol 305
+   * - ``carrier.lag_sum``
+     - magnitude sum of the half being summed (17 bits), first half's level and clean flag
+   * - ``carrier.early``
+     - smaller and larger level of the last clean block, and whether the reference is valid
+   * - ``carrier.estimate_phase``
+     - first half's angle, in the top 20 bits
+   * - ``carrier.last_angle``
+     - reference angle
+
+Symbol 305 clears the reference. ``carrier.symbol_count`` has 16 bits and saturates. It has to
+count past 305 and on to tracked symbol 32,767, where a held search ends at the latest. The gear
+is held from symbol 305 on in any case, because the 16-bit distance from the detection that
+freezes the loop wraps after 16,384 symbols. Before symbol 305 and after the UW nothing changes,
+so no normal burst sees the follow.
+
+The follow keeps one adder or compare to a stage. The magnitude threshold, the floor and the
+5/8 levels of the context's halves are registered on the measure cycle, the half tests and the
+turn on the cycle after the half angle, the block tests, block angle and step residual a stage
+later, and then the step. The new frequency shares one register with the early frequency of
+symbol 49, so the update of ``freq`` has no more inputs than before.
 
 After the UW
 ------------
