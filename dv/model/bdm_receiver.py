@@ -73,8 +73,9 @@ QUIET_BLOCKS_TO_MISS = 2
 HOLD_SYMBOLS = 112
 SEARCH_SYMBOLS_MAX = 2 ** 15 - 1
 # A search held past its last candidate follows the carrier from block to block. Blocks of 16
-# symbols start at symbol 305, a block is clean at 5/8 of the nominal level, and each step
-# between two clean blocks turns the frequency by half of the residual it shows.
+# symbols start at symbol 305 and are summed in halves of 8. A half is clean at 5/8 of its own
+# magnitude sum and 1/4 of the nominal level, and each step between two clean blocks turns the
+# frequency by half of the residual it shows.
 FOLLOW_START = 305
 FOLLOW_BLOCK_SYMBOLS = 16
 FOLLOW_HALF_SYMBOLS = 8

@@ -393,9 +393,7 @@ def constant_configs(rng, channels, depth, byte):
 
 def follow_configs(rng, channels):
     """Carrier follow past the search's last candidate. The next carrier is up to 3.75 FFT bins
-    (1/128 cycle per symbol) from the tracked one. Its level and offset keep its blocks clear of
-    the clean test, which the block takes at 0.631 of the nominal level and the receiver at 0.625,
-    so that the two do not part on a block at the edge."""
+    (1/128 cycle per symbol) from the tracked one, at 0.9 to 1.25 of its level."""
     configs = []
     for _ in range(channels):
         config = draw_config(
