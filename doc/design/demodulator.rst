@@ -909,7 +909,7 @@ Over seeds 1 to 6 the design reads 0.18 to 0.34 dB below and that mutant 0.80 to
 the limit sits about four standard deviations of the mean from either. At seed 5 one burst of
 these sets (10 dB) fails the phase check at the hold.
 
-The follow set runs last. Each channel tracks a constant carrier from 8 to 24 symbols into it, and
+The follow sets run last. Each channel tracks a constant carrier from 8 to 24 symbols into it, and
 after tracked symbol 360 that carrier gives way at the minimum guard of 8 symbols to another one
 with its own phase, timing and level (0.9 to 1.25 of the first). No UW comes, so the frame sync
 stand-in never ends the search. Channels 0 to 3 are noise-free with the next carrier 1, -2, 3 and
@@ -917,14 +917,48 @@ stand-in never ends the search. Channels 0 to 3 are noise-free with the next car
 phase on the same carrier at 10 dB. The other channels of the large build are 1 to 3.25 bins away
 at 10 to 16 dB. The generator runs the floating-point receiver's tracker on the same samples. The
 loop frequency after the load and after every follow block (30 points per channel) must be within
-0.05 bin of the receiver's, and the last one within 0.25 bin of the new carrier. At seed 11 the
-block stays within 0.0003 bin of the receiver in the small build (0.0006 in the large) and ends
-within 0.072 bin of the new carrier (0.095 in the large). A record must carry a preamble reference
-seed exactly where the receiver takes one, after each clean follow block, and its angle must be
-within 1 degree of the receiver's block angle. At seed 11 the 224 seeds of the small build are
-within 0.21 degrees, and the 896 of the large build within 0.37. The levels and offsets keep the
-blocks on the new carrier clear of the clean test, which the block takes at 0.631 of the nominal
-level and the receiver at 0.625, because a block between the two would part them.
+0.05 bin of the receiver's, and the last one within 0.25 bin of the new carrier. A record must
+carry a preamble reference seed exactly where the receiver takes one, after each clean follow
+block, and its angle must be within 1 degree of the receiver's block angle.
+
+The second follow set (``follow_cases_``) has the cases that a clean test on whole blocks against
+the tracked level failed. In channels 0 to 3 the guard starts 3 or 6 symbols before a block, so a
+block holds guard symbols and the next burst's own phase, with the next carrier 2.5 and -2.5 bins
+away noise-free and -3 and 1.5 bins at 10 dB. In channels 4 to 7 the next burst is 10 dB stronger
+(16 dB in channel 7), 0, 1 and -2 bins away, and runs from its 256 preamble symbols into its UW
+and random data. The large build repeats these roles on its other channels. The checks are those
+of the first set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set and build, seed 11
+     - Worst frequency from the receiver
+     - Last frequency from the new carrier
+     - Seeds, worst angle from the receiver
+   * - ``follow_``, small
+     - 0.0005 bin
+     - 0.072 bin
+     - 224, 0.17 degrees
+   * - ``follow_``, large
+     - 0.0010 bin
+     - 0.094 bin
+     - 896, 0.51 degrees
+   * - ``follow_cases_``, small
+     - 0.0007 bin
+     - 0.027 bin
+     - 186, 0.34 degrees
+   * - ``follow_cases_``, large
+     - 0.0009 bin
+     - 0.098 bin
+     - 749, 0.58 degrees
+
+The block takes the magnitude test at 0.626 of the magnitude sum and the receiver at 0.625, the
+floor at 0.248 and 0.25 of the nominal level, and the 5/8 level tests on levels of a few hundred
+LSBs, so a test near its threshold can part the two. A guard 3 symbols into a half, for example,
+leaves the block's smaller level at 0.623 of the larger. The generator therefore runs each follow
+channel through the receiver and draws new timing offsets and phase for the next carrier, up to
+ten times, while a deciding test lies within 3 % of its threshold.
 
 A third set, run on its own with ``+late_detection`` on the simulator command line, moves the
 detection point late into the preamble, at 6 dB and the edge of the range. Here the frame sync

@@ -34,6 +34,8 @@ FOLLOW_FIRST = 360
 FOLLOW_GUARD = 8
 FOLLOW_SYMBOLS = 400
 FOLLOW_CHECK_FIRST = 98
+# Smallest distance of a receiver's follow test from its threshold in a follow channel
+FOLLOW_MARGIN = 0.03
 UW_PATTERNS = [
     'ab21157a2776f66a70887c31234cdbab',
     '464fde2cc82c35abc31fc5fc440d9f44',
@@ -126,14 +128,43 @@ def make_follow_channel(rng, config):
     return receive(rng, tx, config), zeros, zeros, t0, 0
 
 
+class FollowProbe(bdm_receiver.Tracker):
+    """The receiver's tracker, keeping how far each follow test that decides lies from its
+    threshold, as a fraction of the threshold"""
+
+    def __init__(self, *args):
+        super().__init__(*args)
+        self.margins = []
+
+    def follow_half_end(self):
+        level = abs(self.follow_sum)
+        share = level / max(bdm_receiver.FOLLOW_FRACTION * self.follow_magnitude, 1e-9) - 1.0
+        floor = level / (bdm_receiver.FOLLOW_FLOOR * bdm_receiver.FOLLOW_HALF_SYMBOLS *
+                         self.amplitude / np.sqrt(2.0)) - 1.0
+        if floor >= 0.0:
+            self.margins.append(abs(share))
+        if share >= 0.0:
+            self.margins.append(abs(floor))
+        return super().follow_half_end()
+
+    def follow_block(self, first, second):
+        levels = [first[1], second[1]]
+        if first[2] and second[2]:
+            self.margins.append(abs(min(levels) / (bdm_receiver.FOLLOW_FRACTION * max(levels)) - 1.0))
+            four = levels + self.follow_levels
+            if min(levels) >= bdm_receiver.FOLLOW_FRACTION * max(levels) and len(four) == 4:
+                self.margins.append(abs(min(four) / (bdm_receiver.FOLLOW_FRACTION * max(four)) - 1.0))
+        super().follow_block(first, second)
+
+
 def follow_expected(y, config):
     """Total loop frequency of the floating-point receiver on the same samples, in 2^-24 cycle per
     symbol, after the load and after every follow block, keyed by the record's symbol count, with
     the preamble reference seed that the receiver takes on that symbol (its block angle in 2^-24
-    cycle, or None after a block that is not clean)."""
+    cycle, or None after a block that is not clean). Also the smallest margin of a follow test."""
     detect = LEAD * SPS + SPS * config['detect_symbols']
     coarse = round((config['freq'] + config['residual']) * 2 ** 24) / 2 ** 24
-    tracker = bdm_receiver.Tracker(y.tolist(), detect, coarse)
+    tracker = FollowProbe(y.tolist(), detect, coarse)
     expected = []
     while tracker.fits():
         tracker.update(tracker.record())
@@ -144,7 +175,7 @@ def follow_expected(y, config):
                 (k - bdm_receiver.FOLLOW_START) % bdm_receiver.FOLLOW_BLOCK_SYMBOLS == 0:
             seed_units = None if seed is None else int(round(seed * 2 ** 24)) % 2 ** 24
             expected.append((tracker.count, int(round((coarse + tracker.freq) * 2 ** 24)), seed_units))
-    return expected
+    return expected, min(tracker.margins, default=1.0)
 
 
 def error_start(config):
@@ -504,8 +535,16 @@ def write_set(rng, configs, directory, prefix, header=False, follow=False):
         index.write(f'{len(configs)}\n')
         for channel, config in enumerate(configs):
             if follow:
-                y, a, b, t0, errors = make_follow_channel(rng, config)
-                expected.append(follow_expected(y, config))
+                # The block's tests sit up to 1 % off the receiver's, so a channel with a test
+                # near its threshold gets new timing offsets and phase, at most ten times
+                for _ in range(10):
+                    y, a, b, t0, errors = make_follow_channel(rng, config)
+                    points, margin = follow_expected(y, config)
+                    if margin >= FOLLOW_MARGIN:
+                        break
+                    config.update(delay=float(rng.uniform(0, 4)), next_delay=float(rng.uniform(0, 4)),
+                                  next_phase=float(rng.uniform()))
+                expected.append(points)
             else:
                 y, a, b, t0, errors = make_channel(rng, config)
             if header:
