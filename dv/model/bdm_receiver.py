@@ -82,6 +82,9 @@ FOLLOW_HALF_SYMBOLS = 8
 FOLLOW_FRACTION = 5.0 / 8.0
 FOLLOW_FLOOR = 1.0 / 4.0
 FOLLOW_GAIN = 0.5
+# A search that has seen a data block and did not load the preamble estimate starts following at
+# the first block from symbol 113, one block after the load
+FOLLOW_START_EARLY = LOAD_SYMBOL + FOLLOW_BLOCK_SYMBOLS
 
 # Lock detector windows and the level that drops lock
 LOCK_LEVEL_SYMBOLS = 32
@@ -251,6 +254,8 @@ class Tracker:
         self.follow_magnitude = 0.0
         self.follow_halves = []
         self.follow_levels = []
+        self.following = False
+        self.data_block_seen = False
 
     def tau(self):
         return self.base + 2 + self.mu
@@ -378,15 +383,24 @@ class Tracker:
         step, so a guard between two carriers, which leaves a weak half, never enters one. The
         step is unwrapped around twice the turn between the block's own halves, and half of it is
         taken. The reference for the next step is the block's angle moved on by the change over
-        half a block."""
-        if k < FOLLOW_START:
-            return
-        position = (k - FOLLOW_START) % FOLLOW_HALF_SYMBOLS
-        if k > FOLLOW_START and position == 0:
+        half a block.
+
+        A link that tracked the end of a failed payload sees a data block and then the next
+        preamble, which spoils the preamble estimate and leaves the loop at the payload's
+        frequency, and the next UW can come before symbol 305. Such a search, with a data block
+        seen and no estimate loaded, starts following at the first block from symbol 113. A normal
+        burst without the estimate was detected late, so its blocks from there on hold UW chips
+        and header symbols, which are not clean."""
+        if not self.following:
+            early = k >= FOLLOW_START_EARLY and self.data_block_seen and not self.loaded
+            if (k - FOLLOW_START) % FOLLOW_BLOCK_SYMBOLS != 0 or not (k >= FOLLOW_START or early):
+                return
+            self.following = True
+        elif (k - FOLLOW_START) % FOLLOW_HALF_SYMBOLS == 0:
             self.follow_halves.append(self.follow_half_end())
-        if len(self.follow_halves) == 2:
-            self.follow_block(*self.follow_halves)
-            self.follow_halves = []
+            if len(self.follow_halves) == 2:
+                self.follow_block(*self.follow_halves)
+                self.follow_halves = []
         self.follow_sum += point
         self.follow_magnitude += magnitude_estimate(point)
 
@@ -902,6 +916,7 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         values = tracker.record()
         search.add(values, tracker.tau(), tracker.count)
         ending = blocks.add(values, visit, tracker.amplitude)
+        tracker.data_block_seen = blocks.seen > 0
         if ending and EARLY_UW_MISS and early_end is None:
             early_end = visit
         derotation = tracker.phase
