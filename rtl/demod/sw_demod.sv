@@ -51,6 +51,9 @@ module sw_demod
   logic [ChannelIndexWidth-1:0] channel;
   logic first;
   logic flush;
+  // The Farrow filter's mu, reset for a fresh burst as the symbol is captured. Taken from ctx,
+  // the flush test sat in front of the square's multiplier and missed 575 MHz.
+  logic [MuWidth-1:0] farrow_mu;
   logic [CountWidth-1:0] base_count;
   logic [CountWidth-1:0] tau_sample;
   logic [NcoWidth-1:0] estimate_tau_next;
@@ -158,6 +161,7 @@ module sw_demod
       samples <= issue.samples;
       init <= issue.init;
       issued_ctx <= issue.ctx;
+      farrow_mu <= (issue.first && !issue.flush) ? '0 : issue.ctx.timing.mu;
     end
   end
 
@@ -217,7 +221,7 @@ module sw_demod
       .rst_ni   (rst_ni),
       .start_i  (captured),
       .samples_i(samples),
-      .mu_i     (ctx.timing.mu),
+      .mu_i     (farrow_mu),
       .phases_i (phases),
       .interp   (filtered.source)
   );
