@@ -5,8 +5,9 @@ module sw_demod_chk
   import sw_demod_pkg::SymbolCountWidth, sw_demod_pkg::LoadSymbol, sw_demod_pkg::InterpWidth;
   import sw_demod_pkg::EarlyLoadSymbol;
   import sw_demod_pkg::estimate_block_end, sw_demod_pkg::follow_block_end;
-  import sw_demod_pkg::FollowStartSymbol;
-  import sw_demod_pkg::follow_block_t, sw_demod_pkg::FollowBlockStateWidth;
+  import sw_demod_pkg::follow_flag, sw_demod_pkg::follow_start;
+  import sw_demod_pkg::FollowStartSymbol, sw_demod_pkg::FollowEarlySymbol;
+  import sw_demod_pkg::follow_block_t, sw_demod_pkg::FollowBlockStateWidth, sw_demod_pkg::EarlyWidth;
   import sw_demod_pkg::LockActivityWidth, sw_demod_pkg::LockActivityGate, sw_demod_pkg::LockActivityRise;
   import sw_ctx_pkg::*;
 #(
@@ -44,6 +45,10 @@ module sw_demod_chk
   localparam int unsigned Latency = 38;
   localparam int unsigned Spacing = 8;
   localparam int unsigned GapWidth = 4;
+  // Follow block state on the first follow symbol, with only the flag set
+  localparam logic [FollowBlockStateWidth-1:0] FollowStartState = {
+    1'b1, (FollowBlockStateWidth - 1)'(0)
+  };
 
   logic [GapWidth-1:0] gap;
   logic [NumChannels-1:0] in_flight;
@@ -51,12 +56,23 @@ module sw_demod_chk
   logic issue_follow_end;
   logic issue_follow_step;
   logic issue_in_follow;
+  logic issue_following;
+  logic issue_starting;
   follow_block_t issue_follow_block;
 
   assign issue_block_end = estimate_block_end(issue_ctx_i.carrier.symbol_count);
-  assign issue_follow_end = follow_block_end(issue_ctx_i.carrier.symbol_count);
+  assign issue_follow_end = follow_block_end(
+      issue_ctx_i.carrier.symbol_count, issue_ctx_i.carrier.early
+  );
 
-  assign issue_in_follow = issue_ctx_i.carrier.symbol_count >= SymbolCountWidth'(FollowStartSymbol);
+  assign issue_following = follow_flag(issue_ctx_i.carrier.symbol_count, issue_ctx_i.carrier.early);
+  assign issue_starting = !issue_ctx_i.fsync.uw_found && follow_start(
+      issue_ctx_i.carrier.symbol_count,
+      issue_ctx_i.carrier.early,
+      issue_ctx_i.carrier.loaded,
+      issue_ctx_i.fsync.blocks.data_seen != '0
+  );
+  assign issue_in_follow = issue_following || issue_starting;
   assign issue_follow_block = follow_block_t'(issue_ctx_i.carrier.early[FollowBlockStateWidth-1:0]);
 
   // A follow block end that may step the frequency, with the block before it clean
@@ -169,16 +185,53 @@ module sw_demod_chk
   else $error("lag sum moved between blocks");
 
   // In the follow the kept levels and the reference flag move only after a block, and the first
-  // symbol clears them
+  // symbol clears them and sets the follow flag
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       symbol_valid_i && !symbol_i.first && !symbol_i.flush && $past(
       !issue_ctx_i.fsync.uw_found && issue_in_follow && !issue_follow_end, Latency
-  ) |-> symbol_i.ctx.carrier.early == (($past(
-      issue_ctx_i.carrier.symbol_count, Latency
-  ) == SymbolCountWidth'(FollowStartSymbol)) ? '0 : $past(
+  ) |-> symbol_i.ctx.carrier.early == ($past(
+      issue_starting, Latency
+  ) ? EarlyWidth'(FollowStartState) : $past(
       issue_ctx_i.carrier.early, Latency
   )))
   else $error("follow block state moved inside a block");
+
+  // The follow flag is clear from the load to the start, holds from there to the UW, and is
+  // set on every search symbol from 305 on
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i && !symbol_i.first && !symbol_i.flush && $past(
+      !issue_ctx_i.fsync.uw_found &&
+          issue_ctx_i.carrier.symbol_count >= SymbolCountWidth'(LoadSymbol),
+      Latency
+  ) |-> follow_flag(
+      symbol_i.ctx.carrier.symbol_count, symbol_i.ctx.carrier.early
+  ) == $past(
+      issue_in_follow, Latency
+  ))
+  else $error("follow flag off its start");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i && !symbol_i.first && !symbol_i.flush && $past(
+      !issue_ctx_i.fsync.uw_found &&
+          issue_ctx_i.carrier.symbol_count >= SymbolCountWidth'(FollowStartSymbol),
+      Latency
+  ) |-> $past(
+      issue_in_follow, Latency
+  ))
+  else $error("search past symbol 305 not following");
+
+  // Only a search that missed the load after a data block follows before symbol 305
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      symbol_valid_i && !symbol_i.first && !symbol_i.flush && $past(
+      !issue_ctx_i.fsync.uw_found && issue_in_follow &&
+          issue_ctx_i.carrier.symbol_count < SymbolCountWidth'(FollowStartSymbol),
+      Latency
+  ) |-> $past(
+      issue_ctx_i.carrier.symbol_count >= SymbolCountWidth'(FollowEarlySymbol) &&
+          !issue_ctx_i.carrier.loaded && issue_ctx_i.fsync.blocks.data_seen != '0,
+      Latency
+  ))
+  else $error("early follow without a data block or after the load");
 
   // After the UW the lock surplus holds while the decision activity is low, and the activity
   // follows its own rule

@@ -65,6 +65,7 @@ module sw_fsync_chk
     input logic            [ChannelIndexWidth-1:0] record_channel_i,
     input soft_t                                   record_decision_i,
     input reference_seed_t                         record_seed_i,
+    input logic                                    record_found_i,
     input fsync_state_e                            writeback_state_i,
     input search_t                                 writeback_search_i
 );
@@ -393,12 +394,11 @@ module sw_fsync_chk
       ShadowWidth'(writeback_search_i.absolute_sum) == (block_end ? '0 : block_absolute))
   else $error("UW search sums lost");
 
-  // Seeds come only while a search holds past its last candidate, and a seeded symbol that goes
-  // on searching leaves the reference open at the seed's preamble point, at full weight
+  // Seeds come only on search records while no UW is found, and a seeded symbol that goes on
+  // searching leaves the reference open at the seed's preamble point, at full weight
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      writeback_valid_i && record_seed_i.valid |->
-      search_visit_i && search_count_i > 16'(LastCandidate))
-  else $error("preamble reference seed outside a held search");
+      writeback_valid_i && record_seed_i.valid |-> search_visit_i && !record_found_i)
+  else $error("preamble reference seed outside a search");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       writeback_valid_i && writeback_mode_i == ModeTrack && writeback_state_i == FsPreamble &&
@@ -461,6 +461,7 @@ bind sw_frame_sync sw_fsync_chk #(
     .record_channel_i   (late.channel),
     .record_decision_i  (late.decision),
     .record_seed_i      (late.seed),
+    .record_found_i     (late.ctx.fsync.uw_found),
     .writeback_state_i  (writeback.ctx.fsync.state),
     .writeback_search_i (writeback.ctx.fsync.progress.search)
 );

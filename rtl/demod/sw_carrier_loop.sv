@@ -6,6 +6,7 @@
 // phase errors before the plain one takes over, for longer and with a wider integrator when the
 // load was missed. While the search holds past its last candidate, the loop follows the carrier
 // it holds on from one 16-symbol block to the next, each block judged by its two 8-symbol halves.
+// A search that missed the load after a data block starts following from symbol 113.
 
 module sw_carrier_loop
   import sw_pkg::*;
@@ -25,6 +26,7 @@ module sw_carrier_loop
     input  logic        [FreezeCountWidth-1:0] since_detect_i,
     input  logic                               uw_found_i,
     input  logic                               uw_seen_i,
+    input  logic                               data_block_seen_i,
     input  logic        [  DataScoreWidth-1:0] data_score_i,
     input  logic                               data_seen_i,
     output logic        [  DataScoreWidth-1:0] data_score_o,
@@ -113,8 +115,11 @@ module sw_carrier_loop
   logic off_preamble;
 
   localparam int unsigned FollowStepWidth = AngleWidth + 2;
+  localparam logic [EarlyWidth-1:0] FollowFlag = EarlyWidth'(1) << (FollowBlockStateWidth - 1);
 
   logic in_follow;
+  logic following;
+  logic starting;
   logic follow_active;
   logic follow_restart;
   logic sum_hold;
@@ -345,11 +350,15 @@ module sw_carrier_loop
       symbol_count_i == SymbolCountWidth'(EarlyLoadSymbol);
 
   // Follow halves and blocks
-  assign in_follow = symbol_count_i >= SymbolCountWidth'(FollowStartSymbol);
+  assign following = follow_flag(symbol_count_i, early_i);
+  assign starting = !uw_found_i && follow_start(
+      symbol_count_i, early_i, loaded_i, data_block_seen_i
+  );
+  assign in_follow = following || starting;
   assign follow_active = in_follow && !uw_found_i;
   assign follow_restart = symbol_count_i[FollowHalfWidth-1:0] == FollowHalfWidth'(FollowStartSymbol);
-  assign half_end = !uw_found_i && follow_half_end(symbol_count_i);
-  assign follow_end = !uw_found_i && follow_block_end(symbol_count_i);
+  assign half_end = !uw_found_i && follow_half_end(symbol_count_i, early_i);
+  assign follow_end = !uw_found_i && follow_block_end(symbol_count_i, early_i);
   assign first_half_end = half_end && !follow_end;
   assign half_state = follow_half_t'(lag_sum_i);
   assign block_state = follow_block_t'(early_i[FollowBlockStateWidth-1:0]);
@@ -448,7 +457,8 @@ module sw_carrier_loop
     end
   end
 
-  // The early sum becomes the early frequency on symbol 33
+  // The early sum becomes the early frequency on symbol 33, and the long blocks after it clear
+  // the follow flag
   always_ff @(posedge clk_i) begin
     if (valid[2]) begin
       if (follow_active) begin
@@ -467,7 +477,7 @@ module sw_carrier_loop
         end else if (symbol_count_i < SymbolCountWidth'(EarlySymbol)) begin
           early_o <= early_i + early_weighted(symbol_count_i, EarlyWidth'(block_lag));
         end else begin
-          early_o <= early_i;
+          early_o <= early_i & ~FollowFlag;
         end
       end
       turn_partial <= turn_base + (NcoWidth'(mid_angle) << AngleShift);
@@ -548,8 +558,8 @@ module sw_carrier_loop
     end
   end
 
-  // Follow state write-back. The first symbol clears the reference, and its half state is not
-  // read before the first half has written it.
+  // Follow state write-back. The first symbol sets the flag and clears the reference, and its
+  // half state is not read before the first half has written it.
   always_comb begin
     half_next = half_state;
     half_next.magnitude = follow_restart ? point_magnitude : half_state.magnitude + point_magnitude;
@@ -558,8 +568,9 @@ module sw_carrier_loop
       half_next.first_clean = half_clean;
     end
     block_next = block_state;
-    if (symbol_count_i == SymbolCountWidth'(FollowStartSymbol)) begin
+    if (starting) begin
       block_next = '0;
+      block_next.following = 1'b1;
     end else if (follow_end) begin
       block_next.previous_min = second_larger ? half_state.first_level : half_level;
       block_next.previous_max = second_larger ? half_level : half_state.first_level;

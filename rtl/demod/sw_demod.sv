@@ -234,7 +234,8 @@ module sw_demod
   always_comb begin
     vector_in = '0;
     vector_in.vector = !first && !flush && !issued_ctx.fsync.uw_found &&
-        (estimate_block_end(ctx.carrier.symbol_count) || follow_half_end(ctx.carrier.symbol_count));
+        (estimate_block_end(ctx.carrier.symbol_count) ||
+         follow_half_end(ctx.carrier.symbol_count, ctx.carrier.early));
     vector_in.sum = ctx.carrier.estimate_sum;
     vector_in.rotate = !first && !flush && !issued_ctx.fsync.uw_found &&
         ctx.carrier.symbol_count >= SymbolCountWidth'(EstimateStartSymbol) &&
@@ -419,25 +420,26 @@ module sw_demod
 
   // Back end
   sw_carrier_loop u_carrier_loop (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .measure       (measure.sink),
-      .phase_tau_i   (entry.phase_tau),
-      .freq_i        (entry.ctx.carrier.freq),
-      .amplitude_i   (entry.ctx.carrier.amplitude),
-      .symbol_count_i(entry.ctx.carrier.symbol_count),
-      .track_count_i (entry.ctx.carrier.uw_seen ? entry.ctx.carrier.moment_count : '0),
-      .since_detect_i(FreezeCountWidth'(entry.base_count - entry.ctx.carrier.detect_count)),
-      .uw_found_i    (entry.uw_found),
-      .uw_seen_i     (entry.ctx.carrier.uw_seen),
-      .data_score_i  (entry.ctx.carrier.score.preamble.data_score),
-      .data_seen_i   (entry.ctx.carrier.score.preamble.data_seen),
-      .data_score_o  (data_score),
-      .data_seen_o   (data_seen),
-      .loaded_i      (entry.ctx.carrier.loaded),
-      .loaded_o      (loaded),
-      .phase_o       (loop_phase),
-      .freq_o        (loop_freq),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .measure          (measure.sink),
+      .phase_tau_i      (entry.phase_tau),
+      .freq_i           (entry.ctx.carrier.freq),
+      .amplitude_i      (entry.ctx.carrier.amplitude),
+      .symbol_count_i   (entry.ctx.carrier.symbol_count),
+      .track_count_i    (entry.ctx.carrier.uw_seen ? entry.ctx.carrier.moment_count : '0),
+      .since_detect_i   (FreezeCountWidth'(entry.base_count - entry.ctx.carrier.detect_count)),
+      .uw_found_i       (entry.uw_found),
+      .uw_seen_i        (entry.ctx.carrier.uw_seen),
+      .data_block_seen_i(entry.ctx.fsync.blocks.data_seen != '0),
+      .data_score_i     (entry.ctx.carrier.score.preamble.data_score),
+      .data_seen_i      (entry.ctx.carrier.score.preamble.data_seen),
+      .data_score_o     (data_score),
+      .data_seen_o      (data_seen),
+      .loaded_i         (entry.ctx.carrier.loaded),
+      .loaded_o         (loaded),
+      .phase_o          (loop_phase),
+      .freq_o           (loop_freq),
 
       .block_angle_i   (block_angle),
       .block_level_i   (block_level),

@@ -113,9 +113,11 @@ package sw_demod_pkg;
 
   // Carrier follow while a search holds past its last candidate. Halves of 8 symbols from
   // symbol 305 are summed at the loop NCO, each half's angle and level are taken on the symbol
-  // after it, and two halves make a block.
+  // after it, and two halves make a block. A search that missed the load and in which frame sync
+  // has seen a data block starts at the first block from symbol 113 instead.
   localparam int unsigned FollowStartSymbol = 305;
   localparam int unsigned FollowBlockSymbols = LongBlockSymbols;
+  localparam int unsigned FollowEarlySymbol = LoadSymbol + FollowBlockSymbols;
   localparam int unsigned FollowHalfSymbols = FollowBlockSymbols / 2;
   localparam int unsigned FollowPositionWidth = $clog2(FollowBlockSymbols);
   localparam int unsigned FollowHalfWidth = $clog2(FollowHalfSymbols);
@@ -196,8 +198,10 @@ package sw_demod_pkg;
   } carrier_ctx_t;
 
   // Follow state in the preamble estimate's fields, which are idle past the load. The lag sum
-  // holds the half being summed and the first half of the block, the early sum the levels of
-  // the last clean block, and the estimate phase the first half's angle in its top bits.
+  // holds the half being summed and the first half of the block, the early sum the follow flag
+  // and the levels of the last clean block, and the estimate phase the first half's angle in its
+  // top bits. The flag sits above the early frequency's bits, where the early sum keeps only a
+  // sign copy, and the long preamble blocks clear it, so it reads 0 from the load to the start.
   typedef struct packed {
     logic [FollowMagnitudeWidth-1:0] magnitude;
     logic [FollowLevelWidth-1:0] first_level;
@@ -205,6 +209,7 @@ package sw_demod_pkg;
   } follow_half_t;
 
   typedef struct packed {
+    logic following;
     logic [FollowLevelWidth-1:0] previous_min;
     logic [FollowLevelWidth-1:0] previous_max;
     logic reference_valid;
@@ -221,16 +226,36 @@ package sw_demod_pkg;
         count[3:0] == 4'(EarlySymbol);
   endfunction
 
+  // Follow flag of a symbol's context, the top bit of the follow block state, which holds from
+  // the start to the UW
+  function automatic logic follow_flag(input logic [SymbolCountWidth-1:0] count,
+                                       input logic [EarlyWidth-1:0] early);
+    return count > SymbolCountWidth'(LoadSymbol) && early[FollowBlockStateWidth-1];
+  endfunction
+
   // Symbol after a follow half, which takes that half's angle and level
-  function automatic logic follow_half_end(input logic [SymbolCountWidth-1:0] count);
-    return count > SymbolCountWidth'(FollowStartSymbol) &&
+  function automatic logic follow_half_end(input logic [SymbolCountWidth-1:0] count,
+                                           input logic [EarlyWidth-1:0] early);
+    return follow_flag(count, early) &&
         count[FollowHalfWidth-1:0] == FollowHalfWidth'(FollowStartSymbol);
   endfunction
 
   // Symbol after a follow block, which ends on its second half
-  function automatic logic follow_block_end(input logic [SymbolCountWidth-1:0] count);
-    return count > SymbolCountWidth'(FollowStartSymbol) &&
+  function automatic logic follow_block_end(input logic [SymbolCountWidth-1:0] count,
+                                            input logic [EarlyWidth-1:0] early);
+    return follow_flag(count, early) &&
         count[FollowPositionWidth-1:0] == FollowPositionWidth'(FollowStartSymbol);
+  endfunction
+
+  // First symbol of the follow, on symbol 305 or, once the search missed the load and frame sync
+  // has seen a data block, on a block start from symbol 113 on
+  function automatic logic follow_start(input logic [SymbolCountWidth-1:0] count,
+                                        input logic [EarlyWidth-1:0] early, input logic loaded,
+                                        input logic data_block_seen);
+    return !follow_flag(count, early) &&
+        count[FollowPositionWidth-1:0] == FollowPositionWidth'(FollowStartSymbol) &&
+        (count >= SymbolCountWidth'(FollowStartSymbol) ||
+         (count >= SymbolCountWidth'(FollowEarlySymbol) && !loaded && data_block_seen));
   endfunction
 
   // Signs of the equalizer's regressors for the sample four symbols back, 1 for -1, Q rail in
