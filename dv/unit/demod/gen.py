@@ -103,16 +103,19 @@ def receive(rng, tx, config):
 
 def make_follow_channel(rng, config):
     """Preamble symbols on one carrier up to tracked symbol FOLLOW_FIRST, or the channel's own
-    end, then after the guard on another carrier with its own phase, timing and level. Where the
-    channel has one, the next carrier's UW and random data follow its preamble, and the frame
-    sync stand-in never finds that UW."""
+    end, and where the channel has them random data symbols on the same carrier, then after the
+    guard another carrier with its own phase, timing and level. Where the channel has one, the
+    next carrier's UW and random data follow its preamble, and the frame sync stand-in never
+    finds that UW."""
     first = config['detect_symbols'] + TRACK_START // SPS + config.get('follow_first', FOLLOW_FIRST)
-    symbols = first + FOLLOW_GUARD + FOLLOW_SYMBOLS
+    first_data = config.get('first_data', 0)
+    symbols = first + first_data + FOLLOW_GUARD + FOLLOW_SYMBOLS
     total = (LEAD + symbols + TAIL) * SPS
     t0 = LEAD * SPS + config['delay']
-    zeros = np.zeros(first, int)
-    tx = transmit(zeros, zeros, t0, total, config['freq'], config['phase'])
-    t_next = t0 + SPS * (first + FOLLOW_GUARD) + config['next_delay']
+    first_a = np.concatenate([np.zeros(first, int), rng.integers(0, 2, first_data)])
+    first_b = np.concatenate([np.zeros(first, int), rng.integers(0, 2, first_data)])
+    tx = transmit(first_a, first_b, t0, total, config['freq'], config['phase'])
+    t_next = t0 + SPS * (first + first_data + FOLLOW_GUARD) + config['next_delay']
     next_a = np.zeros(FOLLOW_SYMBOLS, int)
     next_b = np.zeros(FOLLOW_SYMBOLS, int)
     if config.get('next_preamble') is not None:
@@ -159,23 +162,33 @@ class FollowProbe(bdm_receiver.Tracker):
 
 def follow_expected(y, config):
     """Total loop frequency of the floating-point receiver on the same samples, in 2^-24 cycle per
-    symbol, after the load and after every follow block, keyed by the record's symbol count, with
-    the preamble reference seed that the receiver takes on that symbol (its block angle in 2^-24
-    cycle, or None after a block that is not clean). Also the smallest margin of a follow test."""
+    symbol, after the load and after every block from the early follow start on, keyed by the
+    record's symbol count, with the preamble reference seed that the receiver takes on that
+    symbol (its block angle in 2^-24 cycle, or None after a block that is not clean). Frame sync
+    has seen a data block from the channel's data_block symbol on. Also the smallest margin of a
+    follow test, and the symbol count of the last point before symbol 305 where the receiver
+    started following early, or -1."""
     detect = LEAD * SPS + SPS * config['detect_symbols']
     coarse = round((config['freq'] + config['residual']) * 2 ** 24) / 2 ** 24
     tracker = FollowProbe(y.tolist(), detect, coarse)
+    data_block = config.get('data_block', -1)
     expected = []
+    early = False
+    reach = -1
     while tracker.fits():
+        tracker.data_block_seen = 0 <= data_block <= tracker.count
         tracker.update(tracker.record())
         k = tracker.count - 1
+        early = early or (tracker.following and k < bdm_receiver.FOLLOW_START)
         seed = tracker.follow_seed
         tracker.follow_seed = None
-        if k + 1 == FOLLOW_CHECK_FIRST or bdm_receiver.FOLLOW_START < k and \
+        if k + 1 == FOLLOW_CHECK_FIRST or bdm_receiver.FOLLOW_START_EARLY < k and \
                 (k - bdm_receiver.FOLLOW_START) % bdm_receiver.FOLLOW_BLOCK_SYMBOLS == 0:
             seed_units = None if seed is None else int(round(seed * 2 ** 24)) % 2 ** 24
             expected.append((tracker.count, int(round((coarse + tracker.freq) * 2 ** 24)), seed_units))
-    return expected, min(tracker.margins, default=1.0)
+            if early and k <= bdm_receiver.FOLLOW_START:
+                reach = tracker.count
+    return expected, min(tracker.margins, default=1.0), reach
 
 
 def error_start(config):
@@ -500,6 +513,46 @@ def follow_case_configs(rng, channels):
     return configs
 
 
+def follow_early_configs(rng, channels):
+    """Early follow start. The tracked carrier runs to tracked symbol 70 (100 for a burst that
+    loads) and then carries 40 data symbols, so the last preamble block is data and the estimate
+    is not loaded, and after the guard the next burst's preamble comes 1 to 3 FFT bins off. Frame
+    sync shows a data block from symbol 112, 128 or 144, from which the loop follows and must
+    reach the next carrier before symbol 305. A channel without the data block and one that
+    loaded wait for symbol 305."""
+    roles = [
+        dict(esn0=None, next_bins=2.0, data_block=112),
+        dict(esn0=None, next_bins=-3.0, data_block=128),
+        dict(esn0=10.0, next_bins=-1.5, data_block=112),
+        dict(esn0=10.0, next_bins=2.5, data_block=128),
+        dict(esn0=None, next_bins=2.0, data_block=-1),
+        dict(esn0=None, next_bins=-2.0, data_block=128, follow_first=100),
+        dict(esn0=10.0, next_bins=1.0, data_block=112),
+        dict(esn0=None, next_bins=-1.0, data_block=144),
+    ]
+    configs = []
+    for channel in range(channels):
+        config = draw_config(
+            rng,
+            data_symbols=lambda: 0,
+            freq=lambda: float(rng.uniform(-0.09, 0.09)),
+            esn0=lambda: None,
+            detect_symbols=lambda: int(rng.integers(8, 24)),
+        )
+        config.update(
+            next_delay=float(rng.uniform(0, 4)),
+            next_phase=float(rng.uniform()),
+            next_level=float(rng.uniform(0.95, 1.25)),
+            next_preamble=None,
+            follow_first=70,
+            first_data=40,
+        )
+        config.update(roles[channel % len(roles)])
+        config['next_freq'] = config['freq'] + config['next_bins'] / 128
+        configs.append(config)
+    return configs
+
+
 def late_sweep_bursts():
     """Detection points from the preamble start to the last one whose UW is still found, noise-free
     and at 10 dB, at both edges of the range with the FFT residual of either sign."""
@@ -539,12 +592,12 @@ def write_set(rng, configs, directory, prefix, header=False, follow=False):
                 # near its threshold gets new timing offsets and phase, at most ten times
                 for _ in range(10):
                     y, a, b, t0, errors = make_follow_channel(rng, config)
-                    points, margin = follow_expected(y, config)
+                    points, margin, reach = follow_expected(y, config)
                     if margin >= FOLLOW_MARGIN:
                         break
                     config.update(delay=float(rng.uniform(0, 4)), next_delay=float(rng.uniform(0, 4)),
                                   next_phase=float(rng.uniform()))
-                expected.append(points)
+                expected.append((points, reach))
             else:
                 y, a, b, t0, errors = make_channel(rng, config)
             if header:
@@ -564,7 +617,7 @@ def write_set(rng, configs, directory, prefix, header=False, follow=False):
             fields = [len(y), base_offset, base_offset + detect, base_offset + detect + TRACK_START,
                       coarse, freq_units, phase_units, t0_units, config['uw_select'], len(a),
                       data_start, config['drop'], config['flush'], esn0_quarter, errors, max_errors,
-                      kick_units, error_start(config), config['run_end']]
+                      kick_units, error_start(config), config['run_end'], config.get('data_block', -1)]
             index.write(' '.join(str(value) for value in fields) + '\n')
             with open(os.path.join(directory, f'{prefix}samples_{channel}.txt'), 'w') as handle:
                 for value in y:
@@ -577,12 +630,12 @@ def write_set(rng, configs, directory, prefix, header=False, follow=False):
             for reading in readings:
                 handle.write(f'{reading:.4f}\n')
     if follow:
-        # Per channel the number of points, then the next carrier and each point's symbol count
-        # and frequency, all in 2^-24 cycle per symbol, and its seed angle in 2^-24 cycle (-1 for
-        # none)
+        # Per channel the number of points, the next carrier and the symbol count by which the loop
+        # must be on it (-1 for none), then each point's symbol count and frequency, all in 2^-24
+        # cycle per symbol, and its seed angle in 2^-24 cycle (-1 for none)
         with open(os.path.join(directory, f'{prefix}expected.txt'), 'w') as handle:
-            for config, points in zip(configs, expected):
-                handle.write(f"{len(points)} {int(round(config['next_freq'] * 2 ** 24))}\n")
+            for config, (points, reach) in zip(configs, expected):
+                handle.write(f"{len(points)} {int(round(config['next_freq'] * 2 ** 24))} {reach}\n")
                 for count, freq, seed in points:
                     handle.write(f'{count} {freq} {-1 if seed is None else seed}\n')
 
@@ -621,6 +674,9 @@ def main():
         write_set(follow_rng, follow_configs(follow_rng, args.channels), args.out, 'follow_', follow=True)
         cases_rng = np.random.default_rng(args.seed + 5)
         write_set(cases_rng, follow_case_configs(cases_rng, args.channels), args.out, 'follow_cases_',
+                  follow=True)
+        early_rng = np.random.default_rng(args.seed + 6)
+        write_set(early_rng, follow_early_configs(early_rng, args.channels), args.out, 'follow_early_',
                   follow=True)
 
     late_rng = np.random.default_rng(args.seed + 1)

@@ -52,6 +52,7 @@ module tb_demod #(
     longint kick;
     int error_start;
     int run_end;
+    int data_block;
   } config_t;
 
   typedef struct {
@@ -186,7 +187,7 @@ module tb_demod #(
     for (int channel = 0; channel < NumChannels; channel++) begin
       void'($fscanf(
           handle,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           cfg[channel].samples,
           cfg[channel].base_offset,
           cfg[channel].detect,
@@ -205,7 +206,8 @@ module tb_demod #(
           cfg[channel].max_errors,
           cfg[channel].kick,
           cfg[channel].error_start,
-          cfg[channel].run_end
+          cfg[channel].run_end,
+          cfg[channel].data_block
       ));
     end
     $fclose(handle);
@@ -387,6 +389,11 @@ module tb_demod #(
     state[channel].ctx  = record.ctx;
     state[channel].step = record.step;
     if (state[channel].records == 1) state[channel].ctx.fsync.uw_found = 1'b0;
+    // Frame sync's count of data blocks seen, from the channel's first symbol after a data block
+    if (cfg[channel].data_block >= 0 &&
+        int'(record.ctx.carrier.symbol_count) >= cfg[channel].data_block) begin
+      state[channel].ctx.fsync.blocks.data_seen = 1;
+    end
     tau = longint'(record.tau_position) - (cfg[channel].base_offset << 16);
 
     // Total loop frequency of every record while a follow channel searches
@@ -893,10 +900,13 @@ module tb_demod #(
   // after every follow block must match the floating-point receiver's on the same samples, and
   // it must end on the new carrier. A record carries a preamble reference seed exactly where the
   // receiver takes one, at the receiver's block angle. The second set holds a guard across a
-  // half and next bursts 10 and 16 dB stronger that run on into their UW and data.
+  // half and next bursts 10 and 16 dB stronger that run on into their UW and data. In the third
+  // the tracked carrier turns to data before the load and frame sync shows a data block, so the
+  // loop follows from symbol 113 on and must reach the next carrier before symbol 305.
   task automatic run_follow();
     run_follow_set("follow_");
     run_follow_set("follow_cases_");
+    run_follow_set("follow_early_");
   endtask
 
   task automatic run_follow_set(string prefix);
@@ -954,7 +964,8 @@ module tb_demod #(
     longint final_error;
     longint seed;
     int seeds;
-    void'($fscanf(handle, "%d %d", points, next_freq));
+    int reach;
+    void'($fscanf(handle, "%d %d %d", points, next_freq, reach));
     worst = 0;
     last  = -1;
     seeds = 0;
@@ -991,6 +1002,9 @@ module tb_demod #(
              real'(worst) * 128.0 / 16777216.0, real'(final_error) * 128.0 / 16777216.0, last);
     if (distance(follow_total[channel][last], next_freq) > FollowTolerance)
       fail($sformatf("channel %0d did not follow the next carrier", channel));
+    if (reach >= 0 && (!follow_seen[channel][reach] ||
+                       distance(follow_total[channel][reach], next_freq) > FollowTolerance))
+      fail($sformatf("channel %0d not on the next carrier at symbol count %0d", channel, reach));
   endtask
 
   // Late detection: the hold is checked only where block B lies wholly on the preamble. Every
