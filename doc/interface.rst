@@ -289,7 +289,10 @@ phase step between the blocks shows, without turning its phase. The step is unwr
 the turn between the block's own halves. A burst behind a payload that is a carrier to its end is
 therefore found also on another carrier a few FFT bins from the payload's, and neither a guard
 with the next burst's own phase nor the UW of a next burst stronger than the payload moves the
-frequency.
+frequency. A search that did not load the preamble estimate and has seen a data block (a window
+that opened on a run, for example, which then tracks the payload's data and the next preamble)
+starts following earlier, at the first of tracked symbols 113, 129, 145 and so on at which the
+data block count is not zero, and from there follows exactly as from 305.
 
 The UW rotation r of a burst whose UW is found past the last candidate is taken against the
 preamble in front of that UW, not against the carrier that the link tracked before. Every clean

@@ -143,7 +143,8 @@ settled.
        ``data_seen`` is set if that comes first, until the UW is found, and any earlier symbol
        from 16 on that the data score stops
      - none, the phase still advances
-     - none, except the follow steps from symbol 337 (Carrier follow)
+     - none, except the follow steps from symbol 337, or from 145 after an early start
+       (Carrier follow)
    * - Load
      - symbol 97, inside the hold, when the last block is clean and the UW has not been found
      - phase set from the preamble estimate
@@ -371,6 +372,19 @@ of the amplitude is 0.248 of it. The four-level test needs only four compares, b
 levels of the block before have passed the block test already: each of this block's levels must
 reach 5/8 of the kept larger one, and the kept smaller one must reach 5/8 of each of this block's.
 
+The follow can also start early. A window that opens on a constant run inside a failed payload
+tracks the run, the payload's data after it and then the next preamble, often on another carrier.
+The estimate is spoiled, so it is not loaded, and the loop holds at the run's frequency, where
+the next UW can come well before symbol 305 and be missed. A search that did not load the
+estimate and in which frame sync has seen a data block therefore starts at the first block start
+(a symbol count of 1 modulo 16) from symbol 113 on, one block after the load, and from there runs
+exactly as from 305. We read the data block count from ``fsync.blocks.data_seen`` in the context
+of the start symbol. That context is the write-back of the symbol before it, and the last search
+block ended on the symbol before that (counts of 15 modulo 16), so the count is the one the
+floating-point receiver uses. A normal burst that missed the load was detected late, so where it
+starts early its blocks hold UW chips and header symbols, which are never clean, and no step is
+taken.
+
 Every clean block also hands its block angle to frame sync, rounded to 13 bits of a cycle, in the
 record of the symbol after it (``seed``, with a valid bit). There it restarts the preamble
 reference of the reported UW rotation (Frame sync page, Reported rotation), so a UW found past the
@@ -382,21 +396,25 @@ The follow state lives in fields that are idle after the load, so the context do
    :header-rows: 1
 
    * - Field
-     - Contents from symbol 305
+     - Contents from the follow start
    * - ``carrier.lag_sum``
      - magnitude sum of the half being summed (17 bits), first half's level and clean flag
    * - ``carrier.early``
-     - smaller and larger level of the last clean block, and whether the reference is valid
+     - follow flag (bit 27), smaller and larger level of the last clean block, and whether the
+       reference is valid
    * - ``carrier.estimate_phase``
      - first half's angle, in the top 20 bits
    * - ``carrier.last_angle``
      - reference angle
 
-Symbol 305 clears the reference. ``carrier.symbol_count`` has 16 bits and saturates. It has to
+The follow flag holds from the start to the UW. The early frequency uses only the low 24 bits of
+``carrier.early``, and bit 27 is a copy of its sign there, so the long preamble blocks from symbol
+49 to the load clear it, and it reads 0 from symbol 98 to the start. The start sets the flag and
+clears the reference. ``carrier.symbol_count`` has 16 bits and saturates. It has to
 count past 305 and on to tracked symbol 32,767, where a held search ends at the latest. The gear
 is held from symbol 305 on in any case, because the 16-bit distance from the detection that
-freezes the loop wraps after 16,384 symbols. Before symbol 305 and after the UW nothing changes,
-so no normal burst sees the follow.
+freezes the loop wraps after 16,384 symbols. Before the start and after the UW nothing changes
+but the cleared flag bit, so no normal burst sees the follow.
 
 The follow keeps one adder or compare to a stage. The magnitude threshold, the floor and the
 5/8 levels of the context's halves are registered on the measure cycle, the half tests and the
