@@ -82,6 +82,9 @@ module sw_carrier_loop
   localparam logic [AngleWidth-1:0] SeedRound = AngleWidth'(1) << (SeedShift - 1);
   // Preamble point at 45 degrees
   localparam logic [NcoWidth-1:0] EighthCycle = NcoWidth'(1) << (NcoWidth - 3);
+  // The limit must be signed, because a compare with an unsigned one is unsigned and took the
+  // early frequency at any offset
+  localparam logic signed [FreqWidth-1:0] EarlyLoadFreq = FreqWidth'(EarlyLoadLimit);
 
   logic [LoadStages-1:0] valid;
   gear_e gear[LoadStages];
@@ -344,8 +347,7 @@ module sw_carrier_loop
   assign lag_start = symbol_count_i == SymbolCountWidth'(EstimateStartSymbol + ShortBlockSymbols);
   assign early_end = symbol_count_i == SymbolCountWidth'(EarlySymbol);
   assign early_freq = FreqWidth'(early_i);
-  assign early_far = early_freq >= FreqWidth'(EarlyLoadLimit) ||
-      early_freq <= -FreqWidth'(EarlyLoadLimit);
+  assign early_far = early_freq >= EarlyLoadFreq || early_freq <= -EarlyLoadFreq;
   assign early_load = early_far && block_clean && !uw_found_i &&
       symbol_count_i == SymbolCountWidth'(EarlyLoadSymbol);
 
