@@ -164,7 +164,8 @@ def follow_expected(y, config):
     """Total loop frequency of the floating-point receiver on the same samples, in 2^-24 cycle per
     symbol, after the load and after every block from the early follow start on, keyed by the
     record's symbol count, with the preamble reference seed that the receiver takes on that
-    symbol (its block angle in 2^-24 cycle, or None after a block that is not clean). Frame sync
+    symbol (its block angle in 2^-24 cycle, or None after a block that is not clean) and the
+    receiver's NCO phase after that symbol in 2^-24 cycle. Frame sync
     has seen a data block from the channel's data_block symbol on. Also the smallest margin of a
     follow test, and the symbol count of the last point before symbol 305 where the receiver
     started following early, or -1."""
@@ -185,7 +186,8 @@ def follow_expected(y, config):
         if k + 1 == FOLLOW_CHECK_FIRST or bdm_receiver.FOLLOW_START_EARLY < k and \
                 (k - bdm_receiver.FOLLOW_START) % bdm_receiver.FOLLOW_BLOCK_SYMBOLS == 0:
             seed_units = None if seed is None else int(round(seed * 2 ** 24)) % 2 ** 24
-            expected.append((tracker.count, int(round((coarse + tracker.freq) * 2 ** 24)), seed_units))
+            expected.append((tracker.count, int(round((coarse + tracker.freq) * 2 ** 24)), seed_units,
+                             int(round(tracker.phase * 2 ** 24)) % 2 ** 24))
             if early and k <= bdm_receiver.FOLLOW_START:
                 reach = tracker.count
     return expected, min(tracker.margins, default=1.0), reach
@@ -632,12 +634,12 @@ def write_set(rng, configs, directory, prefix, header=False, follow=False):
     if follow:
         # Per channel the number of points, the next carrier and the symbol count by which the loop
         # must be on it (-1 for none), then each point's symbol count and frequency, all in 2^-24
-        # cycle per symbol, and its seed angle in 2^-24 cycle (-1 for none)
+        # cycle per symbol, its seed angle (-1 for none) and the NCO phase, in 2^-24 cycle
         with open(os.path.join(directory, f'{prefix}expected.txt'), 'w') as handle:
             for config, (points, reach) in zip(configs, expected):
                 handle.write(f"{len(points)} {int(round(config['next_freq'] * 2 ** 24))} {reach}\n")
-                for count, freq, seed in points:
-                    handle.write(f'{count} {freq} {-1 if seed is None else seed}\n')
+                for count, freq, seed, phase in points:
+                    handle.write(f'{count} {freq} {-1 if seed is None else seed} {phase}\n')
 
 
 def main():

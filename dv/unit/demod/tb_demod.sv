@@ -131,6 +131,7 @@ module tb_demod #(
   bit follow_seen[NumChannels][FollowRecords];
   bit follow_seeded[NumChannels][FollowRecords];
   logic [sw_fsync_pkg::ReferenceWidth-1:0] follow_seed[NumChannels][FollowRecords];
+  longint follow_phase[NumChannels][FollowRecords];
   longint seed_worst;
   int seed_count;
   bit esn0_checked = 1'b1;
@@ -388,8 +389,13 @@ module tb_demod #(
     state[channel].records++;
     state[channel].ctx  = record.ctx;
     state[channel].step = record.step;
-    if (state[channel].records == 1) state[channel].ctx.fsync.uw_found = 1'b0;
-    // Frame sync's count of data blocks seen, from the channel's first symbol after a data block
+    // The first symbol's frame sync section is noise, and frame sync starts with no UW found and
+    // no data block seen. Its count of data blocks seen is set from the channel's first symbol
+    // after a data block.
+    if (state[channel].records == 1) begin
+      state[channel].ctx.fsync.uw_found = 1'b0;
+      state[channel].ctx.fsync.blocks.data_seen = '0;
+    end
     if (cfg[channel].data_block >= 0 &&
         int'(record.ctx.carrier.symbol_count) >= cfg[channel].data_block) begin
       state[channel].ctx.fsync.blocks.data_seen = 1;
@@ -403,6 +409,8 @@ module tb_demod #(
       follow_seen[channel][int'(record.ctx.carrier.symbol_count)] = 1'b1;
       follow_seeded[channel][int'(record.ctx.carrier.symbol_count)] = record.seed.valid;
       follow_seed[channel][int'(record.ctx.carrier.symbol_count)] = record.seed.angle;
+      follow_phase[channel][int'(record.ctx.carrier.symbol_count)] =
+          longint'({record.ctx.carrier.phase, record.ctx.carrier.phase_fraction});
     end
 
     // The loop holds from the symbol after data_seen is set
@@ -899,10 +907,13 @@ module tb_demod #(
   // tracked symbol 360, and the stand-in never finds a UW. The loop frequency after the load and
   // after every follow block must match the floating-point receiver's on the same samples, and
   // it must end on the new carrier. A record carries a preamble reference seed exactly where the
-  // receiver takes one, at the receiver's block angle. The second set holds a guard across a
-  // half and next bursts 10 and 16 dB stronger that run on into their UW and data. In the third
-  // the tracked carrier turns to data before the load and frame sync shows a data block, so the
-  // loop follows from symbol 113 on and must reach the next carrier before symbol 305.
+  // receiver takes one. The seed is a block angle against the loop NCO, so it is compared as a
+  // carrier phase, with the NCO phase added on both sides, because a loop that held without the
+  // load drifts from the receiver's by the integral of their small frequency difference. The
+  // second set holds a guard across a half and next bursts 10 and 16 dB stronger that run on
+  // into their UW and data. In the third the tracked carrier turns to data before the load and
+  // frame sync shows a data block, so the loop follows from symbol 113 on and must reach the
+  // next carrier before symbol 305.
   task automatic run_follow();
     run_follow_set("follow_");
     run_follow_set("follow_cases_");
@@ -925,7 +936,7 @@ module tb_demod #(
     seed_count = 0;
     for (int channel = 0; channel < NumChannels; channel++) check_follow(handle, channel);
     $fclose(handle);
-    $display("follow seeds: %0d, worst angle %.3f degrees from the receiver's block angle",
+    $display("follow seeds: %0d, worst phase %.3f degrees from the receiver's",
              seed_count, real'(seed_worst) * 360.0 / 16777216.0);
     if (seed_count == 0) fail("no follow seeds");
   endtask
@@ -935,7 +946,7 @@ module tb_demod #(
   endfunction
 
   // Seed of one follow point against the receiver's, angles in 2^-24 cycle and -1 for none
-  task automatic check_seed(int channel, int count, longint expected);
+  task automatic check_seed(int channel, int count, longint expected, longint expected_phase);
     longint error;
     if (follow_seeded[channel][count] != (expected >= 0)) begin
       fail($sformatf("channel %0d seed %0d at symbol count %0d, receiver %0d", channel,
@@ -943,13 +954,14 @@ module tb_demod #(
       return;
     end
     if (expected < 0) return;
-    error = (longint'(follow_seed[channel][count]) << (24 - sw_fsync_pkg::ReferenceWidth)) - expected;
+    error = (longint'(follow_seed[channel][count]) << (24 - sw_fsync_pkg::ReferenceWidth)) +
+        follow_phase[channel][count] - expected - expected_phase;
     error = ((error % (64'd1 << 24)) + (64'd1 << 24) + (64'd1 << 23)) % (64'd1 << 24) - (64'd1 << 23);
     if (error < 0) error = -error;
     seed_count++;
     if (error > seed_worst) seed_worst = error;
     if (error > SeedTolerance) begin
-      fail($sformatf("channel %0d seed angle %.3f degrees from the receiver's at symbol count %0d",
+      fail($sformatf("channel %0d seed phase %.3f degrees from the receiver's at symbol count %0d",
                      channel, real'(error) * 360.0 / 16777216.0, count));
     end
   endtask
@@ -963,6 +975,7 @@ module tb_demod #(
     longint worst;
     longint final_error;
     longint seed;
+    longint phase;
     int seeds;
     int reach;
     void'($fscanf(handle, "%d %d %d", points, next_freq, reach));
@@ -970,12 +983,12 @@ module tb_demod #(
     last  = -1;
     seeds = 0;
     for (int point = 0; point < points; point++) begin
-      void'($fscanf(handle, "%d %d %d", count, expected, seed));
+      void'($fscanf(handle, "%d %d %d %d", count, expected, seed, phase));
       if (count < 0 || count >= FollowRecords || !follow_seen[channel][count]) begin
         fail($sformatf("channel %0d no record with symbol count %0d", channel, count));
         continue;
       end
-      check_seed(channel, count, seed);
+      check_seed(channel, count, seed, phase);
       if (seed >= 0) seeds++;
       if (distance(follow_total[channel][count], expected) > worst) begin
         worst = distance(follow_total[channel][count], expected);
