@@ -143,7 +143,8 @@ settled.
        ``data_seen`` is set if that comes first, until the UW is found, and any earlier symbol
        from 16 on that the data score stops
      - none, the phase still advances
-     - none, except the follow steps from symbol 321 (Carrier follow)
+     - none, except the follow steps from symbol 337, or from 145 after an early start
+       (Carrier follow)
    * - Load
      - symbol 97, inside the hold, when the last block is clean and the UW has not been found
      - phase set from the preamble estimate
@@ -335,40 +336,91 @@ page), for example on a payload of 0x00 bytes that runs up to the next burst's p
 is in the hold there, so on its own it would stay at the payload's frequency, and a next burst a
 few FFT bins away would then miss its UW. From tracked symbol 305 until the UW is found we
 therefore let the loop follow the carrier from block to block. The point at tau, as the loop NCO
-turns it (the point the phase detector sees), is summed in blocks of 16 symbols (305 to 320, 321
-to 336, and so on) in ``carrier.estimate_sum``. On the symbol after each block its sum takes the
-vectoring slot of the preamble blocks, which is idle from symbol 98 on, so no CORDIC pass is added.
-A block is clean when its level is at least 5/8 of a clean preamble block (1/32 + 1/64 - 1/1024 of
-the amplitude, 0.631 of the nominal level). When a block and the one before it are both clean, the
-angle step a between them, wrapped to half a cycle, moves the frequency by a/32 cycle per symbol,
-half the residual of a/16 that the step shows. The next step is then taken against the block's
-angle plus a/4, so that it again shows 16 times the residual that is left. A clean block after one
-that was not clean only sets the reference, and the phase is never turned. As an example, a new
-carrier 2 bins (0.0156 cycle per symbol) off turns a block by 0.25 cycle. The first block on it
-sets the reference, the next step takes out 1 bin and every later one half of what is left, so in
-the unit test the loop is 0.026 bin off seven blocks after the new carrier begins, noise-free.
+turns it (the point the phase detector sees), is summed in halves of 8 symbols (305 to 312, 313
+to 320, and so on) in ``carrier.estimate_sum``, and two halves make a block (305 to 320, 321 to
+336). Beside each half's sum we add up the magnitude estimates max(\|I\|, \|Q\|) + min(\|I\|,
+\|Q\|)/2 of its points. On the symbol after each half its sum takes the vectoring slot of the
+preamble blocks, which is idle from symbol 98 on, so no CORDIC pass is added.
 
-Every clean block also hands its own angle to frame sync, rounded to 13 bits of a cycle, in the
+The tests compare each half with its own points, so they hold at any level of the carrier:
+
+* A half is clean when its level reaches 5/8 of its magnitude sum and 1/4 of the nominal level of
+  8 preamble symbols. UW chips and noise fail the first test, and a guard fails the second.
+* A block is clean when both halves are clean and the smaller level is at least 5/8 of the
+  larger.
+* The block angle is the first half's angle plus half the turn t between the halves, with t
+  wrapped to half a cycle.
+* A step is taken when the block is clean, the block before it was clean, and all four half
+  levels reach 5/8 of the largest of them. The step s between the block angle and the reference
+  is unwrapped around 2t, s = 2t + wrap(angle - reference - 2t), so it is unambiguous up to 8 bins.
+  The frequency moves by s/32 cycle per symbol, half the residual the step shows, and the
+  reference becomes the block angle plus s/4.
+* A clean block without a step makes its angle the reference and keeps its two levels. A block
+  that is not clean clears the reference.
+
+The phase is never turned. As an example, a new carrier 2 bins (0.0156 cycle per symbol) off
+turns a half by 0.125 cycle and a block by 0.25 cycle. The first clean block on it sets the
+reference, the next step takes out 1 bin and every later one half of what is left. A guard of 8
+symbols always leaves one half around it weak, so a block that holds the new burst's own phase
+jump never takes part in a step, and a next burst 10 dB stronger than the payload takes no step
+inside its UW, because a half of UW chips sums to well below 5/8 of its magnitudes.
+
+The half level out of the CORDIC carries its gain and 1/16 of the sum. The magnitude test
+compares it with 1/16 + 1/512 of the magnitude sum, an effective fraction of 0.626. The nominal
+level of a half is sqrt(2)/64 x 1.647 of the amplitude, and the floor of 1/128 + 1/1024 + 1/4096
+of the amplitude is 0.248 of it. The four-level test needs only four compares, because the kept
+levels of the block before have passed the block test already: each of this block's levels must
+reach 5/8 of the kept larger one, and the kept smaller one must reach 5/8 of each of this block's.
+
+The follow can also start early. A window that opens on a constant run inside a failed payload
+tracks the run, the payload's data after it and then the next preamble, often on another carrier.
+The estimate is spoiled, so it is not loaded, and the loop holds at the run's frequency, where
+the next UW can come well before symbol 305 and be missed. A search that did not load the
+estimate and in which frame sync has seen a data block therefore starts at the first block start
+(a symbol count of 1 modulo 16) from symbol 113 on, one block after the load, and from there runs
+exactly as from 305. We read the data block count from ``fsync.blocks.data_seen`` in the context
+of the start symbol. That context is the write-back of the symbol before it, and the last search
+block ended on the symbol before that (counts of 15 modulo 16), so the count is the one the
+floating-point receiver uses. A normal burst that missed the load was detected late, so where it
+starts early its blocks hold UW chips and header symbols, which are never clean, and no step is
+taken.
+
+Every clean block also hands its block angle to frame sync, rounded to 13 bits of a cycle, in the
 record of the symbol after it (``seed``, with a valid bit). There it restarts the preamble
 reference of the reported UW rotation (Frame sync page, Reported rotation), so a UW found past the
-last candidate is reported against the preamble in front of it. The seed is registered with the
-angle step and taken into the record like the loop's other results.
+last candidate is reported against the preamble in front of it.
 
-The reference angle is kept in ``carrier.last_angle`` and whether it is valid in the low bit of
-``carrier.lag_sum``. Both are idle after the load, so the context does not grow for them.
-``carrier.symbol_count`` has 16 bits and saturates. It has to count past 305 and on to tracked
-symbol 32,767, where a held search ends at the latest. The gear is held from symbol 305 on in any
-case, because the 16-bit distance from the detection that freezes the loop wraps after 16,384
-symbols. Before symbol 305 and after the UW nothing changes, so no normal burst sees the follow.
+The follow state lives in fields that are idle after the load, so the context does not grow:
 
-The follow keeps the timing of the load path. The angle step and the clean test are registered on
-the cycle after the block angle, the step is halved into a register of its own, and the new
-frequency is formed a stage later. It shares one register with the early frequency of symbol 49,
-so the update of ``freq`` has no more inputs than before. The block sum's controls and the clean
-level are registered a stage ahead, so only the point select stands before the sum's adder and
-only a compare before the clean test. A new carrier 4 bins off turns a block by half a cycle, where
-the step is ambiguous, and its blocks read near the clean level (0.64 of the nominal level before
-the matched filter's loss at the offset), so the follow reaches up to about 4 bins.
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Contents from the follow start
+   * - ``carrier.lag_sum``
+     - magnitude sum of the half being summed (17 bits), first half's level and clean flag
+   * - ``carrier.early``
+     - follow flag (bit 27), smaller and larger level of the last clean block, and whether the
+       reference is valid
+   * - ``carrier.estimate_phase``
+     - first half's angle, in the top 20 bits
+   * - ``carrier.last_angle``
+     - reference angle
+
+The follow flag holds from the start to the UW. The early frequency uses only the low 24 bits of
+``carrier.early``, and bit 27 is a copy of its sign there, so the long preamble blocks from symbol
+49 to the load clear it, and it reads 0 from symbol 98 to the start. The start sets the flag and
+clears the reference. ``carrier.symbol_count`` has 16 bits and saturates. It has to
+count past 305 and on to tracked symbol 32,767, where a held search ends at the latest. The gear
+is held from symbol 305 on in any case, because the 16-bit distance from the detection that
+freezes the loop wraps after 16,384 symbols. Before the start and after the UW nothing changes
+but the cleared flag bit, so no normal burst sees the follow.
+
+The follow keeps one adder or compare to a stage. The magnitude threshold, the floor and the
+5/8 levels of the context's halves are registered on the measure cycle, the half tests and the
+turn on the cycle after the half angle, the block tests, block angle and step residual a stage
+later, and then the step. The new frequency shares one register with the early frequency of
+symbol 49, so the update of ``freq`` has no more inputs than before.
 
 After the UW
 ------------
@@ -875,7 +927,7 @@ Over seeds 1 to 6 the design reads 0.18 to 0.34 dB below and that mutant 0.80 to
 the limit sits about four standard deviations of the mean from either. At seed 5 one burst of
 these sets (10 dB) fails the phase check at the hold.
 
-The follow set runs last. Each channel tracks a constant carrier from 8 to 24 symbols into it, and
+The follow sets run last. Each channel tracks a constant carrier from 8 to 24 symbols into it, and
 after tracked symbol 360 that carrier gives way at the minimum guard of 8 symbols to another one
 with its own phase, timing and level (0.9 to 1.25 of the first). No UW comes, so the frame sync
 stand-in never ends the search. Channels 0 to 3 are noise-free with the next carrier 1, -2, 3 and
@@ -883,14 +935,48 @@ stand-in never ends the search. Channels 0 to 3 are noise-free with the next car
 phase on the same carrier at 10 dB. The other channels of the large build are 1 to 3.25 bins away
 at 10 to 16 dB. The generator runs the floating-point receiver's tracker on the same samples. The
 loop frequency after the load and after every follow block (30 points per channel) must be within
-0.05 bin of the receiver's, and the last one within 0.25 bin of the new carrier. At seed 11 the
-block stays within 0.0003 bin of the receiver in the small build (0.0006 in the large) and ends
-within 0.072 bin of the new carrier (0.095 in the large). A record must carry a preamble reference
-seed exactly where the receiver takes one, after each clean follow block, and its angle must be
-within 1 degree of the receiver's block angle. At seed 11 the 224 seeds of the small build are
-within 0.21 degrees, and the 896 of the large build within 0.37. The levels and offsets keep the
-blocks on the new carrier clear of the clean test, which the block takes at 0.631 of the nominal
-level and the receiver at 0.625, because a block between the two would part them.
+0.05 bin of the receiver's, and the last one within 0.25 bin of the new carrier. A record must
+carry a preamble reference seed exactly where the receiver takes one, after each clean follow
+block, and its angle must be within 1 degree of the receiver's block angle.
+
+The second follow set (``follow_cases_``) has the cases that a clean test on whole blocks against
+the tracked level failed. In channels 0 to 3 the guard starts 3 or 6 symbols before a block, so a
+block holds guard symbols and the next burst's own phase, with the next carrier 2.5 and -2.5 bins
+away noise-free and -3 and 1.5 bins at 10 dB. In channels 4 to 7 the next burst is 10 dB stronger
+(16 dB in channel 7), 0, 1 and -2 bins away, and runs from its 256 preamble symbols into its UW
+and random data. The large build repeats these roles on its other channels. The checks are those
+of the first set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set and build, seed 11
+     - Worst frequency from the receiver
+     - Last frequency from the new carrier
+     - Seeds, worst angle from the receiver
+   * - ``follow_``, small
+     - 0.0005 bin
+     - 0.072 bin
+     - 224, 0.17 degrees
+   * - ``follow_``, large
+     - 0.0010 bin
+     - 0.094 bin
+     - 896, 0.51 degrees
+   * - ``follow_cases_``, small
+     - 0.0007 bin
+     - 0.027 bin
+     - 186, 0.34 degrees
+   * - ``follow_cases_``, large
+     - 0.0009 bin
+     - 0.098 bin
+     - 749, 0.58 degrees
+
+The block takes the magnitude test at 0.626 of the magnitude sum and the receiver at 0.625, the
+floor at 0.248 and 0.25 of the nominal level, and the 5/8 level tests on levels of a few hundred
+LSBs, so a test near its threshold can part the two. A guard 3 symbols into a half, for example,
+leaves the block's smaller level at 0.623 of the larger. The generator therefore runs each follow
+channel through the receiver and draws new timing offsets and phase for the next carrier, up to
+ten times, while a deciding test lies within 3 % of its threshold.
 
 A third set, run on its own with ``+late_detection`` on the simulator command line, moves the
 detection point late into the preamble, at 6 dB and the edge of the range. Here the frame sync

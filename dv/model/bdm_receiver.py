@@ -73,12 +73,18 @@ QUIET_BLOCKS_TO_MISS = 2
 HOLD_SYMBOLS = 112
 SEARCH_SYMBOLS_MAX = 2 ** 15 - 1
 # A search held past its last candidate follows the carrier from block to block. Blocks of 16
-# symbols start at symbol 305, a block is clean at 5/8 of the nominal level, and each step
-# between two clean blocks turns the frequency by half of the residual it shows.
+# symbols start at symbol 305 and are summed in halves of 8. A half is clean at 5/8 of its own
+# magnitude sum and 1/4 of the nominal level, and each step between two clean blocks turns the
+# frequency by half of the residual it shows.
 FOLLOW_START = 305
 FOLLOW_BLOCK_SYMBOLS = 16
+FOLLOW_HALF_SYMBOLS = 8
 FOLLOW_FRACTION = 5.0 / 8.0
+FOLLOW_FLOOR = 1.0 / 4.0
 FOLLOW_GAIN = 0.5
+# A search that has seen a data block and did not load the preamble estimate starts following at
+# the first block from symbol 113, one block after the load
+FOLLOW_START_EARLY = LOAD_SYMBOL + FOLLOW_BLOCK_SYMBOLS
 
 # Lock detector windows and the level that drops lock
 LOCK_LEVEL_SYMBOLS = 32
@@ -245,6 +251,11 @@ class Tracker:
         self.follow_sum = 0j
         self.follow_reference = None
         self.follow_seed = None
+        self.follow_magnitude = 0.0
+        self.follow_halves = []
+        self.follow_levels = []
+        self.following = False
+        self.data_block_seen = False
 
     def tau(self):
         return self.base + 2 + self.mu
@@ -362,25 +373,60 @@ class Tracker:
         self.carrier_step(error, gear)
 
     def follow_carrier(self, k, point):
-        """Past the search's last candidate the loop holds, so the block sums of the point at tau
+        """Past the search's last candidate the loop holds, so the sums of the point at tau
         against the NCO follow a carrier that the search holds on, for example the preamble of a
-        burst on another carrier behind a payload that was a carrier to its end. Two clean blocks
-        in a row give the residual frequency, of which half is taken. The reference for the next
-        step is the block's angle moved on by the change over half a block."""
-        if k < FOLLOW_START:
-            return
-        if k > FOLLOW_START and (k - FOLLOW_START) % FOLLOW_BLOCK_SYMBOLS == 0:
-            level = abs(self.follow_sum) / FOLLOW_BLOCK_SYMBOLS
-            angle = cmath.phase(self.follow_sum) / (2.0 * math.pi)
-            clean = level >= FOLLOW_FRACTION * self.amplitude / math.sqrt(2.0)
-            if clean and self.follow_reference is not None:
-                step = wrap(angle - self.follow_reference)
-                self.freq += FOLLOW_GAIN * step / FOLLOW_BLOCK_SYMBOLS
-                angle += FOLLOW_GAIN * step / 2.0
-            self.follow_reference = angle if clean else None
-            self.follow_seed = cmath.phase(self.follow_sum) / (2.0 * math.pi) if clean else None
-            self.follow_sum = 0j
+        burst on another carrier behind a payload that was a carrier to its end. Each block is
+        summed as two halves of 8 symbols. A half is clean when its sum reaches 5/8 of the sum of
+        its points' magnitudes and 1/4 of the nominal level, so UW chips and noise fail at any
+        level, and a block is clean when both halves are and the smaller reaches 5/8 of the
+        larger. Two clean blocks in a row whose four halves all reach 5/8 of the largest give a
+        step, so a guard between two carriers, which leaves a weak half, never enters one. The
+        step is unwrapped around twice the turn between the block's own halves, and half of it is
+        taken. The reference for the next step is the block's angle moved on by the change over
+        half a block.
+
+        A link that tracked the end of a failed payload sees a data block and then the next
+        preamble, which spoils the preamble estimate and leaves the loop at the payload's
+        frequency, and the next UW can come before symbol 305. Such a search, with a data block
+        seen and no estimate loaded, starts following at the first block from symbol 113. A normal
+        burst without the estimate was detected late, so its blocks from there on hold UW chips
+        and header symbols, which are not clean."""
+        if not self.following:
+            early = k >= FOLLOW_START_EARLY and self.data_block_seen and not self.loaded
+            if (k - FOLLOW_START) % FOLLOW_BLOCK_SYMBOLS != 0 or not (k >= FOLLOW_START or early):
+                return
+            self.following = True
+        elif (k - FOLLOW_START) % FOLLOW_HALF_SYMBOLS == 0:
+            self.follow_halves.append(self.follow_half_end())
+            if len(self.follow_halves) == 2:
+                self.follow_block(*self.follow_halves)
+                self.follow_halves = []
         self.follow_sum += point
+        self.follow_magnitude += magnitude_estimate(point)
+
+    def follow_half_end(self):
+        """Angle and level of a half, and whether it is clean"""
+        level = abs(self.follow_sum)
+        clean = (level >= FOLLOW_FRACTION * self.follow_magnitude and
+                 level >= FOLLOW_FLOOR * FOLLOW_HALF_SYMBOLS * self.amplitude / math.sqrt(2.0))
+        half = (cmath.phase(self.follow_sum) / (2.0 * math.pi), level, clean)
+        self.follow_sum = 0j
+        self.follow_magnitude = 0.0
+        return half
+
+    def follow_block(self, first, second):
+        levels = [first[1], second[1]]
+        clean = first[2] and second[2] and min(levels) >= FOLLOW_FRACTION * max(levels)
+        turn = wrap(second[0] - first[0])
+        angle = first[0] + turn / 2.0
+        four = levels + self.follow_levels
+        if clean and self.follow_reference is not None and min(four) >= FOLLOW_FRACTION * max(four):
+            step = 2.0 * turn + wrap(angle - self.follow_reference - 2.0 * turn)
+            self.freq += FOLLOW_GAIN * step / FOLLOW_BLOCK_SYMBOLS
+            angle += FOLLOW_GAIN * step / 2.0
+        self.follow_reference = angle if clean else None
+        self.follow_levels = levels if clean else []
+        self.follow_seed = first[0] + turn / 2.0 if clean else None
 
     def preamble_estimate(self, k, point, correction):
         """The estimate sums the point at tau against the coarse NCO, turned back by its own
@@ -620,6 +666,13 @@ class DataBlocks:
             self.run = 0
         self.quiet += 1
         return self.seen == DATA_BLOCKS_SEEN and self.quiet == QUIET_BLOCKS_TO_MISS
+
+
+def magnitude_estimate(point):
+    """Magnitude of a point as the larger rail plus half the smaller, 0 to 12 % high"""
+    larger = max(abs(point.real), abs(point.imag))
+    smaller = min(abs(point.real), abs(point.imag))
+    return larger + smaller / 2.0
 
 
 def search_soft(value, amplitude):
@@ -863,6 +916,7 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         values = tracker.record()
         search.add(values, tracker.tau(), tracker.count)
         ending = blocks.add(values, visit, tracker.amplitude)
+        tracker.data_block_seen = blocks.seen > 0
         if ending and EARLY_UW_MISS and early_end is None:
             early_end = visit
         derotation = tracker.phase

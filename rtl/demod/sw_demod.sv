@@ -51,6 +51,9 @@ module sw_demod
   logic [ChannelIndexWidth-1:0] channel;
   logic first;
   logic flush;
+  // The Farrow filter's mu, reset for a fresh burst as the symbol is captured. Taken from ctx,
+  // the flush test sat in front of the square's multiplier and missed 575 MHz.
+  logic [MuWidth-1:0] farrow_mu;
   logic [CountWidth-1:0] base_count;
   logic [CountWidth-1:0] tau_sample;
   logic [NcoWidth-1:0] estimate_tau_next;
@@ -124,6 +127,7 @@ module sw_demod
   logic signed [InterpWidth-1:0] block_level;
   cplx_t estimate_point;
   cplx_estimate_t estimate_sum;
+  logic [NcoWidth-1:0] estimate_phase;
   logic signed [EarlyWidth-1:0] early;
   logic signed [AngleWidth-1:0] last_angle;
   logic signed [LagWidth-1:0] lag_sum;
@@ -158,6 +162,7 @@ module sw_demod
       samples <= issue.samples;
       init <= issue.init;
       issued_ctx <= issue.ctx;
+      farrow_mu <= (issue.first && !issue.flush) ? '0 : issue.ctx.timing.mu;
     end
   end
 
@@ -217,19 +222,20 @@ module sw_demod
       .rst_ni   (rst_ni),
       .start_i  (captured),
       .samples_i(samples),
-      .mu_i     (ctx.timing.mu),
+      .mu_i     (farrow_mu),
       .phases_i (phases),
       .interp   (filtered.source)
   );
 
   // Block sum requests, and the point at tau turned by the estimate's phase. They queue from
   // issue to the end of the Farrow output, because the next issue can arrive before the filter
-  // has finished this one. A follow block takes the slot of the preamble blocks, which is idle
+  // has finished this one. A follow half takes the slot of the preamble blocks, which is idle
   // from symbol 98 on.
   always_comb begin
     vector_in = '0;
-    vector_in.vector = !first && !flush && !issued_ctx.fsync.uw_found && (
-        estimate_block_end(ctx.carrier.symbol_count) || follow_block_end(ctx.carrier.symbol_count));
+    vector_in.vector = !first && !flush && !issued_ctx.fsync.uw_found &&
+        (estimate_block_end(ctx.carrier.symbol_count) ||
+         follow_half_end(ctx.carrier.symbol_count, ctx.carrier.early));
     vector_in.sum = ctx.carrier.estimate_sum;
     vector_in.rotate = !first && !flush && !issued_ctx.fsync.uw_found &&
         ctx.carrier.symbol_count >= SymbolCountWidth'(EstimateStartSymbol) &&
@@ -414,35 +420,38 @@ module sw_demod
 
   // Back end
   sw_carrier_loop u_carrier_loop (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .measure       (measure.sink),
-      .phase_tau_i   (entry.phase_tau),
-      .freq_i        (entry.ctx.carrier.freq),
-      .amplitude_i   (entry.ctx.carrier.amplitude),
-      .symbol_count_i(entry.ctx.carrier.symbol_count),
-      .track_count_i (entry.ctx.carrier.uw_seen ? entry.ctx.carrier.moment_count : '0),
-      .since_detect_i(FreezeCountWidth'(entry.base_count - entry.ctx.carrier.detect_count)),
-      .uw_found_i    (entry.uw_found),
-      .uw_seen_i     (entry.ctx.carrier.uw_seen),
-      .data_score_i  (entry.ctx.carrier.score.preamble.data_score),
-      .data_seen_i   (entry.ctx.carrier.score.preamble.data_seen),
-      .data_score_o  (data_score),
-      .data_seen_o   (data_seen),
-      .loaded_i      (entry.ctx.carrier.loaded),
-      .loaded_o      (loaded),
-      .phase_o       (loop_phase),
-      .freq_o        (loop_freq),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .measure          (measure.sink),
+      .phase_tau_i      (entry.phase_tau),
+      .freq_i           (entry.ctx.carrier.freq),
+      .amplitude_i      (entry.ctx.carrier.amplitude),
+      .symbol_count_i   (entry.ctx.carrier.symbol_count),
+      .track_count_i    (entry.ctx.carrier.uw_seen ? entry.ctx.carrier.moment_count : '0),
+      .since_detect_i   (FreezeCountWidth'(entry.base_count - entry.ctx.carrier.detect_count)),
+      .uw_found_i       (entry.uw_found),
+      .uw_seen_i        (entry.ctx.carrier.uw_seen),
+      .data_block_seen_i(entry.ctx.fsync.blocks.data_seen != '0),
+      .data_score_i     (entry.ctx.carrier.score.preamble.data_score),
+      .data_seen_i      (entry.ctx.carrier.score.preamble.data_seen),
+      .data_score_o     (data_score),
+      .data_seen_o      (data_seen),
+      .loaded_i         (entry.ctx.carrier.loaded),
+      .loaded_o         (loaded),
+      .phase_o          (loop_phase),
+      .freq_o           (loop_freq),
 
       .block_angle_i   (block_angle),
       .block_level_i   (block_level),
       .estimate_point_i(estimate_point),
       .estimate_tau_i  (entry.estimate_tau),
+      .estimate_phase_i(entry.ctx.carrier.estimate_phase),
       .estimate_sum_i  (entry.ctx.carrier.estimate_sum),
       .early_i         (entry.ctx.carrier.early),
       .last_angle_i    (entry.ctx.carrier.last_angle),
       .lag_sum_i       (entry.ctx.carrier.lag_sum),
       .estimate_sum_o  (estimate_sum),
+      .estimate_phase_o(estimate_phase),
       .early_o         (early),
       .last_angle_o    (last_angle),
       .lag_sum_o       (lag_sum),
@@ -575,7 +584,7 @@ module sw_demod
         record.ctx.carrier.moment_abs = moment_abs;
         record.ctx.carrier.moment_square = moment_square;
         record.ctx.carrier.estimate_sum = estimate_sum;
-        record.ctx.carrier.estimate_phase = entry.estimate_tau;
+        record.ctx.carrier.estimate_phase = estimate_phase;
         record.ctx.carrier.early = early;
         record.ctx.carrier.last_angle = last_angle;
         record.ctx.carrier.lag_sum = lag_sum;

@@ -111,12 +111,19 @@ package sw_demod_pkg;
   localparam int unsigned VectorIndex = NumInterp;
   localparam int unsigned EstimateIndex = NumInterp + 1;
 
-  // Carrier follow while a search holds past its last candidate. Blocks of 16 symbols from
-  // symbol 305 are summed at the loop NCO, and each block's angle is taken on the symbol after
-  // it, as for the long preamble blocks.
+  // Carrier follow while a search holds past its last candidate. Halves of 8 symbols from
+  // symbol 305 are summed at the loop NCO, each half's angle and level are taken on the symbol
+  // after it, and two halves make a block. A search that missed the load and in which frame sync
+  // has seen a data block starts at the first block from symbol 113 instead.
   localparam int unsigned FollowStartSymbol = 305;
   localparam int unsigned FollowBlockSymbols = LongBlockSymbols;
+  localparam int unsigned FollowEarlySymbol = LoadSymbol + FollowBlockSymbols;
+  localparam int unsigned FollowHalfSymbols = FollowBlockSymbols / 2;
   localparam int unsigned FollowPositionWidth = $clog2(FollowBlockSymbols);
+  localparam int unsigned FollowHalfWidth = $clog2(FollowHalfSymbols);
+  localparam int unsigned FollowLevelWidth = InterpWidth - 1;
+  // Magnitude estimates of a half, each below 1.5 times full scale
+  localparam int unsigned FollowMagnitudeWidth = InterpWidth + FollowHalfWidth;
 
   // Loop gains as left shifts of the normalized error, negative for right shifts
   localparam int PhaseGearKp = 6;
@@ -190,6 +197,26 @@ package sw_demod_pkg;
     logic loaded;
   } carrier_ctx_t;
 
+  // Follow state in the preamble estimate's fields, which are idle past the load. The lag sum
+  // holds the half being summed and the first half of the block, the early sum the follow flag
+  // and the levels of the last clean block, and the estimate phase the first half's angle in its
+  // top bits. The flag sits above the early frequency's bits, where the early sum keeps only a
+  // sign copy, and the long preamble blocks clear it, so it reads 0 from the load to the start.
+  typedef struct packed {
+    logic [FollowMagnitudeWidth-1:0] magnitude;
+    logic [FollowLevelWidth-1:0] first_level;
+    logic first_clean;
+  } follow_half_t;
+
+  typedef struct packed {
+    logic following;
+    logic [FollowLevelWidth-1:0] previous_min;
+    logic [FollowLevelWidth-1:0] previous_max;
+    logic reference_valid;
+  } follow_block_t;
+
+  localparam int unsigned FollowBlockStateWidth = $bits(follow_block_t);
+
   // Symbol after a block of the preamble estimate, which takes that block's angle
   function automatic logic estimate_block_end(input logic [SymbolCountWidth-1:0] count);
     if (count > SymbolCountWidth'(EstimateStartSymbol) && count <= SymbolCountWidth'(EarlySymbol)) begin
@@ -199,10 +226,36 @@ package sw_demod_pkg;
         count[3:0] == 4'(EarlySymbol);
   endfunction
 
-  // Symbol after a follow block, which takes that block's angle
-  function automatic logic follow_block_end(input logic [SymbolCountWidth-1:0] count);
-    return count > SymbolCountWidth'(FollowStartSymbol) &&
+  // Follow flag of a symbol's context, the top bit of the follow block state, which holds from
+  // the start to the UW
+  function automatic logic follow_flag(input logic [SymbolCountWidth-1:0] count,
+                                       input logic [EarlyWidth-1:0] early);
+    return count > SymbolCountWidth'(LoadSymbol) && early[FollowBlockStateWidth-1];
+  endfunction
+
+  // Symbol after a follow half, which takes that half's angle and level
+  function automatic logic follow_half_end(input logic [SymbolCountWidth-1:0] count,
+                                           input logic [EarlyWidth-1:0] early);
+    return follow_flag(count, early) &&
+        count[FollowHalfWidth-1:0] == FollowHalfWidth'(FollowStartSymbol);
+  endfunction
+
+  // Symbol after a follow block, which ends on its second half
+  function automatic logic follow_block_end(input logic [SymbolCountWidth-1:0] count,
+                                            input logic [EarlyWidth-1:0] early);
+    return follow_flag(count, early) &&
         count[FollowPositionWidth-1:0] == FollowPositionWidth'(FollowStartSymbol);
+  endfunction
+
+  // First symbol of the follow, on symbol 305 or, once the search missed the load and frame sync
+  // has seen a data block, on a block start from symbol 113 on
+  function automatic logic follow_start(input logic [SymbolCountWidth-1:0] count,
+                                        input logic [EarlyWidth-1:0] early, input logic loaded,
+                                        input logic data_block_seen);
+    return !follow_flag(count, early) &&
+        count[FollowPositionWidth-1:0] == FollowPositionWidth'(FollowStartSymbol) &&
+        (count >= SymbolCountWidth'(FollowStartSymbol) ||
+         (count >= SymbolCountWidth'(FollowEarlySymbol) && !loaded && data_block_seen));
   endfunction
 
   // Signs of the equalizer's regressors for the sample four symbols back, 1 for -1, Q rail in

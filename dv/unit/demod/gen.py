@@ -34,6 +34,8 @@ FOLLOW_FIRST = 360
 FOLLOW_GUARD = 8
 FOLLOW_SYMBOLS = 400
 FOLLOW_CHECK_FIRST = 98
+# Smallest distance of a receiver's follow test from its threshold in a follow channel
+FOLLOW_MARGIN = 0.03
 UW_PATTERNS = [
     'ab21157a2776f66a70887c31234cdbab',
     '464fde2cc82c35abc31fc5fc440d9f44',
@@ -100,41 +102,95 @@ def receive(rng, tx, config):
 
 
 def make_follow_channel(rng, config):
-    """Preamble symbols on one carrier up to tracked symbol FOLLOW_FIRST, then after the guard on
-    another carrier with its own phase, timing and level. The UW never comes."""
-    first = config['detect_symbols'] + TRACK_START // SPS + FOLLOW_FIRST
-    symbols = first + FOLLOW_GUARD + FOLLOW_SYMBOLS
+    """Preamble symbols on one carrier up to tracked symbol FOLLOW_FIRST, or the channel's own
+    end, and where the channel has them random data symbols on the same carrier, then after the
+    guard another carrier with its own phase, timing and level. Where the channel has one, the
+    next carrier's UW and random data follow its preamble, and the frame sync stand-in never
+    finds that UW."""
+    first = config['detect_symbols'] + TRACK_START // SPS + config.get('follow_first', FOLLOW_FIRST)
+    first_data = config.get('first_data', 0)
+    symbols = first + first_data + FOLLOW_GUARD + FOLLOW_SYMBOLS
     total = (LEAD + symbols + TAIL) * SPS
     t0 = LEAD * SPS + config['delay']
-    zeros = np.zeros(first, int)
-    tx = transmit(zeros, zeros, t0, total, config['freq'], config['phase'])
-    t_next = t0 + SPS * (first + FOLLOW_GUARD) + config['next_delay']
-    zeros = np.zeros(FOLLOW_SYMBOLS, int)
-    tx = tx + config['next_level'] * transmit(zeros, zeros, t_next, total, config['next_freq'],
+    first_a = np.concatenate([np.zeros(first, int), rng.integers(0, 2, first_data)])
+    first_b = np.concatenate([np.zeros(first, int), rng.integers(0, 2, first_data)])
+    tx = transmit(first_a, first_b, t0, total, config['freq'], config['phase'])
+    t_next = t0 + SPS * (first + first_data + FOLLOW_GUARD) + config['next_delay']
+    next_a = np.zeros(FOLLOW_SYMBOLS, int)
+    next_b = np.zeros(FOLLOW_SYMBOLS, int)
+    if config.get('next_preamble') is not None:
+        uw_start = config['next_preamble']
+        next_a[uw_start:uw_start + UW_SYMBOLS], next_b[uw_start:uw_start + UW_SYMBOLS] = \
+            uw_bits(config['uw_select'])
+        data = FOLLOW_SYMBOLS - uw_start - UW_SYMBOLS
+        next_a[uw_start + UW_SYMBOLS:] = rng.integers(0, 2, data)
+        next_b[uw_start + UW_SYMBOLS:] = rng.integers(0, 2, data)
+    tx = tx + config['next_level'] * transmit(next_a, next_b, t_next, total, config['next_freq'],
                                               config['next_phase'])
     zeros = np.zeros(symbols, int)
     return receive(rng, tx, config), zeros, zeros, t0, 0
 
 
+class FollowProbe(bdm_receiver.Tracker):
+    """The receiver's tracker, keeping how far each follow test that decides lies from its
+    threshold, as a fraction of the threshold"""
+
+    def __init__(self, *args):
+        super().__init__(*args)
+        self.margins = []
+
+    def follow_half_end(self):
+        level = abs(self.follow_sum)
+        share = level / max(bdm_receiver.FOLLOW_FRACTION * self.follow_magnitude, 1e-9) - 1.0
+        floor = level / (bdm_receiver.FOLLOW_FLOOR * bdm_receiver.FOLLOW_HALF_SYMBOLS *
+                         self.amplitude / np.sqrt(2.0)) - 1.0
+        if floor >= 0.0:
+            self.margins.append(abs(share))
+        if share >= 0.0:
+            self.margins.append(abs(floor))
+        return super().follow_half_end()
+
+    def follow_block(self, first, second):
+        levels = [first[1], second[1]]
+        if first[2] and second[2]:
+            self.margins.append(abs(min(levels) / (bdm_receiver.FOLLOW_FRACTION * max(levels)) - 1.0))
+            four = levels + self.follow_levels
+            if min(levels) >= bdm_receiver.FOLLOW_FRACTION * max(levels) and len(four) == 4:
+                self.margins.append(abs(min(four) / (bdm_receiver.FOLLOW_FRACTION * max(four)) - 1.0))
+        super().follow_block(first, second)
+
+
 def follow_expected(y, config):
     """Total loop frequency of the floating-point receiver on the same samples, in 2^-24 cycle per
-    symbol, after the load and after every follow block, keyed by the record's symbol count, with
-    the preamble reference seed that the receiver takes on that symbol (its block angle in 2^-24
-    cycle, or None after a block that is not clean)."""
+    symbol, after the load and after every block from the early follow start on, keyed by the
+    record's symbol count, with the preamble reference seed that the receiver takes on that
+    symbol (its block angle in 2^-24 cycle, or None after a block that is not clean) and the
+    receiver's NCO phase after that symbol in 2^-24 cycle. Frame sync
+    has seen a data block from the channel's data_block symbol on. Also the smallest margin of a
+    follow test, and the symbol count of the last point before symbol 305 where the receiver
+    started following early, or -1."""
     detect = LEAD * SPS + SPS * config['detect_symbols']
     coarse = round((config['freq'] + config['residual']) * 2 ** 24) / 2 ** 24
-    tracker = bdm_receiver.Tracker(y.tolist(), detect, coarse)
+    tracker = FollowProbe(y.tolist(), detect, coarse)
+    data_block = config.get('data_block', -1)
     expected = []
+    early = False
+    reach = -1
     while tracker.fits():
+        tracker.data_block_seen = 0 <= data_block <= tracker.count
         tracker.update(tracker.record())
         k = tracker.count - 1
+        early = early or (tracker.following and k < bdm_receiver.FOLLOW_START)
         seed = tracker.follow_seed
         tracker.follow_seed = None
-        if k + 1 == FOLLOW_CHECK_FIRST or bdm_receiver.FOLLOW_START < k and \
+        if k + 1 == FOLLOW_CHECK_FIRST or bdm_receiver.FOLLOW_START_EARLY < k and \
                 (k - bdm_receiver.FOLLOW_START) % bdm_receiver.FOLLOW_BLOCK_SYMBOLS == 0:
             seed_units = None if seed is None else int(round(seed * 2 ** 24)) % 2 ** 24
-            expected.append((tracker.count, int(round((coarse + tracker.freq) * 2 ** 24)), seed_units))
-    return expected
+            expected.append((tracker.count, int(round((coarse + tracker.freq) * 2 ** 24)), seed_units,
+                             int(round(tracker.phase * 2 ** 24)) % 2 ** 24))
+            if early and k <= bdm_receiver.FOLLOW_START:
+                reach = tracker.count
+    return expected, min(tracker.margins, default=1.0), reach
 
 
 def error_start(config):
@@ -383,9 +439,7 @@ def constant_configs(rng, channels, depth, byte):
 
 def follow_configs(rng, channels):
     """Carrier follow past the search's last candidate. The next carrier is up to 3.75 FFT bins
-    (1/128 cycle per symbol) from the tracked one. Its level and offset keep its blocks clear of
-    the clean test, which the block takes at 0.631 of the nominal level and the receiver at 0.625,
-    so that the two do not part on a block at the edge."""
+    (1/128 cycle per symbol) from the tracked one, at 0.9 to 1.25 of its level."""
     configs = []
     for _ in range(channels):
         config = draw_config(
@@ -419,6 +473,85 @@ def follow_configs(rng, channels):
         configs[channel].update(role)
     for config in configs:
         config['next_freq'] = config['freq'] + config['next_bins'] / 128
+    return configs
+
+
+def follow_case_configs(rng, channels):
+    """Carrier follow cases that a whole-block clean test failed. A guard that straddles a half
+    puts the guard and the next burst's own phase into one block, 1.5 to 3 FFT bins off. A next
+    burst 10 or 16 dB stronger than the tracked carrier on or near its frequency runs on into its
+    UW and data, whose chips must not step the frequency."""
+    roles = [
+        dict(esn0=None, follow_first=366, next_bins=-2.5),
+        dict(esn0=None, follow_first=366, next_bins=2.5),
+        dict(esn0=10.0, follow_first=363, next_bins=-3.0),
+        dict(esn0=10.0, follow_first=366, next_bins=1.5),
+        dict(esn0=None, next_level=10 ** 0.5, next_bins=0.0, next_preamble=256),
+        dict(esn0=None, next_level=10 ** 0.5, next_bins=1.0, next_preamble=256),
+        dict(esn0=10.0, next_level=10 ** 0.5, next_bins=-2.0, next_preamble=256),
+        dict(esn0=10.0, next_level=10 ** 0.8, next_bins=0.0, next_preamble=256),
+    ]
+    configs = []
+    for channel in range(channels):
+        config = draw_config(
+            rng,
+            data_symbols=lambda: 0,
+            freq=lambda: float(rng.uniform(-0.09, 0.09)),
+            esn0=lambda: None,
+            detect_symbols=lambda: int(rng.integers(8, 24)),
+        )
+        config.update(
+            next_delay=float(rng.uniform(0, 4)),
+            next_phase=float(rng.uniform()),
+            next_level=1.0,
+            next_preamble=None,
+        )
+        config.update(roles[channel % len(roles)])
+        # The stronger bursts stay inside the 12-bit range
+        if config['next_level'] > 1.0:
+            config['amplitude'] = float(rng.uniform(128, 1024 / config['next_level']))
+        config['next_freq'] = config['freq'] + config['next_bins'] / 128
+        configs.append(config)
+    return configs
+
+
+def follow_early_configs(rng, channels):
+    """Early follow start. The tracked carrier runs to tracked symbol 70 (100 for a burst that
+    loads) and then carries 40 data symbols, so the last preamble block is data and the estimate
+    is not loaded, and after the guard the next burst's preamble comes 1 to 3 FFT bins off. Frame
+    sync shows a data block from symbol 112, 128 or 144, from which the loop follows and must
+    reach the next carrier before symbol 305. A channel without the data block and one that
+    loaded wait for symbol 305."""
+    roles = [
+        dict(esn0=None, next_bins=2.0, data_block=112),
+        dict(esn0=None, next_bins=-3.0, data_block=128),
+        dict(esn0=10.0, next_bins=-1.5, data_block=112),
+        dict(esn0=10.0, next_bins=2.5, data_block=128),
+        dict(esn0=None, next_bins=2.0, data_block=-1),
+        dict(esn0=None, next_bins=-2.0, data_block=128, follow_first=100),
+        dict(esn0=10.0, next_bins=1.0, data_block=112),
+        dict(esn0=None, next_bins=-1.0, data_block=144),
+    ]
+    configs = []
+    for channel in range(channels):
+        config = draw_config(
+            rng,
+            data_symbols=lambda: 0,
+            freq=lambda: float(rng.uniform(-0.09, 0.09)),
+            esn0=lambda: None,
+            detect_symbols=lambda: int(rng.integers(8, 24)),
+        )
+        config.update(
+            next_delay=float(rng.uniform(0, 4)),
+            next_phase=float(rng.uniform()),
+            next_level=float(rng.uniform(0.95, 1.25)),
+            next_preamble=None,
+            follow_first=70,
+            first_data=40,
+        )
+        config.update(roles[channel % len(roles)])
+        config['next_freq'] = config['freq'] + config['next_bins'] / 128
+        configs.append(config)
     return configs
 
 
@@ -457,8 +590,16 @@ def write_set(rng, configs, directory, prefix, header=False, follow=False):
         index.write(f'{len(configs)}\n')
         for channel, config in enumerate(configs):
             if follow:
-                y, a, b, t0, errors = make_follow_channel(rng, config)
-                expected.append(follow_expected(y, config))
+                # The block's tests sit up to 1 % off the receiver's, so a channel with a test
+                # near its threshold gets new timing offsets and phase, at most ten times
+                for _ in range(10):
+                    y, a, b, t0, errors = make_follow_channel(rng, config)
+                    points, margin, reach = follow_expected(y, config)
+                    if margin >= FOLLOW_MARGIN:
+                        break
+                    config.update(delay=float(rng.uniform(0, 4)), next_delay=float(rng.uniform(0, 4)),
+                                  next_phase=float(rng.uniform()))
+                expected.append((points, reach))
             else:
                 y, a, b, t0, errors = make_channel(rng, config)
             if header:
@@ -478,7 +619,7 @@ def write_set(rng, configs, directory, prefix, header=False, follow=False):
             fields = [len(y), base_offset, base_offset + detect, base_offset + detect + TRACK_START,
                       coarse, freq_units, phase_units, t0_units, config['uw_select'], len(a),
                       data_start, config['drop'], config['flush'], esn0_quarter, errors, max_errors,
-                      kick_units, error_start(config), config['run_end']]
+                      kick_units, error_start(config), config['run_end'], config.get('data_block', -1)]
             index.write(' '.join(str(value) for value in fields) + '\n')
             with open(os.path.join(directory, f'{prefix}samples_{channel}.txt'), 'w') as handle:
                 for value in y:
@@ -491,14 +632,14 @@ def write_set(rng, configs, directory, prefix, header=False, follow=False):
             for reading in readings:
                 handle.write(f'{reading:.4f}\n')
     if follow:
-        # Per channel the number of points, then the next carrier and each point's symbol count
-        # and frequency, all in 2^-24 cycle per symbol, and its seed angle in 2^-24 cycle (-1 for
-        # none)
+        # Per channel the number of points, the next carrier and the symbol count by which the loop
+        # must be on it (-1 for none), then each point's symbol count and frequency, all in 2^-24
+        # cycle per symbol, its seed angle (-1 for none) and the NCO phase, in 2^-24 cycle
         with open(os.path.join(directory, f'{prefix}expected.txt'), 'w') as handle:
-            for config, points in zip(configs, expected):
-                handle.write(f"{len(points)} {int(round(config['next_freq'] * 2 ** 24))}\n")
-                for count, freq, seed in points:
-                    handle.write(f'{count} {freq} {-1 if seed is None else seed}\n')
+            for config, (points, reach) in zip(configs, expected):
+                handle.write(f"{len(points)} {int(round(config['next_freq'] * 2 ** 24))} {reach}\n")
+                for count, freq, seed, phase in points:
+                    handle.write(f'{count} {freq} {-1 if seed is None else seed} {phase}\n')
 
 
 def main():
@@ -533,6 +674,12 @@ def main():
             write_set(header_rng, configs, args.out, f'header{index}_', header=True)
         follow_rng = np.random.default_rng(args.seed + 4)
         write_set(follow_rng, follow_configs(follow_rng, args.channels), args.out, 'follow_', follow=True)
+        cases_rng = np.random.default_rng(args.seed + 5)
+        write_set(cases_rng, follow_case_configs(cases_rng, args.channels), args.out, 'follow_cases_',
+                  follow=True)
+        early_rng = np.random.default_rng(args.seed + 6)
+        write_set(early_rng, follow_early_configs(early_rng, args.channels), args.out, 'follow_early_',
+                  follow=True)
 
     late_rng = np.random.default_rng(args.seed + 1)
     bursts = late_sweep_bursts()
