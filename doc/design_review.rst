@@ -14,8 +14,9 @@ work on the preamble estimate for links left more than a bin off added 47, the w
 reported UW rotation of late detections 48, the work on the Es/N0 estimate at wide offsets 49,
 the trace of a payload of 0xFF bytes lost in the large build 50, and a review of the
 rotation reference and the equalized Es/N0 moments added those from 51 to 54. The work on the
-preamble estimate for detections left more than 2.5 bins off added 55, and the work on bursts
-behind a payload that is a carrier to its end added 57. Each row gives the
+preamble estimate for detections left more than 2.5 bins off added 55, the work on bursts
+behind a payload that is a carrier to its end added 57, a review of the carrier follow added 58
+to 62, and the work on windows that open on a run inside a failed payload added 63. Each row gives the
 failing case, its severity, the fix that the specification and RTL now carry, and the test or
 run that covers it. Where that test is not yet in the suite, the row says so.
 
@@ -622,10 +623,88 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        floating-point receiver noise-free, nearly all 1 to 4 bins off).
      - High
      - From tracked symbol 305, while no UW is found, the loop sums the point at tau in 16-symbol
-       blocks, and two clean blocks in a row (5/8 of the nominal level) turn the frequency by half
-       the residual they show (Interface, Detection after a failed burst). The reach is about 4
-       bins, and everything before symbol 305 is unchanged.
+       blocks, and two clean blocks in a row turn the frequency by half the residual they show
+       (Interface, Detection after a failed burst). Rows 58 to 61 give the tests that make a block
+       clean and allow a step. The reach is about 4 bins, and everything before symbol 305 is
+       unchanged.
      - ``carrier_handover`` (16 pairs 1 to 4 bins apart, 11 lost before the change, none after),
-       the full ``chain_carrier`` (6 of 32 lost before, 1 after, about 5 bins off), the follow
-       set of the demodulator unit test, and ``dv/model/payload_runs.py --case carrier`` (3, 2 and
-       8 of 200 lost noise-free, at 10 dB and at 4 dB).
+       the full ``chain_carrier`` (6 of 32 lost before, none after), the follow sets of the
+       demodulator unit test, and ``dv/model/payload_runs.py --case carrier`` (45, 46 and 43 of
+       200 lost noise-free, at 10 dB and at 4 dB before, 0, 0 and 7 after).
+   * - 58
+     - A failed rate 1/2 burst whose payload of 0x00 bytes is a carrier to its end is followed at
+       the minimum guard by a good burst 2.5 bins lower, noise-free. The follow block that holds 5
+       guard symbols and 11 symbols of the new preamble reads 0.65 of a clean block and passes,
+       and the new burst's own phase, 0.55 cycle from the payload's, is taken as a frequency step.
+       The loop moves 1.8 bins the wrong way, no later block is clean, and the hold lapses 122
+       symbols into the preamble, too late for the next link (4 of 60 lost at -3 and -2.5 bins).
+     - High
+     - Each block is summed as two halves of 8 symbols, and a step is taken only when the four
+       halves of the block and of the one before it all reach 5/8 of the largest. A guard of 8
+       symbols leaves at least one weak half, so the phase of a new burst never enters a step.
+     - The demodulator unit test's second follow set (a guard across a half, +-2.5 bins
+       noise-free, -3 and +1.5 bins at 10 dB), and floating-point receiver runs of the chain from
+       the failed burst's own detection, 40 draws per step from -4 to +4 bins: none lost
+       noise-free, 1 of 360 at 10 dB.
+   * - 59
+     - The pair of row 58 4 bins apart. A block turns by half a cycle, the wrapped step reads the
+       wrong way, the loop moves 2 bins off, and the good burst is lost as in row 58 (27 of 60 at
+       -4 bins, as without the follow). At 4 dB noise wraps steps from 3.5 bins on.
+     - Medium
+     - The step is unwrapped around twice the turn between the block's own halves, which are 8
+       symbols apart and unambiguous to 8 bins. The reach then ends where the half tests fail, a
+       little above 4 bins.
+     - The runs of row 58 at +-4 bins: none lost noise-free, 1 of 80 at 10 dB.
+   * - 60
+     - The pair of row 58 with the good burst 10 dB stronger than the payload, on the payload's
+       own carrier. A block was judged clean against the amplitude measured on the payload, so the
+       blocks that hold the stronger burst's UW chips passed, their random angles stepped the
+       frequency inside the UW, and the header failed (39 of 40 lost at 0 to 2 bins, where before
+       the follow 0 were lost on the payload's own carrier).
+     - High
+     - A half is clean when its sum reaches 5/8 of the sum of its points' magnitude estimates
+       (the larger rail plus half the smaller) and 1/4 of the nominal level. A 16-symbol span of
+       any UW pattern sums to at most 0.44 of its magnitudes, so UW chips fail at any level.
+     - The demodulator unit test's second follow set (next bursts 10 and 16 dB stronger running
+       into their UW), and the runs of row 58 with the good burst 10 dB stronger (none of 360 lost
+       noise-free or at 10 dB) and 16 dB stronger (none of 60).
+   * - 61
+     - The pair of row 58 with the good burst 3 dB weaker than the payload, 3 bins off. Its blocks
+       never reached the clean level set by the payload, the loop took no step, and 40 of 40 were
+       lost. A good burst 6 dB weaker is lost at any offset, with or without the follow.
+     - High
+     - The half test of row 60 no longer depends on the payload's level, so a burst 3 dB weaker is
+       followed (0 to 3 of 40 lost per step from -4 to +4 bins, noise-free and at 10 dB). A burst
+       6 dB weaker has no fix: the UW threshold, the lock level and the soft-decision scale come
+       from the level of the first tracked symbols, which the payload set. It is listed in the
+       README's known issues.
+     - The runs of row 58 with the good burst 3 and 6 dB weaker (6 dB: 60 of 60 lost at 0 and
+       +-2 bins, 58 of 60 without the follow).
+   * - 62
+     - A good burst found by the held search behind a carrier payload reports its UW rotation
+       against a reference that the payload set and that has aged out, and against an NCO phase
+       that the payload set, so the rotation is right about one time in four (12 of 16 wrong in
+       ``carrier_handover``). Header and payload are right.
+     - Medium
+     - A clean follow block opens the preamble reference again at its own angle less 1/8 cycle,
+       with full weight, score 0 and age 0. The demodulator hands the angle to frame sync with
+       the symbol record.
+     - ``carrier_handover`` (rotation checked on all 16 good bursts), the frame sync unit test's
+       seeded burst behind a carrier phase jump, the demodulator unit test's seeds against the
+       receiver's block angles, and ``dv/model/payload_runs.py --case carrier`` (0 of 176, 175
+       and 163 bursts found by a held link with another rotation, noise-free, 10 dB and 4 dB).
+   * - 63
+     - A window opens on a run of 0x00 bytes inside a failed payload that a single data block
+       follows, and the next burst is on another carrier. The preamble estimate is spoiled by the
+       data block, the loop stays at the run's frequency, the next preamble reads as carrier
+       blocks so the search does not end early, and the UW comes before symbol 305, where the
+       follow started. 7 of 200 good bursts were lost noise-free in the floating-point receiver.
+     - Medium
+     - A search that has seen a data block and did not load the preamble estimate starts the
+       follow at the first block from symbol 113. A normal burst without the estimate was
+       detected late, and its blocks from there hold UW chips and header symbols, which are not
+       clean, so its reports do not change.
+     - ``chain_run_window`` in full, ``dv/model/payload_runs.py --case window`` (7, 2 and 3 of 200
+       lost before, 0, 0 and 1 after) and 3,906 normal bursts through the receiver with and
+       without the early start (early-miss draws at 2 to 10 dB, late windows 0 to 119 symbols
+       from noise-free to 2 dB, and the bursts dumped by the tests), whose reports are identical.

@@ -301,15 +301,20 @@ against the last such block before the UW and the preamble symbols after it. The
 receiver reported the rotation sent for every one of the 478 good bursts that a held link found
 behind a carrier payload (Verification, Payload runs in the floating-point receiver).
 
-The chain can still lose a burst in three cases. A link that passes with x below 7.5, or one
+The chain can still lose a burst in four cases. A link that passes with x below 7.5, or one
 whose coarse frequency is far enough off that the burst misses its UW, is described above. The
 third is a next burst on another carrier behind a payload that is a carrier to its end, or behind
 a run that fewer than two data blocks follow, when the follow does not bring the loop onto its
-carrier. The next preamble, seen near the payload's frequency, then either keeps the hold going
-while its UW is missed or lets the hold lapse too late for the next link to decode it. In the
-floating-point receiver 3, 2 and 8 of 200 good bursts behind a carrier payload were lost
-noise-free, at 10 dB and at 4 dB (Verification, Payload runs in the floating-point receiver), and
-every one lost noise-free or at 10 dB was more than 4 bins from the payload's carrier.
+carrier, which happens more than about 4 bins from the payload's carrier and at low Es/N0. The
+next preamble, seen near the payload's frequency, then either keeps the hold going while its UW
+is missed or lets the hold lapse too late for the next link to decode it. In the floating-point
+receiver (``dv/model/payload_runs.py``, 200 draws each, noise-free, 10 dB and 4 dB) 0, 0 and 7
+good bursts were lost behind a carrier payload, 0, 1 and 4 behind a run that a link of the chain
+reached, and 0, 0 and 1 behind a run that a window opened on. At 4 dB some of these are lost on
+their own, as 2 of the same 200 are with a random payload. The fourth is a next burst 6 dB or
+more weaker than a carrier payload: the UW threshold, the lock level and the soft-decision scale
+come from the first tracked symbols, which the payload set, so its UW is missed or it ends
+``truncated``, with or without the follow.
 
 Each link is a detection and follows the window rule (Windows), with one exception. A link taken
 at the first sample searched after a failed link, whether that failed on its peak test or as a

@@ -833,8 +833,8 @@ of the draws and on its own otherwise (offsets within 0.04 of the symbol rate). 
 lets the failed burst be detected and the chain reach the run, ``--case window`` opens a window on
 the run, and ``--case carrier`` makes the whole failed payload 0x00. A good burst counts as kept
 when it gives one ``ok`` report with every byte right. The table gives the good bursts lost of 200
-per column, with the search rules of the Interface and with the earlier rule of six data blocks in
-a row and no hold (``--draws 200 --seed 11``).
+per column, with the search rules and the carrier follow of the Interface and with the earlier
+rule of six data blocks in a row and no hold (``--draws 200 --seed 11``).
 
 .. list-table::
    :header-rows: 1
@@ -843,27 +843,27 @@ a row and no hold (``--draws 200 --seed 11``).
      - Noise-free
      - 10 dB
      - 4 dB
-   * - chain, search rules
-     - 1
+   * - chain, search rules and follow
+     - 0
      - 1
      - 4
    * - chain, earlier rule
      - 57
      - 53
      - 41
-   * - window, search rules
-     - 7
-     - 2
-     - 3
+   * - window, search rules and follow
+     - 0
+     - 0
+     - 1
    * - window, earlier rule
      - 53
      - 48
      - 43
    * - carrier, search rules and follow
-     - 3
-     - 2
-     - 8
-   * - carrier, search rules
+     - 0
+     - 0
+     - 7
+   * - carrier, search rules without the follow
      - 45
      - 46
      - 43
@@ -872,23 +872,18 @@ a row and no hold (``--draws 200 --seed 11``).
      - 133
      - 132
 
-The rows with the search rules were taken on the floating-point receiver of the released RTL, and
-those with the earlier rule on that of revision dcf906c. Of the 134 good bursts still lost behind
-a carrier payload 131 are on another carrier, and of the 18 lost behind a run 13 are (README,
-Known issues). The row with the follow was taken on the floating-point receiver with the carrier
-follow of the loop (Demodulator page, Carrier follow), which loses as many good bursts in the
-chain and window cases as their rows with the search rules. Of its 13 losses 11 are on another
-carrier, and the 5 noise-free and at 10 dB are all more than 4 bins from the payload's carrier. At
-4 dB the good burst is at rate 1/2, and some of the losses there are its own header or payload
-failing after a late detection.
+The rows with the follow were taken on the floating-point receiver of the released RTL, the row
+without it on that of the revision before the follow, and those with the earlier rule on that of
+revision dcf906c. At 4 dB the good burst is at rate 1/2, and some of the losses there are its own
+header or payload failing, as 2 of the same 200 do behind a random payload.
 
-The same draws also count the UW rotation of the good bursts kept in the carrier case
-(``payload_runs.py --case carrier --draws 200 --seed 11``). A link that holds on the carrier
-payload finds 162, 161 and 155 of them (noise-free, 10 dB, 4 dB), and with the preamble reference
-seeded from the clean follow blocks (Frame sync page, Reported rotation) every one reports the
-rotation sent. With the seeds left out of the receiver, 44, 41 and 79 of them reported another
-one. The other kept bursts are found by later links, and 2 noise-free and 1 at 4 dB of those
-report another rotation.
+The same draws count the UW rotation of the kept good bursts. In the carrier case a link that
+holds on the payload finds 176, 175 and 163 of them (noise-free, 10 dB, 4 dB), and with the
+preamble reference seeded from the clean follow blocks (Frame sync page, Reported rotation) every
+one reports the rotation sent. The other kept bursts are found by later links, and 2 of those at
+4 dB report another rotation. In the chain and window cases 6 to 9 of 200 report another rotation
+in every column, most of them found past the last candidate by a link that held on a run (README,
+Known issues).
 
 Links that hold part of a preamble
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
