@@ -359,7 +359,7 @@ $(OUT)/gls/netlist.v: $(GLS_NETLIST) dv/gls/sw_gls_dff.v
 $(OUT)/gls/obj/tb_top: $(OUT)/gls/netlist.v syn/models/sw_fake_macros.v $(TB_SOURCES)
 	verilator --main --exe --timing --assert -j $(JOBS) --output-groups 0 --output-split-cfuncs 2000 \
 	  --x-assign unique --x-initial unique --stats --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	  -Wno-PINNOTFOUND $(TB_CFLAGS) -Mdir $(OUT)/gls/obj -GNumChannels=$(CHANNELS) -GMaxDepth=$(DEPTH) \
+	  -Wno-PINNOTFOUND -DSW_GLS $(TB_CFLAGS) -Mdir $(OUT)/gls/obj -GNumChannels=$(CHANNELS) -GMaxDepth=$(DEPTH) \
 	  syn/models/sw_fake_macros.v $(OUT)/gls/netlist.v -f dv/tb/tb.f $(TB_C_SOURCES) \
 	  --top-module tb_top -o tb_top
 	$(MAKE) -C $(OUT)/gls/obj -f Vtb_top.mk -j $(JOBS) OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 tb_top

@@ -52,8 +52,10 @@ module tb_top #(
 
   tb_protocol_chk protocol (.bus(bus));
 
+`ifndef SW_GLS
   // Demodulator trace of one channel (+trace_channel=N), one line per symbol record in
-  // symbols.txt, for comparison with the floating-point receiver
+  // symbols.txt, for comparison with the floating-point receiver. It reads inside the RTL, so the
+  // netlist simulation leaves it out.
   int trace_channel = -1;
   int trace_file;
 
@@ -79,6 +81,7 @@ module tb_top #(
                 record.ctx.carrier.moment_count);
     end
   end
+`endif
 
   initial begin
     string name;
