@@ -41,8 +41,10 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   burst's own last sample where its header gave the length. A UW search classes its tracked
   blocks as data, carrier or neither. It ends early after six data blocks, or after data and then
   a returning carrier, and it holds past its last candidate while a carrier lasts, with the carrier
-  loop following that carrier from block to block, so a chain link that passed on a constant run
-  inside a failed payload gives way or meets the next UW itself. A 128-point FFT over the preamble
+  loop following that carrier from one 16-symbol block to the next, each block judged by its two
+  halves against their own magnitudes, so a chain link that passed on a constant run inside a
+  failed payload gives way or meets the next UW itself, on the payload's carrier or a few bins
+  from it. A 128-point FFT over the preamble
   with parabolic interpolation for the coarse frequency, cubic Farrow timing recovery with an
   early-late gate on staggered rails, a CORDIC derotator with an OQPSK Costas loop, a data-aided
   frequency estimate over short and then long blocks of the preamble, summed at its own phase and
@@ -113,7 +115,10 @@ its register accesses through them over DPI-C.
 
 ## Measured results
 
-All figures are for seed 11. The released RTL is that of this revision. Revision ecf3108 is the
+All figures are for seed 11. The released RTL is that of this revision. Revision 9c79543 is the
+one before the early start of the carrier follow and the signed compare of the early load limit
+(the early frequency on symbol 49 is now taken only from 2 bins off, as the demodulator notes give
+it), so rows taken on it say so. Revision ecf3108 is the
 one before the UW search rules for links on payload runs (data, carrier and neither blocks, the
 hold past the last candidate) and the preamble estimate on short blocks, so rows taken on it
 describe the frame sync and demodulator before those changes and say so. Revision 7a70d8a is the
@@ -161,10 +166,14 @@ average over 64 preamble symbols.
 | Layout of `sw_rs_bm` alone (the RS decoder's Berlekamp-Massey unit) | passes: routed, 0 DRC violations, setup +381 ps at WC, hold +16 ps at BC; 24,328 cells, 3,610 um2, 44 % utilization, 7.8 GB peak, 44 min, with the ports' driving cell and load, on dcf906c, whose RS decoder is that of the released RTL | `make pnr BUILD=large SYN_TOP=sw_rs_bm NUM_CORES=2` |
 | Layout of `sw_rs_chien` alone (the RS decoder's Chien search and Forney unit) | passes: routed, 0 DRC violations, setup +361 ps at WC, hold +17 ps at BC; 13,451 cells, 1,902 um2, 43 % utilization, 4.7 GB peak, 40 min, with the ports' driving cell and load, on dcf906c, whose RS decoder is that of the released RTL | `make pnr BUILD=large SYN_TOP=sw_rs_chien NUM_CORES=2` |
 | Layout of `sw_rs_syndrome` alone (the RS decoder's syndrome unit, with its RAM macro) | fails by 2 ps: routed, 0 DRC violations, setup +106 ps at WC, hold -2 ps at BC (TNS -5 ps); 11,572 cells with 10 macros, 4,397 um2, 42 % utilization, 5.7 GB peak, about 30 min, with hold repaired to zero as for `sw_ingest`, on the released RTL. Second attempt. The first, with the usual 20 ps hold margin, stopped in clock tree synthesis when hold repair reached its buffer limit with -30.9 ps left on the macro's write data inputs | `make pnr BUILD=large SYN_TOP=sw_rs_syndrome NUM_CORES=2` |
+| Layout of `sw_vit_acs` alone (the Viterbi decoder's 16 ACS lanes with their metric RAM) | passes: routed, 0 DRC violations, setup +161 ps at WC, hold +9 ps at BC; 13,107 cells after synthesis with 3 macros, 2,859 um2, 44 % utilization, 5.7 GB peak, 50 min, with the ports' driving cell and load, on df0f3b3, whose Viterbi decoder is that of the released RTL | `make pnr BUILD=large SYN_TOP=sw_vit_acs NUM_CORES=2` |
+| Layout of `sw_farrow` alone (the demodulator's cubic Farrow filter) | passes: routed, 0 DRC violations, setup +159 ps at WC, hold +15 ps at BC; 26,486 cells, 3,379 um2, 42 % utilization, 7.7 GB peak, 47 min, on df0f3b3, whose Farrow filter is that of the released RTL | `make pnr BUILD=large SYN_TOP=sw_farrow NUM_CORES=2` |
+| Layout of `sw_cordic` alone (the demodulator's CORDIC) | passes: routed, 0 DRC violations, setup +401 ps at WC, hold +15 ps at BC; 9,112 cells, 1,300 um2, 43 % utilization, 3.4 GB peak, 15 min, on df0f3b3, whose CORDIC is that of the released RTL | `make pnr BUILD=large SYN_TOP=sw_cordic NUM_CORES=2` |
+| Layout of `sw_carrier_loop` alone (the demodulator's carrier loop with the preamble estimate and the carrier follow) | fails by 8 ps: routed, 0 DRC violations, setup -8 ps at WC (TNS -19 ps), hold +17 ps at BC; 11,501 cells, 1,584 um2, 44 % utilization, 4.2 GB peak, 23 min, on the released RTL. First attempt (Known issues) | `make pnr BUILD=large SYN_TOP=sw_carrier_loop NUM_CORES=2` |
 | Layout of `sw_ingest` alone, small build, with its RAM macros | not finished: with 25 % utilization and 5 um macro halos, on aa1f709 with 30 context macros, global routing has no overflow and setup +29.7 ps at WC and hold +0.12 ps at BC after its repair, 36,363 cells, 10,542 um2; detailed routing was stopped at 20 % of its first pass at 19.3 GB, so there is no routed check. Sixth attempt. Earlier, at 40 % and 30 % with 2 um halos and the ports' driving cell and load, global routing overflowed (65 and 835). The best routed attempt, without port drive or load, had 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
-24 GB and has not been run. Seven blocks were laid out alone instead, with the block's constraints
+24 GB and has not been run. Eleven blocks were laid out alone instead, with the block's constraints
 and check, as the rows above show (Synthesis and timing, Layout).
 
 ## Known issues
@@ -173,22 +182,23 @@ and check, as the rows above show (Synthesis and timing, Layout).
   after a failed burst). A link can pass its peak test on a run of 0x00 or 0xFF bytes in a failed
   payload, or on a payload that is a carrier to its end, and the UW search then ends, or holds and
   follows the carrier, so that the next burst is still found. The follow reaches about 4 FFT bins,
-  so a next burst further off than that on another carrier can still be lost behind a carrier
-  payload. In the floating-point receiver (`dv/model/payload_runs.py`, 200 draws per column,
-  noise-free, 10 dB and 4 dB) good bursts are lost 3, 2 and 8 times behind a payload that is a
-  carrier to its end (`--case carrier`, 45, 46 and 43 before the follow), 1, 1 and 4 times behind a
-  run that a link of the chain reaches (`--case chain`) and 7, 2 and 3 times behind a run that a
-  window opens on (`--case window`), most of the last behind a run that a single data block
-  follows, where the loop is held at the run's frequency before the follow starts at symbol 305.
-  The full `chain_carrier` (`make run-top-chain_carrier`, 32 pairs) loses 1 good burst, about 5
-  bins from the failed payload's carrier. Rarely (3 of 4,000 draws of `dv/model/chain_sweep.py`) a
-  link whose FFT window ends fewer than 7.5 symbols into the next preamble passes, and that burst
-  is lost too.
+  so a next burst further off on another carrier can still be lost, and so can one 6 dB or more
+  weaker than a carrier payload, whose UW threshold and lock level the payload set. In the
+  floating-point receiver (`dv/model/payload_runs.py`, 200 draws per column, noise-free, 10 dB and
+  4 dB) good bursts are lost 0, 0 and 7 times behind a payload that is a carrier to its end, 0, 1
+  and 4 times behind a run that a link of the chain reaches and 0, 0 and 1 times behind a run that
+  a window opens on, some of those at 4 dB on their own. Behind runs 6 to 9 of the 200 kept good
+  bursts report another UW rotation than the one sent, most of them found past the last candidate
+  by a link that held on the run. Rarely (3 of 4,000 draws of `dv/model/chain_sweep.py`) a link
+  whose FFT window ends fewer than 7.5 symbols into the next preamble passes, and that burst is
+  lost too.
 - A `hdr_fail` report's Es/N0 comes from the 46 header symbols alone and can miss the 1.5 dB
   tolerance. It reads 12.00 dB for 10 dB at 0.125 of the symbol rate in `holdoff_hdr_fail`, 8.00 dB
   for 6 dB in `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 11.75 dB for 10 dB in
   `chain_runs` and 18.25 dB for 20 dB in `chain_windows` (seed 11). These five tests fail on it
-  alone, with every good burst decoded. A floating-point decision-directed estimate on the same
+  alone, with every good burst decoded. The full runs outside `make test` fail the same way and
+  only so: `chain_runs` on 1 report, `chain_carrier` on 1 (11.75 dB for 10 dB, both builds) and
+  `chain_sweep` on 15 of its `hdr_fail` reports, with every good burst decoded, on 9c79543. A floating-point decision-directed estimate on the same
   decision samples of those bursts read 11.64, 7.20, 12.38, 12.03 and 18.39 dB on the revision
   before the six-block preamble estimate, when the last two readings were 11.75 and 18.25 dB, so
   the samples themselves give these readings, and over the 24 `hdr_fail` reports at 6 and 10 dB in
@@ -302,8 +312,16 @@ and check, as the rows above show (Synthesis and timing, Layout).
   lag step now has its own register, and the small and large builds meet 575 MHz with +18 and
   +93 ps (`make synth`). The demodulator has not been laid out, so its margin after placement and
   routing is not known.
-- `make synth BUILD=large` misses 575 MHz by 6 ps on this revision, on the demodulator's path from
-  `flush` into the Farrow filter's square, which the revision before had met by 93 ps.
+- `make unit-demod BUILD=large SEED=11` fails on 2 of the 32 channels of its early-start follow set
+  (`follow_early_`), whose loop frequency at symbols 98 to 146 is 0.058 and 0.064 bin from the
+  floating-point receiver's against the bench's 0.05, with seed phases 1.4 to 1.6 degrees apart
+  against 1. The two part in the pull-in gear from symbol 17, before the follow acts, and the cause
+  has not been traced. `make test` runs the small build, where the bench passes.
+- The layout of `sw_carrier_loop` alone misses setup at WC by 8 ps (TNS -19 ps), routed with 0 DRC
+  violations and hold +17 ps at BC, on its first attempt. The path runs from the `freq_i` port,
+  with the block constraints' input delay, through the loop filter's saturating add into `freq_o`.
+  Whole-design synthesis times the same path from the record FIFO with +169 ps (large build).
+  Taking the saturation from the sum's top bits instead of two magnitude compares would shorten it.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
@@ -314,8 +332,10 @@ and check, as the rows above show (Synthesis and timing, Layout).
   been traced. The UW window level now takes both rails at tau, as the frame sync notes give it.
   With the Q rail at its own instant, data turned by 90 or 270 degrees set the threshold near a
   third of the UW peak, and a search on coded data could confirm a false UW.
-- Of the seven blocks laid out alone `sw_esn0`, `sw_esn0_moments`, `sw_rs_bm` and `sw_rs_chien`
-  pass their checks, the first two on ecf3108. `sw_rs_syndrome` routes with 0 DRC violations and
+- Of the eleven blocks laid out alone `sw_esn0`, `sw_esn0_moments`, `sw_rs_bm`, `sw_rs_chien`,
+  `sw_vit_acs`, `sw_farrow` and `sw_cordic` pass their checks, the first two on ecf3108, and
+  `sw_carrier_loop` misses setup by 8 ps (above). A layout of `sw_acq_step` alone stopped in
+  placement because its 4,341 ports do not fit the die's perimeter. `sw_rs_syndrome` routes with 0 DRC violations and
   setup +106 ps at WC but misses hold at BC by 2 ps on its second attempt, with hold repaired to
   zero because a 20 ps margin ran the repair into its buffer limit on the RAM macro's write data
   inputs, the same kind of macro hold problem as `sw_ingest`, and the whole small build has not been laid out (Synthesis and timing, Layout).
