@@ -80,10 +80,10 @@ nanosecond that the layout never has. Hold slack is shown with ideal clocks for 
 Memories
 --------
 
-Arrays over 4,096 bits map to macros as below in the large build. The wrapper picks the macro by
-depth and tiles it in rows and columns, so unused bits of a macro word are wasted. A smaller
-one-read-one-write array can ask for a macro with ``AlwaysMacro``, which the FFT delay lines, the
-peak search banks and the RS fix buffer do.
+Arrays over 4,096 bits map to macros as below in the large build of the released RTL. The
+wrapper picks the macro by depth and tiles it in rows and columns, so unused bits of a macro word
+are wasted. A smaller one-read-one-write array can ask for a macro with ``AlwaysMacro``, which
+the FFT delay lines, the peak search banks and the RS fix buffer do.
 
 .. list-table::
    :header-rows: 1
@@ -95,14 +95,14 @@ peak search banks and the RS fix buffer do.
      - 8,192 x 24
      - 4 ``fakeram7_2048x39``
    * - Ingest loop context
-     - 32 x 1,351
+     - 32 x 1,370
      - 30 ``fakeregfile_32x46``
    * - Acquisition FFT input buffer
      - 2,048 x 56
      - 16 ``fakeregfile_128x64``
    * - Acquisition channel state
-     - 32 x 295
-     - 7 ``fakeregfile_32x46``
+     - 32 x 214
+     - 5 ``fakeregfile_32x46``
    * - Acquisition FFT delay lines
      - 64 x 32 and 32 x 34
      - 1 ``fakeregfile_64x64`` and 1 ``fakeregfile_32x46``
@@ -110,8 +110,8 @@ peak search banks and the RS fix buffer do.
      - 2 x 128 x 30
      - 2 ``fakeregfile_128x64``
    * - UW windows (four phases)
-     - 4 x 128 x 128
-     - 8 ``fakeram7_128x64``
+     - 4 x 128 x 192
+     - 12 ``fakeram7_128x64``
    * - Viterbi soft ring
      - 1,024 x 64
      - 8 ``fakeregfile_128x64``
@@ -133,6 +133,9 @@ peak search banks and the RS fix buffer do.
    * - Window sets
      - 64 x 97
      - 2 ``fakeregfile_64x64``
+   * - Event counters
+     - 32 x 288
+     - 7 ``fakeregfile_32x46``
    * - Report descriptors
      - 64 x 137
      - 3 ``fakeregfile_64x64``
@@ -146,15 +149,18 @@ the formatter would then share one access per cycle instead of one read and one 
 Results
 -------
 
-The synthesis runs below were made on the released RTL. Both have the equalized Es/N0 moments and the 1,351-bit loop context (30 context
-macros). The layout and netlist runs further down name their own revisions.
+Both synthesis runs below were made on the RTL of revision dd14893, which is the released RTL.
+It has the carrier follow and a loop context of 1,370 bits, which still takes 30 context macros.
+The follow state reuses fields of the preamble estimate that are idle past the load, so the
+context grew only by the symbol count, now 16 bits wide instead of 8. The layout and netlist runs
+further down name their own revisions.
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
-separate modules, on the released RTL and with the ports' driving cell and load. The run took 28
-minutes with ``NUM_CORES=4`` and 3.0 GB, most of it in ABC. Area is the sum of cell and macro
-areas. Slack is the worst setup slack at the slow corner over the paths that end in the unit, and
-depth counts the cells between the launching register or port and the capturing one. The control
-row adds the control unit's blocks and the top level's glue.
+separate modules and with the ports' driving cell and load. The run took 27 min 12 s with
+``NUM_CORES=4`` and 3.06 GB, most of it in ABC. Area is the sum of cell and macro areas. Slack is
+the worst setup slack at the slow corner over the paths that end in the unit, and depth counts the
+cells between the launching register or port and the capturing one. The control row adds the
+control unit's blocks and the top level's glue.
 
 .. list-table::
    :header-rows: 1
@@ -167,43 +173,43 @@ row adds the control unit's blocks and the top level's glue.
      - Depth
      - Worst path
    * - ``sw_ingest``
-     - 66,108
-     - 25,814
+     - 66,137
+     - 25,819
      - 34
      - 156
      - 16
      - ``s_axis_tvalid_i`` to a 48-bit sample counter
    * - ``sw_acq``
-     - 84,741
+     - 84,747
      - 17,282
      - 25
      - 255
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 141,314
-     - 19,006
+     - 144,987
+     - 19,519
      - 0
-     - 93
-     - 31
-     - ``flush`` to the first stage of the Farrow filter's square
+     - 169
+     - 30
+     - The record FIFO head to a squared difference of the Es/N0 moments
    * - ``sw_frame_sync``
-     - 110,891
-     - 19,147
+     - 112,491
+     - 19,344
      - 12
      - 102
      - 33
      - A pipeline register (``early``) to the first stage of an in-phase product of the UW peak fit
    * - ``sw_viterbi``
-     - 85,277
-     - 23,338
+     - 84,841
+     - 23,311
      - 44
      - 357
      - 30
      - Channel write pointer to the scheduler's grant register
    * - ``sw_rs_decoder``
-     - 68,635
-     - 30,328
+     - 68,677
+     - 30,311
      - 76
      - 313
      - 5
@@ -216,32 +222,37 @@ row adds the control unit's blocks and the top level's glue.
      - 20
      - Acquisition's state write channel to the window-set macro
    * - Whole block
-     - 641,928
-     - 147,571
+     - 646,842
+     - 148,241
      - 203
-     - 93
+     - 102
      -
      -
 
-Every path meets 575 MHz at the slow corner, the worst with 93 ps in the demodulator, from
-``flush`` into the first stage of the Farrow filter's square, and next the frame sync's UW peak
-fit with 102 ps. On revision 3140c93, before the lag step of the preamble estimate had its own
-register, the worst path ran from the record FIFO head into that estimate's lag sum with only
-9 ps. Hold slack with ideal clocks is -52 ps at worst, left to the hold repair after clock tree
-synthesis. Before buffering the worst setup slack was -703 ps, on high-fanout nets that placement
-will buffer.
+Every path meets 575 MHz at the slow corner. The worst, with 102 ps, is the frame sync's UW peak
+fit, and the demodulator's worst now runs from the record FIFO head into the Es/N0 moments with
+169 ps. The synthesis before this one, on RTL that already had the carrier follow, missed 575 MHz
+by 6 ps in the large build, on the path from ``flush`` into the first stage of the Farrow filter's
+square. We fixed it by taking the Farrow filter's mu from a register that is set as the symbol is
+captured, with the reset for a fresh burst already applied, so the flush test no longer sits in
+front of the square's multiplier. On revision 3140c93, before the lag step of the preamble estimate
+had its own register, the worst path ran from the record FIFO head into that estimate's lag sum
+with only 9 ps. Hold slack with ideal clocks is -52 ps at worst, left to the hold repair after
+clock tree synthesis. Before buffering the worst setup slack was -703 ps, on high-fanout nets that
+placement will buffer.
 
 The control unit here includes its window registers (23,412 cells, two register-file macros),
 counters (26,332 cells, seven macros), channel registers (14,414 cells) and PPS latches (11,936
 cells). The largest blocks inside the other units are the FFT (51,459 cells, most of them in the
-twenty twiddle multipliers), the Viterbi job scheduler (49,689 cells), the UW correlator (43,144
-cells), the demodulator's record FIFO (33,811 cells), the Farrow filter (26,390 cells) and the
-Es/N0 moments with their equalizer (21,849 cells).
+twenty twiddle multipliers), the Viterbi job scheduler (49,689 cells), the UW correlator (44,453
+cells), the demodulator's record FIFO (34,699 cells), the Farrow filter (26,390 cells) and the
+Es/N0 moments with their equalizer (21,849 cells). The carrier loop, which carries the follow, has
+11,661 cells.
 
 The small build has the same structure with 8 channels and depth 4. Fewer arrays pass 4,096 bits
 at 8 channels, so the control unit has no macro and the other units have fewer. ``make synth
-BUILD=small`` on the released RTL, with the ports' driving cell and load, gives the figures below.
-The run took 22 minutes in Yosys and ABC with ``NUM_CORES=4`` and 2.4 GB.
+BUILD=small``, with the ports' driving cell and load, gives the figures below. The run took
+21 min 36 s in Yosys and ABC with ``NUM_CORES=4`` and 2.44 GB.
 
 .. list-table::
    :header-rows: 1
@@ -254,8 +265,8 @@ The run took 22 minutes in Yosys and ABC with ``NUM_CORES=4`` and 2.4 GB.
      - Depth
      - Worst path
    * - ``sw_ingest``
-     - 20,662
-     - 9,667
+     - 20,687
+     - 9,671
      - 31
      - 322
      - 13
@@ -268,32 +279,32 @@ The run took 22 minutes in Yosys and ABC with ``NUM_CORES=4`` and 2.4 GB.
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 141,587
-     - 19,060
+     - 144,763
+     - 19,556
      - 0
-     - 18
+     - 216
      - 31
-     - ``flush`` to the first stage of the Farrow filter's square
+     - The record FIFO head to an equalized sample of the Es/N0 moments
    * - ``sw_frame_sync``
-     - 108,478
-     - 15,987
+     - 109,093
+     - 16,082
      - 20
      - 124
      - 30
      - A pipeline register (``early``) to the first stage of an in-phase product of the UW peak fit
    * - ``sw_viterbi``
-     - 33,209
-     - 7,885
+     - 33,256
+     - 7,895
      - 15
-     - 606
+     - 585
      - 22
      - ACS logic to a path metric register
    * - ``sw_rs_decoder``
-     - 52,291
-     - 10,613
+     - 51,997
+     - 10,581
      - 17
-     - 652
-     - 15
+     - 695
+     - 17
      - Syndrome input FIFO to the syndrome macros
    * - ``sw_control`` and top level
      - 61,522
@@ -303,17 +314,19 @@ The run took 22 minutes in Yosys and ABC with ``NUM_CORES=4`` and 2.4 GB.
      - 25
      - A window slot's valid bit to the window-set read data
    * - Whole block
-     - 501,042
-     - 85,590
+     - 504,611
+     - 86,163
      - 91
-     - 18
+     - 124
      -
      -
 
-Every path of the small build meets 575 MHz at the slow corner, the worst with 18 ps in the
-demodulator. Hold slack with ideal clocks is -52 ps at worst, as for the large build. Before the
-lag step of the preamble estimate got its own register, the same build missed setup by 26 ps on
-the path from the record FIFO head into the estimate's lag sum, and it was fixed in the RTL.
+Every path of the small build meets 575 MHz at the slow corner, the worst with 124 ps in the frame
+sync's UW peak fit, as in the large build. The demodulator's worst path has 216 ps. No path fails
+even before buffering. Hold slack with ideal clocks is -52 ps at worst, as for the large build.
+Before the lag step of the preamble estimate got its own register, the same build missed setup by
+26 ps on the path from the record FIFO head into the estimate's lag sum, and it was fixed in the
+RTL.
 
 Netlist simulation
 ------------------
@@ -350,11 +363,11 @@ For the whole block, Yosys first flattens the cells into the netlist's own modul
 reads the result (``build/<build>/gls/netlist.v``). Left to itself, Verilator inlines every cell
 instance, and on our netlists the time this takes grows with about the cube of the cell count. It
 took 4 s for the 19,469 cells of the event counters and 2 min for the 61,295 cells of
-``sw_control``, and on the whole block it had not finished after 39 minutes. Yosys's parser
-does not take the conditional paths in the cells' specify blocks, which carry only timing, so it
-reads copies of the cell files without them. The C++ is compiled at ``-O0`` after Verilator has
-exited, because ``-O1`` needs about five times the CPU time (218 against 47 s for the model of
-``sw_control``). The unit runs hand Verilator the cells as they are.
+``sw_control``, both on an earlier revision, and on the whole block it had not finished after 39
+minutes. Yosys's parser does not take the conditional paths in the cells' specify blocks, which
+carry only timing, so it reads copies of the cell files without them. The C++ is compiled at
+``-O0`` after Verilator has exited, because ``-O1`` needs about five times the CPU time (218
+against 47 s for the model of ``sw_control``). The unit runs hand Verilator the cells as they are.
 
 A unit synthesized inside the block keeps its interface signals as flat ports named after them
 (``\soft_ring.valid``). A thin module in ``dv/gls/<unit>`` carries the RTL unit's name and
@@ -551,11 +564,13 @@ violation, negative setup slack at WC or negative hold slack at BC. It also prin
 total negative slack at both corners, the cell count without fill and tap cells, and the
 utilization, which is where the figures below come from.
 
-``make pnr BUILD=small`` lays out the whole small build. That is the layout a release runs, but
-it needs a machine with much more memory than ours. The router takes about 18 GB for 60,000 ASAP7
-cells on a 24 GB machine, and the small build's control unit alone has 61,560 cells (``make synth
-BUILD=small SYN_TOP=sw_control``). We have therefore laid out seven blocks alone, each with the
-block's constraints, port delays, corners and check:
+``make pnr BUILD=small`` lays out the whole small build. That is the layout a release runs, but it
+needs a machine with much more memory than ours. The router takes about 18 GB for 60,000 ASAP7
+cells on a 24 GB machine, and the small build's control unit has 61,522 cells in the synthesis
+above. We have therefore laid out blocks alone, each with the block's constraints, port delays,
+corners and check. Twelve blocks have been tried. Ten of them were routed and checked. Every layout
+of the UW correlator stopped before the end of detailed routing, and that of ``sw_acq_step``
+stopped in I/O placement.
 
 .. list-table::
    :header-rows: 1
@@ -563,20 +578,19 @@ block's constraints, port delays, corners and check:
    * - Block
      - Reason
    * - ``sw_uw_correlator``, large build
-     - It holds the worst setup path of the large build after synthesis (29 ps, ``make synth
-       BUILD=large``).
+     - It held the worst setup path of the large build after synthesis when it was chosen (29 ps,
+       ``make synth BUILD=large`` on an earlier revision).
    * - ``sw_esn0``
-     - It holds the demodulator's worst path, from ``flush`` into the first stage of the Es/N0
-       square (40 ps, ``make synth BUILD=large SYN_TOP=sw_demod``). The demodulator itself has
-       102,713 cells.
+     - It held the demodulator's worst path when it was chosen, from ``flush`` into the first
+       stage of the Es/N0 square (40 ps, ``make synth BUILD=large SYN_TOP=sw_demod`` on an earlier
+       revision). The demodulator itself has 144,987 cells in the large build of the released RTL.
    * - ``sw_ingest``, small build
-     - It is the smallest unit of the small build with RAM macros (18,159 cells, one
-       ``fakeram7_2048x39`` for the sample rings and 21 ``fakeregfile_32x46`` for the loop
-       context, ``make synth BUILD=small SYN_TOP=sw_ingest``), so it exercises macro placement,
-       halos and the macro power grid.
+     - It is the smallest unit of the small build with RAM macros (20,687 cells in the synthesis
+       above, with one ``fakeram7_2048x39`` for the sample rings and 30 ``fakeregfile_32x46`` for
+       the loop context), so it exercises macro placement, halos and the macro power grid.
    * - ``sw_esn0_moments``, large build
-     - It holds the demodulator's worst path on the released RTL, from the record FIFO head into
-       the equalized moments (158 ps, ``make synth BUILD=large``), and it contains the LMS
+     - It holds the demodulator's worst path, from the record FIFO head into the Es/N0 moments
+       (158 ps when it was chosen, 169 ps in the synthesis above), and it contains the LMS
        equalizer's multipliers.
    * - ``sw_rs_bm`` and ``sw_rs_chien``, large build
      - The Berlekamp-Massey and Chien-Forney units of the RS decoder, built of GF(2^8) multipliers
@@ -585,15 +599,31 @@ block's constraints, port delays, corners and check:
    * - ``sw_rs_syndrome``, large build
      - The syndrome unit of the RS decoder, with its syndrome RAM macro, a second unit with a
        macro beside ``sw_ingest``.
+   * - ``sw_vit_acs``, large build
+     - The 16 ACS lanes with their path metric RAM, the core of the Viterbi decoder, which had
+       not been laid out before.
+   * - ``sw_farrow``, large build
+     - The worst path of the whole-block synthesis before the fix in Results ran into its square.
+   * - ``sw_cordic``, large build
+     - The demodulator's pipelined derotator. The demodulator has far more than 40,000 cells, so
+       it is laid out unit by unit.
+   * - ``sw_carrier_loop``, large build
+     - A third unit of the demodulator, with the Costas loop, the preamble estimate and the
+       carrier follow.
+   * - ``sw_acq_step``, large build
+     - Acquisition's step pipeline, which decides every step and writes the state RAM, the window
+       set and the FFT input buffer (16,925 cells in the synthesis above). It is the first unit of
+       acquisition tried alone.
 
 ``sw_esn0`` takes the Es/N0 moments straight from the issue and registers them itself, so every
 path of the unit alone starts at one of its own flops or ends at one, and the ports see only those
 registers. ``sw_esn0`` has no parameters, so it is the same in both builds.
 
-One setting differs per block, and ``config.mk`` sets it from the top module so that ``make pnr``
-stays one flow. The sample ring macro of the ingest unit is 167 um tall, more than the side of a
-square core at 40% utilization (143 um), so the core of ``sw_ingest`` alone is twice as tall as it
-is wide.
+A few settings differ per block, and ``config.mk`` sets them from the top module so that ``make
+pnr`` stays one flow. The sample ring macro of the ingest unit is 167 um tall, more than the side
+of a square core at 40% utilization (143 um), so the core of ``sw_ingest`` alone is twice as tall
+as it is wide. That unit is also placed at 25 % utilization with 5 um macro halos (Ingest unit),
+and it and ``sw_rs_syndrome`` repair hold to zero margin instead of 20 ps.
 
 Results
 ~~~~~~~
@@ -603,10 +633,14 @@ picoseconds with propagated clocks, setup at WC and hold at BC, as ``signoff.tcl
 Cells exclude fill and tap cells and include the macros, and area is the placed cell and macro
 area. Peak memory and run time were taken with ``/usr/bin/time -v`` around the command, except for
 the first and fourth UW correlator runs and the second ingest run, whose figures come from the
-flow's own step logs. The machine was shared with other jobs at a load of 30 to 45 on 8 cores, so the run
-times are several times what an idle machine needs. Only ``sw_esn0``, ``sw_esn0_moments``, ``sw_rs_bm`` and ``sw_rs_chien`` pass the check with the
-port delays against a flop's clock and the ports' driving cell and load. The first three UW
-correlator runs were made before both port changes, and the fourth, with both, did not finish.
+flow's own step logs. The machine was shared with other jobs at a load of 30 to 45 on 8 cores,
+so the run times are several times what an idle machine needs. Seven blocks pass the check with
+the port delays against a flop's clock and the ports' driving cell and load: ``sw_esn0``,
+``sw_esn0_moments``, ``sw_rs_bm``, ``sw_rs_chien``, ``sw_vit_acs``, ``sw_farrow`` and
+``sw_cordic``. ``sw_carrier_loop`` misses setup by 8 ps and ``sw_rs_syndrome`` misses hold by
+2 ps. The first three UW correlator runs were made before both port changes, and the fourth, with
+both, did not finish. A row on an earlier revision holds for the released RTL where it says that
+the block has not changed since.
 
 .. list-table::
    :header-rows: 1
@@ -666,8 +700,8 @@ correlator runs were made before both port changes, and the fourth, with both, d
      - not routed
      - 0.57 GB
      - 18 min
-   * - ``sw_rs_syndrome``, hold repaired to zero, ``make pnr BUILD=large SYN_TOP=sw_rs_syndrome
-       NUM_CORES=2``
+   * - ``sw_rs_syndrome``, hold repaired to zero, revision f83d137 (RS decoder unchanged since),
+       ``make pnr BUILD=large SYN_TOP=sw_rs_syndrome NUM_CORES=2``
      - Routed, hold fails
      - 11,572 (10 macros)
      - 4,397
@@ -677,8 +711,8 @@ correlator runs were made before both port changes, and the fourth, with both, d
      - 0
      - 5.7 GB (step logs)
      - about 30 min
-   * - ``sw_rs_chien``, port drive and load, ``make pnr BUILD=large SYN_TOP=sw_rs_chien
-       NUM_CORES=2``
+   * - ``sw_rs_chien``, port drive and load, revision dcf906c (RS decoder unchanged since), ``make
+       pnr BUILD=large SYN_TOP=sw_rs_chien NUM_CORES=2``
      - Routed, passes
      - 13,451
      - 1,902
@@ -688,7 +722,8 @@ correlator runs were made before both port changes, and the fourth, with both, d
      - 0
      - 4.7 GB (step logs)
      - 40 min
-   * - ``sw_rs_bm``, port drive and load, ``make pnr BUILD=large SYN_TOP=sw_rs_bm NUM_CORES=2``
+   * - ``sw_rs_bm``, port drive and load, revision dcf906c (RS decoder unchanged since), ``make pnr
+       BUILD=large SYN_TOP=sw_rs_bm NUM_CORES=2``
      - Routed, passes
      - 24,328
      - 3,610
@@ -829,12 +864,66 @@ correlator runs were made before both port changes, and the fourth, with both, d
      - 0
      - 7.0 GB
      - 1 h 46 min
+   * - ``sw_vit_acs``, port drive and load, revision df0f3b3 (Viterbi decoder unchanged since),
+       ``make pnr BUILD=large SYN_TOP=sw_vit_acs NUM_CORES=2``
+     - Routed, passes
+     - 13,107 after synthesis (3 macros), 15,761 placed with tap and fill cells
+     - 2,859
+     - 44%
+     - 161 / 0
+     - 9 / 0
+     - 0
+     - 5.7 GB
+     - 50 min 23 s
+   * - ``sw_farrow``, port drive and load, revision df0f3b3 (Farrow filter unchanged since),
+       ``make pnr BUILD=large SYN_TOP=sw_farrow NUM_CORES=2``
+     - Routed, passes
+     - 26,486 after synthesis
+     - 3,379
+     - 42%
+     - 159 / 0
+     - 15 / 0
+     - 0
+     - 7.7 GB
+     - 47 min
+   * - ``sw_cordic``, port drive and load, revision df0f3b3 (CORDIC unchanged since), ``make pnr
+       BUILD=large SYN_TOP=sw_cordic NUM_CORES=2``
+     - Routed, passes
+     - 9,112 after synthesis
+     - 1,300
+     - 43%
+     - 401 / 0
+     - 15 / 0
+     - 0
+     - 3.4 GB
+     - 15 min
+   * - ``sw_carrier_loop``, port drive and load, revision dd14893 (the released RTL), ``make pnr
+       BUILD=large SYN_TOP=sw_carrier_loop NUM_CORES=2``
+     - Routed, setup fails
+     - 12,733 (11,501 after synthesis)
+     - 1,584
+     - 44%
+     - -8 / -19
+     - 17 / 0
+     - 0
+     - 4.2 GB
+     - 23 min
+   * - ``sw_acq_step``, ``make pnr BUILD=large SYN_TOP=sw_acq_step NUM_CORES=2``
+     - I/O placement, stopped because the ports do not fit the die's perimeter
+     - not reported (4,341 port bits)
+     - not reported
+     - not reported
+     - not reported
+     - not reported
+     - not routed
+     - not reported
+     - not reported
 
 UW correlator
 ~~~~~~~~~~~~~
 
-The first layout of ``sw_uw_correlator``, on the RTL of the synthesis results above, failed setup
-at WC. The worst slack was -43 ps after placement, -25 ps after clock tree synthesis and -56 ps
+The first layout of ``sw_uw_correlator``, on the RTL of an earlier synthesis, failed setup at
+WC. The worst slack was -43 ps after placement, -25 ps after clock tree synthesis and -56 ps
 after the repair that follows global routing, and every failing endpoint was a partial sum
 (``sum_ii``, ``sum_qq``, ``half_i`` or ``half_q``). The path ran from the word index of the window
 through the select of the UW pattern bits, a 128-bit vector indexed by slot position, and through
@@ -842,8 +931,7 @@ the conditional negation into the 16-term adder tree and the accumulator. We now
 pattern bits and the skipped slot of the next word along with its index, one cycle ahead of the
 sums, so that the select no longer sits in front of the adder trees. The sums and their timing
 are unchanged. ``make unit-fsync BUILD=small SEED=11`` (264 bursts), ``make top-clean`` and ``make
-top-rotation`` pass with it. The ``sw_frame_sync`` row of the synthesis results above was taken
-before this change.
+top-rotation`` pass with it. The synthesis results above include this change.
 
 The second layout, with the change, had a worst setup slack at WC of +41 ps after placement,
 against -43 ps before. Clock tree synthesis left no setup violation, and after the repair that
@@ -864,10 +952,10 @@ metric share one running sum, which starts from the current symbol's terms. The 
 to the metrics' latency, so ``sw_frame_sync`` sees no change at the interface, and ``make
 unit-fsync`` in both builds and the top-level tests ``clean``, ``rotation``, ``late_window``,
 ``toa_rms`` and ``identity`` pass on it. Synthesized alone with ``make synth BUILD=large
-SYN_TOP=sw_uw_correlator`` the unit has 43,484 cells and 9,689 um\ :sup:`2`, and its worst setup
-slack at WC is 519 ps, from a group partial into a running sum (depth 21). The same command on the
-RTL before the split gives 43,994 cells, 9,614 um\ :sup:`2` and 159 ps, from a window word through a
-first-half adder tree into ``first_hi`` (depth 29).
+SYN_TOP=sw_uw_correlator`` on that revision the unit had 43,484 cells and 9,689 um\ :sup:`2`, and
+its worst setup slack at WC was 519 ps, from a group partial into a running sum (depth 21). The
+same command on the RTL before the split gives 43,994 cells, 9,614 um\ :sup:`2` and 159 ps, from a
+window word through a first-half adder tree into ``first_hi`` (depth 29).
 
 The fourth layout runs on this RTL, with the port delays against a flop's clock and the ports'
 driving cell and load. It had 285 ps of setup slack at WC after placement and 284 ps after clock
@@ -882,13 +970,14 @@ short of memory. The layout therefore did not finish, and the routed check has n
 Es/N0 path
 ~~~~~~~~~~
 
-With the port delays against the ideal edge ``sw_esn0`` routed with no DRC violation and met
-setup at WC by 20 ps, on the path from the ``abs_i`` port into the first stage of the square. Its first layout failed hold at BC by 2 ps on
-short register-to-register paths behind the square, the worst from its product register into
-``signal_power``. The flow repairs hold on estimated parasitics, and the routed extraction moved
-those paths past the limit. ``config.mk`` now asks for a 20 ps hold margin (``HOLD_SLACK_MARGIN``)
-in every layout, and with it the block passes with 16 ps of hold slack at BC and the same 20 ps of
-setup slack at WC. That run started from the placed design of the first one, because synthesis,
+With the port delays against the ideal edge ``sw_esn0`` routed with no DRC violation and met setup
+at WC by 20 ps, on the path from the ``abs_i`` port into the first stage of the square. Its first
+layout failed hold at BC by 2 ps on short register-to-register paths behind the square, the worst
+from its product register into ``signal_power``. The flow repairs hold on estimated parasitics, and
+the routed extraction moved those paths past the limit. ``config.mk`` now asks for a 20 ps hold
+margin (``HOLD_SLACK_MARGIN``) in every layout except those of ``sw_ingest`` and
+``sw_rs_syndrome``, and with it the block passes with 16 ps of hold slack at BC and the same 20 ps
+of setup slack at WC. That run started from the placed design of the first one, because synthesis,
 floorplan and placement do not read the margin, so its run time covers clock tree synthesis to the
 check.
 
@@ -896,9 +985,10 @@ With the port delays against a flop's clock arrival the path from ``abs_i`` thro
 first stage failed by 102 ps, because the 30 % input budget left too little of the period. The
 unit now registers its moments on the issue, one cycle before the demodulator's own context
 register has them, so the Es/N0 result still comes 7 cycles after that register. With this and
-the ports' driving cell and load the block routes with no DRC violation and passes with 176 ps of
-setup slack at WC and 17 ps of hold slack at BC, the worst setup path now from ``mean_held`` into
-the square's high product.
+the ports' driving cell and load the block routed with no DRC violation on revision 11fabef and
+passed with 176 ps of setup slack at WC and 17 ps of hold slack at BC, the worst setup path then
+from ``mean_held`` into the square's high product. On revision ecf3108, with the plain and
+equalized moment sets, it passes with 134 ps of setup slack and 15 ps of hold slack.
 
 Ingest unit
 ~~~~~~~~~~~
@@ -941,23 +1031,47 @@ against the 50 ps of uncertainty and 9 ps of hold time, which the repair on esti
 had left at zero. A hold repair after routing, or a small margin only for register-to-register
 paths, would remove it.
 
-With the ports' driving cell and load the block no longer routes. Clock tree synthesis leaves
-40.8 ps of setup slack at WC, and hold repair to zero margin fixes 841 endpoints with 3,103
-buffers, but global routing then ends with congestion (65 overflows, 21 % average usage). A
-second global routing with ``ROUTING_LAYER_ADJUSTMENT=0.4`` gave the same capacity and overflow, so
-the adjustment did not reach the platform's layer settings.
+With the ports' driving cell and load, on revision 11fabef, the block no longer routed. Clock tree
+synthesis left 40.8 ps of setup slack at WC, and hold repair to zero margin fixed 841 endpoints
+with 3,103 buffers, but global routing then ended with congestion (65 overflows, 21 % average
+usage). A second global routing with ``ROUTING_LAYER_ADJUSTMENT=0.4`` gave the same capacity and
+overflow, so the adjustment did not reach the platform's layer settings.
 
-The overflow sits in the corner of the core where the context macros stand. Alone, the unit
-brings both context ports to the die edge, and their nets and the hold buffers in front of the
-macro inputs must pass through the 4 um channels between the macros. At 30 % utilization the
-overflow grew (835), while 5 um halos at 30 % and then at 25 % routed globally with no overflow
-and no setup or hold violation after the repair that follows global routing. ``config.mk`` now
-sets 25 % and 5 um halos for this unit. Detailed routing of the second of those runs, on the RTL
-with 30 context macros, took 19.3 GB at 20 % of its first pass, which this 24 GB machine cannot
-give beside other work, and we stopped it. The first was killed by the kernel at 11.7 GB beside
-another layout. So the block has no routed check yet, and the miss stays among the known issues.
+The overflow sits in the corner of the core where the context macros stand. Alone, the unit brings
+both context ports to the die edge, and their nets and the hold buffers in front of the macro
+inputs must pass through the 4 um channels between the macros. At 30 % utilization the overflow
+grew (835), while 5 um halos at 30 % and then at 25 % routed globally with no overflow and no setup
+or hold violation after the repair that follows global routing. ``config.mk`` now sets 25 % and
+5 um halos for this unit. Detailed routing of the second of those runs, on revision aa1f709 with
+30 context macros, took 19.3 GB at 20 % of its first pass, which this 24 GB machine cannot give
+beside other work, and we stopped it. The first was killed by the kernel at 11.7 GB beside another
+layout. So the block has no routed check yet, and the miss stays among the known issues.
+
+Demodulator, Viterbi and acquisition units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sw_vit_acs``, ``sw_farrow`` and ``sw_cordic`` were laid out on revision df0f3b3, and none of the
+three has changed since, so their results hold for the released RTL. All three route with no DRC
+violation and pass. The ACS lanes keep 161 ps of setup slack at WC and 9 ps of hold slack at BC
+(68 ps at WC). The Farrow filter, whose square held the worst path of the synthesis before the fix
+described in Results, passes with 159 ps of setup slack, and the CORDIC with 401 ps.
+
+``sw_carrier_loop`` on the released RTL routes with no DRC violation and meets hold at BC by 17 ps,
+but it misses setup at WC by 8 ps (TNS -19 ps) on its first attempt. The failing path starts at
+the ``freq_i`` input port, 522 ps after the reference flop's clock (the constraints' 30 % input
+delay), and runs through the loop filter's saturating add into the ``freq_o`` register. In the
+whole block ``freq_i`` comes from the record FIFO head, and the whole-block synthesis times that
+path with at least 169 ps in the large build, because no path that ends in the demodulator has
+less. How much of that margin survives layout has not been measured. The check of the unit alone
+fails, and the miss stays among the known issues.
+
+The layout of ``sw_acq_step`` stopped in I/O placement. Alone, the unit brings 4,341 port bits to
+the die edge, and the flow asked for a perimeter of 416.74 um to place them against the die's
+354.81 um. It has no result. The unit has the same 4,341 port bits in the whole-block synthesis of
+the released RTL.
 
 Not run
 ~~~~~~~
 
-The whole small build and the other units have not been laid out.
+The whole small build has not been laid out, and neither have the units not listed above, among
+them the whole of acquisition, frame sync, the Viterbi decoder and control.
