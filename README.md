@@ -173,7 +173,7 @@ average over 64 preamble symbols.
 | Layout of `sw_ingest` alone, small build, with its RAM macros | not finished: with 25 % utilization and 5 um macro halos, on aa1f709 with 30 context macros, global routing has no overflow and setup +29.7 ps at WC and hold +0.12 ps at BC after its repair, 36,363 cells, 10,542 um2; detailed routing was stopped at 20 % of its first pass at 19.3 GB, so there is no routed check. Sixth attempt. Earlier, at 40 % and 30 % with 2 um halos and the ports' driving cell and load, global routing overflowed (65 and 835). The best routed attempt, without port drive or load, had 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
-24 GB and has not been run. Eleven blocks were laid out alone instead, with the block's constraints
+24 GB and has not been run. Eleven blocks were laid out alone instead (a twelfth, `sw_acq_step`, stopped in placement), with the block's constraints
 and check, as the rows above show (Synthesis and timing, Layout).
 
 ## Known issues
@@ -320,7 +320,8 @@ and check, as the rows above show (Synthesis and timing, Layout).
 - The layout of `sw_carrier_loop` alone misses setup at WC by 8 ps (TNS -19 ps), routed with 0 DRC
   violations and hold +17 ps at BC, on its first attempt. The path runs from the `freq_i` port,
   with the block constraints' input delay, through the loop filter's saturating add into `freq_o`.
-  Whole-design synthesis times the same path from the record FIFO with +169 ps (large build).
+  In whole-design synthesis the demodulator's worst slack is +169 ps (large build), on another
+  path, and how much of it is left after layout has not been measured.
   Taking the saturation from the sum's top bits instead of two magnitude compares would shorten it.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
