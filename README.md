@@ -130,23 +130,24 @@ average over 64 preamble symbols.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 53 pass, among them `chain_runs_end`, `chain_run_window` and `coarse_window`; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `esn0_hdr_offset`, `late_rotation_noise`); every unit bench passes | `make test BUILD=small SEED=11`, in `.ci/run` |
-| TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.398/64 symbol at 6 dB (limit 2.27/64), 0.993/64 at 10 dB (limit 1.43/64), on 7a70d8a | `make top-toa_rms BUILD=small SEED=11` |
-| TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.915/64 symbol at 6 dB (limit 2.27/64), 1.257/64 at 10 dB (limit 1.43/64), within 0.5/64 RMS of the floating-point receiver burst for burst; above 0.125 of the symbol rate 1.58/64 at 10 dB, beyond the limit, as in the receiver; the run fails because 1 of the 64 bursts at 6 dB ends `rs_fail`, as it does in the receiver; on the final RTL | `make top-toa_offset BUILD=small SEED=11` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 56 pass, among them `carrier_handover`, `chain_run_window` and `coarse_window`; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `esn0_hdr_offset`, `late_rotation_noise`); every unit bench passes | `make test BUILD=small SEED=11`, in `.ci/run` |
+| TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.387/64 symbol at 6 dB (limit 2.27/64), 0.981/64 at 10 dB (limit 1.43/64) | `make top-toa_rms BUILD=small SEED=11` |
+| TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.958/64 symbol at 6 dB (limit 2.27/64), 1.303/64 at 10 dB (limit 1.43/64); above 0.125 of the symbol rate about 1.65/64 at 10 dB (octants 1.42 to 1.86), beyond the limit; the run fails because 1 of the 64 bursts at 6 dB (burst 62) ends `rs_fail`, as it did on the revisions before, where the receiver failed it too. The comparison with the receiver burst for burst was not rerun | `make top-toa_offset BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
 | Scheduled windows opening 0 to 119 symbols into the preamble, both edges of the range, clean, 10 dB and 6 dB, 112 bursts | every burst `ok` with every byte right, TOA RMS 0.95/64 symbol at 10 dB, no 6 dB failure in the block or the model | `make top-late_window BUILD=small SEED=11` |
-| Late against on-time windows at 4 dB, lost headers compared with a 95 % Newcombe interval, against the floating-point receiver | 0 of 128 late and 0 of 128 on time (interval -2.9 % to +2.9 %), model comparison passes; on the revision before the entry gear lost its integrator after the UW estimate. The short run of `make test` on 7a70d8a: 0 of 48 and 1 of 48, passes | `make top-late_4db BUILD=small SEED=11` |
-| Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 24 reports, worst latency 1,003 cycles, TOA RMS 0.839/64 symbol at 12 dB (limit 1.136/64), small build | `make top-full_load BUILD=small SEED=11` |
-| Full load, every channel at 512 ksym/s, minimum guard | passes: no sample dropped, 96 reports, worst latency 1,164 cycles, TOA RMS 1.046/64 symbol at 12 dB (limit 1.136/64), large build, on 7a70d8a | `make top-full_load BUILD=large SEED=11` |
-| Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build, on 7a70d8a | `make top-latency_worst BUILD=large SEED=11` |
+| Late against on-time windows at 4 dB, lost headers compared with a 95 % Newcombe interval | 0 of 128 late and 0 of 128 on time (interval -2.9 % to +2.9 %), passes; one burst 119 symbols in ends `truncated` with its header kept. The model comparison of the same bursts was not rerun | `make top-late_4db BUILD=small SEED=11` |
+| Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 24 reports, worst latency 1,003 cycles, TOA RMS 0.781/64 symbol at 12 dB (limit 1.136/64), small build | `make top-full_load BUILD=small SEED=11` |
+| Full load, every channel at 512 ksym/s, minimum guard | passes: no sample dropped, 96 reports, worst latency 1,164 cycles, TOA RMS 0.970/64 symbol at 12 dB (limit 1.136/64), large build | `make top-full_load BUILD=large SEED=11` |
+| Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build | `make top-latency_worst BUILD=large SEED=11` |
 | PER 1 % crossing, 200 bursts at each point, two or three points per inner rate around the crossing | within 0.08 dB at rates 2/3 to 7/8 (2/3: 4.29 dB against 4.24, 3/4: 4.59 against 4.60, 5/6: 5.71 against 5.72, 7/8: 6.14 against 6.22); rate 1/2 misses the 0.5 dB target, 3.48 dB against 4.01 (-0.53 dB, the block better), on 3, 2 and 0 block failures of 200 at 3, 4 and 5 dB against 7, 3 and 0 in the receiver; on 7a70d8a | `make per-bracket BUILD=small SEED=11` and `make run-per-0_20 BUILD=small SEED=11 PER_BURSTS=200`, then `per.py per` on the 11 folders |
 | PER 1 % crossing, block against the floating-point receiver on the same bursts, 40 bursts per point | within 0.19 dB at every inner rate (1/2: 2.16 dB both, 2/3: 4.07 against 3.88, 3/4: 4.87 against 4.91, 5/6: 6.44 against 6.40, 7/8: 6.88 against 6.85), target 0.5 dB, on an earlier revision, before the early UW miss and the lock activity gate | `make per BUILD=small SEED=11 PER_BURSTS=40` |
 | Early UW miss at the lowest PER point, rate 1/2 at 2 dB, 200 bursts | no UW miss on any channel (`CH_UW_MISS` 0), so no search ended early; 33 of 200 failed, 32 in the receiver, model comparison passes; on 7a70d8a | `make run-per-0_8 BUILD=small SEED=11 PER_BURSTS=200` |
 | Early UW miss on real bursts in the floating-point receiver | none of 6,000 searches at 2 dB (three seeds) and none at the lowest point of each other inner rate (1,000 each) ended early; the two searches it ended were links on a failed burst's payload | `dv/model/early_end.py` (Verification, Early UW miss on real bursts) |
-| Chain sweep in full, 756 pairs (every 8 symbols of the link's phase and each symbol from 12 to 24 preamble symbols in the window, failed burst 20 dB stronger, equal and 10 dB weaker, noise-free, 10 and 6 dB, centre and both edges) | fails on Es/N0 alone: all 756 good bursts decode, as in the floating-point receiver; 27 `hdr_fail` reports and one good burst read Es/N0 outside the tolerance (28 errors); 3,860 s of CPU time; on the six-block preamble estimate with the load's clean test at 0.48 of a clean block, before it went back to 3/4 in the final RTL | `make top-chain_sweep BUILD=small SEED=11` |
-| Good bursts behind `hdr_fail` bursts, found by a chain link whose FFT window holds 20 to 50 of their preamble symbols, noise-free and at 10 dB | full run: 0 of 64 good bursts lost, 33 of them drawn with a coarse error above 1.1 bins, every pair keeps the chain rule; the short run of `make test` loses 0 of 16; on 11fabef | `make top-chain_coarse BUILD=small SEED=11` |
-| Hold-off spacing in full, 64 pairs (noise-free, thresholds 0 and 1, good bursts 272 to 313 symbols after a failed one, thresholds 2N and 3N) | passes, every good burst `ok`; 320 s of CPU time; on 7a70d8a | `make top-holdoff_spacing BUILD=small SEED=11` |
+| Chain sweep in full, 756 pairs (every 8 symbols of the link's phase and each symbol from 12 to 24 preamble symbols in the window, failed burst 20 dB stronger, equal and 10 dB weaker, noise-free, 10 and 6 dB, centre and both edges) | fails on Es/N0 alone: all 756 good bursts decode; 15 `hdr_fail` reports read Es/N0 outside the tolerance (11 sent at 6 dB, 4 at 10 dB); 3,041 s; on 9c79543 | `make top-chain_sweep BUILD=small SEED=11` |
+| Good bursts behind `hdr_fail` bursts, found by a chain link whose FFT window holds 20 to 50 of their preamble symbols, noise-free and at 10 dB | full run: 0 of 64 good bursts lost, 33 of them drawn with a coarse error above 1.1 bins; on 9c79543 | `make top-chain_coarse BUILD=small SEED=11` |
+| Hold-off spacing in full, 64 pairs (noise-free, thresholds 0 and 1, good bursts 272 to 313 symbols after a failed one, thresholds 2N and 3N) | passes, every good burst `ok`; 341 s; on 9c79543 | `make top-holdoff_spacing BUILD=small SEED=11` |
+| Full chain tests, small build (32 pairs each, 16 in `carrier_handover`), noise-free and at 10 dB | every good burst decodes in `chain_runs`, `chain_runs_end`, `chain_carrier`, `chain_windows`, `chain_run_window` and `carrier_handover`, rotation right in `carrier_handover`; `chain_runs` and `chain_carrier` fail on one `hdr_fail` Es/N0 reading each (Known issues); in the large build `carrier_handover` passes and `chain_carrier` decodes every good burst with the same Es/N0 reading; on 9c79543 | `make top-chain_runs BUILD=small SEED=11` and likewise |
 | Line and branch coverage, unit and top-level tests merged | 99.6 % lines, 99.0 % branches, every test-plan cover point seen, small build, from the data of `make test`; the demodulator is lowest with 98.8 % and 96.1 % | `make coverage BUILD=small SEED=11`, in `.ci/run` |
 | Line and branch coverage, large build | 99.8 % lines, 99.7 % branches, every unit above 99 %, every test-plan cover point seen; on 7a70d8a, with the short form of each test, where the target failed only because `constant_payload` lost one burst to the timing loop's truncation, since fixed; not rerun | `make coverage BUILD=large SEED=11 SHORT=1` |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
