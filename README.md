@@ -159,8 +159,8 @@ average over 64 preamble symbols.
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
 | Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, netlist of the earlier revision above |
 | Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11`, netlist of the earlier revision above |
-| Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | pass on the whole small build: every output known at the end of reset and for 64 idle cycles; of 59,406 flops, the 5,627 that the RTL reset sets leave it with the RTL's value, the report formatter's state, which synthesis re-encodes as one-hot, leaves it in the code of its idle state, 109 flops renamed by synthesis match their uniformly reset registers and 51,799 stay unknown from X; 6 to 10 min and 5.4 GB on a shared machine, on 11fabef. `sw_ingest`, `sw_viterbi` and `sw_control` synthesized alone also pass | `make gls-reset BUILD=small`, and `SYN_TOP=sw_ingest`, `SYN_TOP=sw_viterbi`, `SYN_TOP=sw_control` |
-| Whole netlist under the `clean` top-level test (Verilator, after Yosys flattens the cells into the netlist's modules) | pass: 3 bursts, every report, payload and measurement within the scoreboard's limits, about 500,000 cycles, log and codewords identical with the RTL's under the same seed; 1 h 35 min in all on a shared machine with `JOBS=3` (flattening 5 to 8 min and 5.9 GB, Verilator 17 min and 6.0 GB, C++ at -O0 23 min and 1.2 GB, run 46 min at 175 cycles/s), on 11fabef | `make gls BUILD=small GLS_TEST=clean SEED=11 JOBS=3` |
+| Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | pass on the whole small build: every output known at the end of reset and for 64 idle cycles; of 68,019 flops, the 5,633 that the RTL reset sets leave it with the RTL's value (3,074 of them named differently by synthesis, 109 of those in registers that the reset sets alike), and 60,399 stay unknown from X; 2 min 44 s and 6.1 GB | `make gls-reset BUILD=small` |
+| Whole netlist under the `clean` top-level test (Verilator, after Yosys flattens the cells into the netlist's modules) | pass: 3 bursts, every report, payload and measurement within the scoreboard's limits, log and codewords identical with the RTL's under the same seed; 41 min for the netlist testbench's build and run with `JOBS=3` on a shared machine, 6.9 GB, after 5 min of flattening | `make gls BUILD=small GLS_TEST=clean SEED=11 JOBS=3` |
 | Layout of `sw_uw_correlator` alone, large build, with its sums over two stages | not finished: after global routing setup +232 ps at WC (TNS 0), the worst path in the quantizer and no longer an adder tree, hold +19 ps at BC, no routing overflow; 43,484 cells after synthesis, 10,217 um2, 42 % utilization; detailed routing was stopped in its second pass (15.5 GB peak), so the layout did not finish and the routed check has not run. Fourth attempt, the first with the ports' driving cell and load. The third, before the split, failed setup at WC by -10.6 ps after global routing on a first-half adder tree | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=2` |
 | Layout of `sw_esn0` alone (the demodulator's Es/N0 path, with the plain and equalized moment sets) | passes: routed, 0 DRC violations, setup +134 ps at WC, hold +15 ps at BC; 10,940 cells, 1,415 um2, 44 % utilization, 3.7 GB peak, 44 min, with the ports' driving cell and load, on ecf3108 | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
 | Layout of `sw_esn0_moments` alone (the Es/N0 moments with the LMS equalizer, the demodulator's worst path after synthesis) | passes: routed, 0 DRC violations, setup +39 ps at WC, hold +16 ps at BC; 23,990 cells, 2,973 um2, 43 % utilization, 7.0 GB peak, 1 h 46 min, with the ports' driving cell and load, on ecf3108 | `make pnr BUILD=large SYN_TOP=sw_esn0_moments NUM_CORES=2` |
