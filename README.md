@@ -155,10 +155,10 @@ average over 64 preamble symbols.
 | CI on a clean clone with an empty `HOME` | pass in 20 min 10 s with the lanes side by side (`make test` 1,010 s, the mutants 1,199 s at the lowest priority) | `.ci/run` on 1b52a67 |
 | Large build before placement | 644,301 cells, 147,933 um2, 203 macros; worst setup slack -6 ps at the slow corner at 575 MHz (demodulator, `flush` into the Farrow filter's square), the only failing path; 26 min, 3.0 GB. The revision before the carrier follow had +93 ps on the same path | `make synth BUILD=large` |
 | Small build before placement | 501,157 cells, 85,697 um2, 91 macros; worst setup slack +80 ps at the slow corner at 575 MHz (demodulator, record FIFO head into the carrier loop's lag step); 21 min, 2.4 GB | `make synth BUILD=small` |
-| Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, netlist of the earlier revision above |
-| RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, netlist of the earlier revision above |
-| Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, netlist of the earlier revision above |
-| Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11`, netlist of the earlier revision above |
+| Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
+| RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
+| Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
+| Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
 | Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | pass on the whole small build: every output known at the end of reset and for 64 idle cycles; of 68,019 flops, the 5,633 that the RTL reset sets leave it with the RTL's value (3,074 of them named differently by synthesis, 109 of those in registers that the reset sets alike), and 60,399 stay unknown from X; 2 min 44 s and 6.1 GB | `make gls-reset BUILD=small` |
 | Whole netlist under the `clean` top-level test (Verilator, after Yosys flattens the cells into the netlist's modules) | pass: 3 bursts, every report, payload and measurement within the scoreboard's limits, log and codewords identical with the RTL's under the same seed; 41 min for the netlist testbench's build and run with `JOBS=3` on a shared machine, 6.9 GB, after 5 min of flattening | `make gls BUILD=small GLS_TEST=clean SEED=11 JOBS=3` |
 | Layout of `sw_uw_correlator` alone, large build, with its sums over two stages | not finished: after global routing setup +232 ps at WC (TNS 0), the worst path in the quantizer and no longer an adder tree, hold +19 ps at BC, no routing overflow; 43,484 cells after synthesis, 10,217 um2, 42 % utilization; detailed routing was stopped in its second pass (15.5 GB peak), so the layout did not finish and the routed check has not run. Fourth attempt, the first with the ports' driving cell and load. The third, before the split, failed setup at WC by -10.6 ps after global routing on a first-half adder tree | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=2` |
