@@ -1565,14 +1565,14 @@ depends on its slowest channel, because the 200 bursts are spread evenly over ch
 symbol rates are drawn per point, and the higher inner rates have shorter payloads. The ten points
 should take about 40 minutes with ``PER_JOBS=3`` on an idle machine.
 
-On the final RTL ``make per-bracket BUILD=small SEED=11`` and, because the receiver still failed
-3 of 200 bursts at 4.0 dB and rate 1/2, one more point at 5.0 dB (``make run-per-0_20 BUILD=small
-SEED=11 PER_BURSTS=200``, then ``per.py per`` on all eleven folders) gave the table below. Rates
-2/3 to 7/8 meet the target within 0.08 dB. Rate 1/2 misses it by 0.03 dB, with the block 0.53 dB
-better than the receiver. There both fail only a few bursts near the crossing, 3 and 2 of 200
-for the block at 3 and 4 dB against 7 and 3, half of them ``truncated`` late in the payload, so
-the logistic fit moves by tenths of a dB with one burst. The points took 20 to 25 minutes each
-on a machine shared with synthesis, layouts and CI.
+On the released RTL ``make per-bracket BUILD=small SEED=11`` and one more point at 5.0 dB for
+rate 1/2 (``make run-per-0_20 BUILD=small SEED=11 PER_BURSTS=200``, then ``per.py per`` on all
+eleven folders) gave the table below. Every inner rate meets the target, the largest difference
+being 0.23 dB at rate 2/3 with the block the better. On revision 7a70d8a rate 1/2 had missed it by
+0.03 dB, 3.48 dB against 4.01, on 3 and 2 block failures against 7 and 3 at 3 and 4 dB. Near the
+crossing both fail only a few bursts, so the logistic fit moves by tenths of a dB with one burst.
+The run took 44 minutes with ``PER_JOBS=2`` and the extra point 10 minutes, on a machine shared
+with synthesis, a layout and other simulations.
 
 .. list-table::
    :header-rows: 1
@@ -1586,39 +1586,39 @@ on a machine shared with synthesis, layouts and CI.
      - Difference
    * - 1/2
      - 3.0, 4.0, 5.0 dB, 200
-     - 3, 2, 0
-     - 7, 3, 0
-     - 3.48 dB
-     - 4.01 dB
-     - -0.53 dB
+     - 4, 2, 0
+     - 5, 2, 0
+     - 3.62 dB
+     - 3.71 dB
+     - -0.09 dB
    * - 2/3
      - 3.5, 4.5 dB, 200
-     - 23, 1
-     - 17, 1
-     - 4.29 dB
-     - 4.24 dB
-     - +0.05 dB
+     - 19, 1
+     - 21, 2
+     - 4.28 dB
+     - 4.52 dB
+     - -0.23 dB
    * - 3/4
      - 4.5, 5.5 dB, 200
+     - 12, 0
      - 14, 0
-     - 19, 0
+     - 4.65 dB
      - 4.59 dB
-     - 4.60 dB
-     - -0.01 dB
+     - +0.06 dB
    * - 5/6
      - 5.5, 6.75 dB, 200
-     - 24, 0
-     - 20, 0
-     - 5.71 dB
-     - 5.72 dB
+     - 19, 0
+     - 17, 0
+     - 5.60 dB
+     - 5.61 dB
      - -0.01 dB
    * - 7/8
      - 6.0, 7.25 dB, 200
-     - 26, 0
-     - 20, 0
-     - 6.14 dB
-     - 6.22 dB
-     - -0.08 dB
+     - 24, 0
+     - 18, 0
+     - 6.21 dB
+     - 6.08 dB
+     - +0.13 dB
 
 ``make per BUILD=small SEED=11 PER_BURSTS=40`` on an earlier revision, before the early UW miss
 and the lock activity gate, with the preamble frequency estimate and the UW residual angle, met

@@ -140,7 +140,7 @@ average over 64 preamble symbols.
 | Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 24 reports, worst latency 1,003 cycles, TOA RMS 0.781/64 symbol at 12 dB (limit 1.136/64), small build | `make top-full_load BUILD=small SEED=11` |
 | Full load, every channel at 512 ksym/s, minimum guard | passes: no sample dropped, 96 reports, worst latency 1,164 cycles, TOA RMS 0.970/64 symbol at 12 dB (limit 1.136/64), large build | `make top-full_load BUILD=large SEED=11` |
 | Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build | `make top-latency_worst BUILD=large SEED=11` |
-| PER 1 % crossing, 200 bursts at each point, two or three points per inner rate around the crossing | within 0.08 dB at rates 2/3 to 7/8 (2/3: 4.29 dB against 4.24, 3/4: 4.59 against 4.60, 5/6: 5.71 against 5.72, 7/8: 6.14 against 6.22); rate 1/2 misses the 0.5 dB target, 3.48 dB against 4.01 (-0.53 dB, the block better), on 3, 2 and 0 block failures of 200 at 3, 4 and 5 dB against 7, 3 and 0 in the receiver; on 7a70d8a | `make per-bracket BUILD=small SEED=11` and `make run-per-0_20 BUILD=small SEED=11 PER_BURSTS=200`, then `per.py per` on the 11 folders |
+| PER 1 % crossing, 200 bursts at each point, two or three points per inner rate around the crossing | within 0.5 dB at every inner rate, block against receiver on the same bursts: 1/2: 3.62 dB against 3.71, 2/3: 4.28 against 4.52, 3/4: 4.65 against 4.59, 5/6: 5.60 against 5.61, 7/8: 6.21 against 6.08. On 7a70d8a rate 1/2 had missed by 0.03 dB (3.48 against 4.01), on 3, 2 and 0 block failures at 3, 4 and 5 dB; now 4, 2 and 0, against 5, 2 and 0 in the receiver | `make per-bracket BUILD=small SEED=11` and `make run-per-0_20 BUILD=small SEED=11 PER_BURSTS=200`, then `per.py per` on the 11 folders |
 | PER 1 % crossing, block against the floating-point receiver on the same bursts, 40 bursts per point | within 0.19 dB at every inner rate (1/2: 2.16 dB both, 2/3: 4.07 against 3.88, 3/4: 4.87 against 4.91, 5/6: 6.44 against 6.40, 7/8: 6.88 against 6.85), target 0.5 dB, on an earlier revision, before the early UW miss and the lock activity gate | `make per BUILD=small SEED=11 PER_BURSTS=40` |
 | Early UW miss at the lowest PER point, rate 1/2 at 2 dB, 200 bursts | no UW miss on any channel (`CH_UW_MISS` 0), so no search ended early; 33 of 200 failed, 32 in the receiver, model comparison passes; on 7a70d8a | `make run-per-0_8 BUILD=small SEED=11 PER_BURSTS=200` |
 | Early UW miss on real bursts in the floating-point receiver | none of 6,000 searches at 2 dB (three seeds) and none at the lowest point of each other inner rate (1,000 each) ended early; the two searches it ended were links on a failed burst's payload | `dv/model/early_end.py` (Verification, Early UW miss on real bursts) |
@@ -223,13 +223,6 @@ and check, as the rows above show (Synthesis and timing, Layout).
   burst, 1375 on channel 5 (6 dB, k' = 3, detected about 50 symbols into its preamble without the
   preamble estimate), which reads 4.25 dB. That reading has not been traced. The short sweep in
   `make test` passes.
-- The packet error rate at rate 1/2 misses its target in `make per-bracket`: the block's 1 %
-  crossing is 3.48 dB and the floating-point receiver's 4.01 dB, 0.53 dB apart against 0.5 dB,
-  with the block the better of the two. Near the crossing both fail only a few bursts of 200 (3,
-  2 and 0 for the block at 3, 4 and 5 dB, 7, 3 and 0 for the receiver), half of them truncated
-  late in the payload, so one burst moves the fitted point by tenths of a dB. The added point at
-  5 dB was needed because the receiver still failed 1.5 % at 4 dB. The other rates agree within
-  0.08 dB. This is the first run with 200 bursts per point, and it has not been repeated.
 - `recover_alone` fails. A good burst after a `hdr_fail` burst at minimum guard decodes exactly,
   but a link of the chain detects it at another point than after silence, so its frequency
   differs by 10 Hz at seed 11. The specification allows this. The burst
