@@ -149,7 +149,7 @@ average over 64 preamble symbols.
 | Hold-off spacing in full, 64 pairs (noise-free, thresholds 0 and 1, good bursts 272 to 313 symbols after a failed one, thresholds 2N and 3N) | passes, every good burst `ok`; 341 s; on 9c79543 | `make top-holdoff_spacing BUILD=small SEED=11` |
 | Full chain tests, small build (32 pairs each, 16 in `carrier_handover`), noise-free and at 10 dB | every good burst decodes in `chain_runs`, `chain_runs_end`, `chain_carrier`, `chain_windows`, `chain_run_window` and `carrier_handover`, rotation right in `carrier_handover`; `chain_runs` and `chain_carrier` fail on one `hdr_fail` Es/N0 reading each (Known issues); in the large build `carrier_handover` passes and `chain_carrier` decodes every good burst with the same Es/N0 reading; on 9c79543 | `make top-chain_runs BUILD=small SEED=11` and likewise |
 | Line and branch coverage, unit and top-level tests merged | 99.6 % lines, 99.0 % branches, every test-plan cover point seen, small build, from the data of `make test`; the demodulator is lowest with 98.8 % and 96.1 % | `make coverage BUILD=small SEED=11`, in `.ci/run` |
-| Line and branch coverage, large build | 99.8 % lines, 99.7 % branches, every unit above 99 %, every test-plan cover point seen; on 7a70d8a, with the short form of each test, where the target failed only because `constant_payload` lost one burst to the timing loop's truncation, since fixed; not rerun | `make coverage BUILD=large SEED=11 SHORT=1` |
+| Line and branch coverage, large build | 99.5 % lines, 98.8 % branches, every unit above 98.9 % of lines and the demodulator lowest with 96.4 % of branches, every test-plan cover point seen, with the short form of each test; the target fails only because `unit-demod` fails in the large build (Known issues). The 10 listed known-issue tests are not part of the figure | `make coverage BUILD=large SEED=11 SHORT=1` |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, M27 among them by the header Es/N0 check of `unit-demod`, and 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants`, in `.ci/run` |
 | CI on a clean clone with an empty `HOME` | pass in 20 min 10 s with the lanes side by side (`make test` 1,010 s, the mutants 1,199 s at the lowest priority) | `.ci/run` on 1b52a67 |
