@@ -130,7 +130,7 @@ average over 64 preamble symbols.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 56 pass, among them `carrier_handover`, `chain_run_window` and `coarse_window`; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `esn0_hdr_offset`, `late_rotation_noise`); every unit bench passes | `make test BUILD=small SEED=11`, in `.ci/run` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 55 pass, among them `carrier_handover`, `chain_run_window` and `coarse_window`; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `esn0_hdr_offset`, `late_rotation_noise`); every unit bench passes | `make test BUILD=small SEED=11`, in `.ci/run` |
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.387/64 symbol at 6 dB (limit 2.27/64), 0.981/64 at 10 dB (limit 1.43/64) | `make top-toa_rms BUILD=small SEED=11` |
 | TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.958/64 symbol at 6 dB (limit 2.27/64), 1.303/64 at 10 dB (limit 1.43/64); above 0.125 of the symbol rate about 1.65/64 at 10 dB (octants 1.42 to 1.86), beyond the limit; the run fails because 1 of the 64 bursts at 6 dB (burst 62) ends `rs_fail`, as it did on the revisions before, where the receiver failed it too. The comparison with the receiver burst for burst was not rerun | `make top-toa_offset BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
