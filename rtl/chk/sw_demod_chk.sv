@@ -8,6 +8,7 @@ module sw_demod_chk
   import sw_demod_pkg::follow_flag, sw_demod_pkg::follow_start;
   import sw_demod_pkg::FollowStartSymbol, sw_demod_pkg::FollowEarlySymbol;
   import sw_demod_pkg::follow_block_t, sw_demod_pkg::FollowBlockStateWidth, sw_demod_pkg::EarlyWidth;
+  import sw_demod_pkg::FollowFlag;
   import sw_demod_pkg::LockActivityWidth, sw_demod_pkg::LockActivityGate, sw_demod_pkg::LockActivityRise;
   import sw_ctx_pkg::*;
 #(
@@ -45,10 +46,6 @@ module sw_demod_chk
   localparam int unsigned Latency = 38;
   localparam int unsigned Spacing = 8;
   localparam int unsigned GapWidth = 4;
-  // Follow block state on the first follow symbol, with only the flag set
-  localparam logic [FollowBlockStateWidth-1:0] FollowStartState = {
-    1'b1, (FollowBlockStateWidth - 1)'(0)
-  };
 
   logic [GapWidth-1:0] gap;
   logic [NumChannels-1:0] in_flight;
@@ -191,7 +188,7 @@ module sw_demod_chk
       !issue_ctx_i.fsync.uw_found && issue_in_follow && !issue_follow_end, Latency
   ) |-> symbol_i.ctx.carrier.early == ($past(
       issue_starting, Latency
-  ) ? EarlyWidth'(FollowStartState) : $past(
+  ) ? FollowFlag : $past(
       issue_ctx_i.carrier.early, Latency
   )))
   else $error("follow block state moved inside a block");

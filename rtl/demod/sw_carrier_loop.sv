@@ -118,7 +118,6 @@ module sw_carrier_loop
   logic off_preamble;
 
   localparam int unsigned FollowStepWidth = AngleWidth + 2;
-  localparam logic [EarlyWidth-1:0] FollowFlag = EarlyWidth'(1) << (FollowBlockStateWidth - 1);
 
   logic in_follow;
   logic following;

@@ -216,6 +216,8 @@ package sw_demod_pkg;
   } follow_block_t;
 
   localparam int unsigned FollowBlockStateWidth = $bits(follow_block_t);
+  // The follow flag's place in the early sum, the top bit of the block state
+  localparam logic [EarlyWidth-1:0] FollowFlag = EarlyWidth'(1) << (FollowBlockStateWidth - 1);
 
   // Symbol after a block of the preamble estimate, which takes that block's angle
   function automatic logic estimate_block_end(input logic [SymbolCountWidth-1:0] count);
@@ -230,7 +232,7 @@ package sw_demod_pkg;
   // the start to the UW
   function automatic logic follow_flag(input logic [SymbolCountWidth-1:0] count,
                                        input logic [EarlyWidth-1:0] early);
-    return count > SymbolCountWidth'(LoadSymbol) && early[FollowBlockStateWidth-1];
+    return count > SymbolCountWidth'(LoadSymbol) && (early & FollowFlag) != '0;
   endfunction
 
   // Symbol after a follow half, which takes that half's angle and level
