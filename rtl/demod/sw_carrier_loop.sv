@@ -268,9 +268,12 @@ module sw_carrier_loop
       input logic signed [FreqWidth-1:0] value, input logic signed [FreqWidth-1:0] step);
     logic signed [FreqWidth:0] sum;
     sum = (FreqWidth + 1)'(value) + (FreqWidth + 1)'(step);
-    if (sum > (FreqWidth + 1)'(FreqMax)) begin
+
+    // Overflow from the top bits, not by compares after the add, to keep the port path short.
+    // The one in-range sum below -FreqMax is the most negative value, caught by its zero tail.
+    if (!sum[FreqWidth] && sum[FreqWidth-1]) begin
       return FreqMax;
-    end else if (sum < -(FreqWidth + 1)'(FreqMax)) begin
+    end else if (sum[FreqWidth] && (!sum[FreqWidth-1] || sum[FreqWidth-2:0] == '0)) begin
       return -FreqMax;
     end
     return FreqWidth'(sum);
