@@ -153,8 +153,8 @@ average over 64 preamble symbols.
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, M27 among them by the header Es/N0 check of `unit-demod`, and 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants`, in `.ci/run` |
 | CI on a clean clone with an empty `HOME` | pass in 25 min 5 s with the lanes side by side (`make test` 1,262 s, the mutants 1,494 s at the lowest priority), on a machine shared with a coverage run of the large build and a packet error rate run | `.ci/run` on e0ab8f6, whose RTL and tests are those of this revision |
-| Large build before placement | 644,301 cells, 147,933 um2, 203 macros; worst setup slack -6 ps at the slow corner at 575 MHz (demodulator, `flush` into the Farrow filter's square), the only failing path; 26 min, 3.0 GB. The revision before the carrier follow had +93 ps on the same path | `make synth BUILD=large` |
-| Small build before placement | 501,157 cells, 85,697 um2, 91 macros; worst setup slack +80 ps at the slow corner at 575 MHz (demodulator, record FIFO head into the carrier loop's lag step); 21 min, 2.4 GB | `make synth BUILD=small` |
+| Large build before placement | 646,842 cells, 148,241 um2, 203 macros; every path meets 575 MHz at the slow corner, the worst with +102 ps (frame sync, UW peak fit); 27 min, 3.1 GB; on dd14893 | `make synth BUILD=large` |
+| Small build before placement | 504,611 cells, 86,163 um2, 91 macros; every path meets 575 MHz at the slow corner, the worst with +124 ps (frame sync, UW peak fit); 22 min, 2.4 GB; on dd14893 | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
 | Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
@@ -301,11 +301,6 @@ and check, as the rows above show (Synthesis and timing, Layout).
   next step. The full run also fails because burst 62 (6 dB, +0.219 of the symbol rate) ends
   `rs_fail` where the testbench's reference model expects `ok`, and the floating-point receiver
   fails it too. The short run in `make test` passes.
-- The preamble estimate on short blocks left the demodulator's lag sum as the worst path of
-  synthesis: +9 ps in the large build and -26 ps in the small one, from the record FIFO head. The
-  lag step now has its own register, and the small and large builds meet 575 MHz with +18 and
-  +93 ps (`make synth`). The demodulator has not been laid out, so its margin after placement and
-  routing is not known.
 - `make unit-demod BUILD=large SEED=11` fails on 2 of the 32 channels of its early-start follow set
   (`follow_early_`), whose loop frequency at symbols 98 to 146 is 0.058 and 0.064 bin from the
   floating-point receiver's against the bench's 0.05, with seed phases 1.4 to 1.6 degrees apart
