@@ -149,8 +149,9 @@ the formatter would then share one access per cycle instead of one read and one 
 Results
 -------
 
-Both synthesis runs below were made on the RTL of revision dd14893, which is the released RTL.
-It has the carrier follow and a loop context of 1,370 bits, which still takes 30 context macros.
+Both synthesis runs below were made on the RTL of revision dd14893. The released RTL differs from
+it in the carrier loop's saturating add (Layout) and has not been synthesized whole. dd14893 has
+the carrier follow and a loop context of 1,370 bits, which still takes 30 context macros.
 The follow state reuses fields of the preamble estimate that are idle past the load, so the
 context grew only by the symbol count, now 16 bits wide instead of 8. The layout and netlist runs
 further down name their own revisions.
@@ -634,11 +635,10 @@ Cells exclude fill and tap cells and include the macros, and area is the placed 
 area. Peak memory and run time were taken with ``/usr/bin/time -v`` around the command, except for
 the first and fourth UW correlator runs and the second ingest run, whose figures come from the
 flow's own step logs. The machine was shared with other jobs at a load of 30 to 45 on 8 cores,
-so the run times are several times what an idle machine needs. Seven blocks pass the check with
+so the run times are several times what an idle machine needs. Eight blocks pass the check with
 the port delays against a flop's clock and the ports' driving cell and load: ``sw_esn0``,
-``sw_esn0_moments``, ``sw_rs_bm``, ``sw_rs_chien``, ``sw_vit_acs``, ``sw_farrow`` and
-``sw_cordic``. ``sw_carrier_loop`` misses setup by 8 ps and ``sw_rs_syndrome`` misses hold by
-2 ps. The first three UW correlator runs were made before both port changes, and the fourth, with
+``sw_esn0_moments``, ``sw_rs_bm``, ``sw_rs_chien``, ``sw_vit_acs``, ``sw_farrow``, ``sw_cordic``
+and ``sw_carrier_loop``. ``sw_rs_syndrome`` misses hold by 2 ps. The first three UW correlator runs were made before both port changes, and the fourth, with
 both, did not finish. A row on an earlier revision holds for the released RTL where it says that
 the block has not changed since.
 
@@ -897,17 +897,17 @@ the block has not changed since.
      - 0
      - 3.4 GB
      - 15 min
-   * - ``sw_carrier_loop``, port drive and load, revision dd14893 (the released RTL), ``make pnr
-       BUILD=large SYN_TOP=sw_carrier_loop NUM_CORES=2``
-     - Routed, setup fails
-     - 12,733 (11,501 after synthesis)
-     - 1,584
+   * - ``sw_carrier_loop``, port drive and load, revision 25baa44, ``make pnr BUILD=large
+       SYN_TOP=sw_carrier_loop NUM_CORES=2``
+     - Routed, passes
+     - 12,567 (11,503 after synthesis)
+     - 1,571
      - 44%
-     - -8 / -19
+     - 28 / 0
      - 17 / 0
      - 0
-     - 4.2 GB
-     - 23 min
+     - 4.3 GB
+     - 21 min
    * - ``sw_acq_step``, ``make pnr BUILD=large SYN_TOP=sw_acq_step NUM_CORES=2``
      - I/O placement, stopped because the ports do not fit the die's perimeter
      - not reported (4,341 port bits)
@@ -1056,14 +1056,11 @@ violation and pass. The ACS lanes keep 161 ps of setup slack at WC and 9 ps of h
 (68 ps at WC). The Farrow filter, whose square held the worst path of the synthesis before the fix
 described in Results, passes with 159 ps of setup slack, and the CORDIC with 401 ps.
 
-``sw_carrier_loop`` on the released RTL routes with no DRC violation and meets hold at BC by 17 ps,
-but it misses setup at WC by 8 ps (TNS -19 ps) on its first attempt. The failing path starts at
-the ``freq_i`` input port, 522 ps after the reference flop's clock (the constraints' 30 % input
-delay), and runs through the loop filter's saturating add into the ``freq_o`` register. In the
-whole block ``freq_i`` comes from the record FIFO head, and the whole-block synthesis times that
-path with at least 169 ps in the large build, because no path that ends in the demodulator has
-less. How much of that margin survives layout has not been measured. The check of the unit alone
-fails, and the miss stays among the known issues.
+``sw_carrier_loop`` routes with no DRC violation and passes, with 28 ps of setup slack at WC and
+17 ps of hold slack at BC, on revision 25baa44. Its first layout missed setup by 8 ps on the path
+from the ``freq_i`` input port, 522 ps after the reference flop's clock (the constraints' 30 %
+input delay), through the loop filter's saturating add into the ``freq_o`` register. The add now
+takes its overflow from the sum's top bits, where it had compared the sum with both limits.
 
 The layout of ``sw_acq_step`` stopped in I/O placement. Alone, the unit brings 4,341 port bits to
 the die edge, and the flow asked for a perimeter of 416.74 um to place them against the die's

@@ -170,7 +170,7 @@ average over 64 preamble symbols.
 | Layout of `sw_vit_acs` alone (the Viterbi decoder's 16 ACS lanes with their metric RAM) | passes: routed, 0 DRC violations, setup +161 ps at WC, hold +9 ps at BC; 13,107 cells after synthesis with 3 macros, 2,859 um2, 44 % utilization, 5.7 GB peak, 50 min, with the ports' driving cell and load, on df0f3b3, whose Viterbi decoder is that of the released RTL | `make pnr BUILD=large SYN_TOP=sw_vit_acs NUM_CORES=2` |
 | Layout of `sw_farrow` alone (the demodulator's cubic Farrow filter) | passes: routed, 0 DRC violations, setup +159 ps at WC, hold +15 ps at BC; 26,486 cells, 3,379 um2, 42 % utilization, 7.7 GB peak, 47 min, on df0f3b3, whose Farrow filter is that of the released RTL | `make pnr BUILD=large SYN_TOP=sw_farrow NUM_CORES=2` |
 | Layout of `sw_cordic` alone (the demodulator's CORDIC) | passes: routed, 0 DRC violations, setup +401 ps at WC, hold +15 ps at BC; 9,112 cells, 1,300 um2, 43 % utilization, 3.4 GB peak, 15 min, on df0f3b3, whose CORDIC is that of the released RTL | `make pnr BUILD=large SYN_TOP=sw_cordic NUM_CORES=2` |
-| Layout of `sw_carrier_loop` alone (the demodulator's carrier loop with the preamble estimate and the carrier follow) | fails by 8 ps: routed, 0 DRC violations, setup -8 ps at WC (TNS -19 ps), hold +17 ps at BC; 11,501 cells, 1,584 um2, 44 % utilization, 4.2 GB peak, 23 min, on the released RTL. First attempt (Known issues) | `make pnr BUILD=large SYN_TOP=sw_carrier_loop NUM_CORES=2` |
+| Layout of `sw_carrier_loop` alone (the demodulator's carrier loop with the preamble estimate and the carrier follow) | passes: routed, 0 DRC violations, setup +28 ps at WC, hold +17 ps at BC; 11,503 cells after synthesis, 1,571 um2, 44 % utilization, 4.3 GB peak, 21 min, on 25baa44. Second attempt, after the saturating add took its overflow from the sum's top bits; the first missed setup by 8 ps on the `freq_i` port path | `make pnr BUILD=large SYN_TOP=sw_carrier_loop NUM_CORES=2` |
 | Layout of `sw_ingest` alone, small build, with its RAM macros | not finished: with 25 % utilization and 5 um macro halos, on aa1f709 with 30 context macros, global routing has no overflow and setup +29.7 ps at WC and hold +0.12 ps at BC after its repair, 36,363 cells, 10,542 um2; detailed routing was stopped at 20 % of its first pass at 19.3 GB, so there is no routed check. Sixth attempt. Earlier, at 40 % and 30 % with 2 um halos and the ports' driving cell and load, global routing overflowed (65 and 835). The best routed attempt, without port drive or load, had 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
@@ -306,12 +306,6 @@ and check, as the rows above show (Synthesis and timing, Layout).
   floating-point receiver's against the bench's 0.05, with seed phases 1.4 to 1.6 degrees apart
   against 1. The two part in the pull-in gear from symbol 17, before the follow acts, and the cause
   has not been traced. `make test` runs the small build, where the bench passes.
-- The layout of `sw_carrier_loop` alone misses setup at WC by 8 ps (TNS -19 ps), routed with 0 DRC
-  violations and hold +17 ps at BC, on its first attempt. The path runs from the `freq_i` port,
-  with the block constraints' input delay, through the loop filter's saturating add into `freq_o`.
-  In whole-design synthesis the demodulator's worst slack is +169 ps (large build), on another
-  path, and how much of it is left after layout has not been measured.
-  Taking the saturation from the sum's top bits instead of two magnitude compares would shorten it.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
@@ -323,8 +317,8 @@ and check, as the rows above show (Synthesis and timing, Layout).
   With the Q rail at its own instant, data turned by 90 or 270 degrees set the threshold near a
   third of the UW peak, and a search on coded data could confirm a false UW.
 - Of the eleven blocks laid out alone `sw_esn0`, `sw_esn0_moments`, `sw_rs_bm`, `sw_rs_chien`,
-  `sw_vit_acs`, `sw_farrow` and `sw_cordic` pass their checks, the first two on ecf3108, and
-  `sw_carrier_loop` misses setup by 8 ps (above). A layout of `sw_acq_step` alone stopped in
+  `sw_vit_acs`, `sw_farrow`, `sw_cordic` and `sw_carrier_loop` pass their checks, the first two on
+  ecf3108. A layout of `sw_acq_step` alone stopped in
   placement because its 4,341 ports do not fit the die's perimeter. `sw_rs_syndrome` routes with 0 DRC violations and
   setup +106 ps at WC but misses hold at BC by 2 ps on its second attempt, with hold repaired to
   zero because a 20 ps margin ran the repair into its buffer limit on the RAM macro's write data
