@@ -73,3 +73,9 @@ endif
 ifeq ($(SW_TOP),sw_rs_syndrome)
   export HOLD_SLACK_MARGIN = 0
 endif
+
+# Acquisition's step unit alone brings 4,341 port bits to the die edge, which need a perimeter of
+# about 417 um, against 355 um for a square core at 40 %. At 25 % the perimeter is about 450 um.
+ifeq ($(SW_TOP),sw_acq_step)
+  export CORE_UTILIZATION = 25
+endif
