@@ -69,8 +69,9 @@ ifeq ($(SW_TOP),sw_ingest)
 endif
 
 # The RS syndrome unit alone runs into the same buffer limit on its syndrome macro's write data,
-# with 2,193 hold buffers and -31 ps left at a 20 ps margin, so it also repairs hold to zero
-ifeq ($(SW_TOP),sw_rs_syndrome)
+# with 2,193 hold buffers and -31 ps left at a 20 ps margin, and the acquisition step unit on its
+# state macro's write data, with 4,526 buffers and -41 ps left, so both also repair hold to zero
+ifneq ($(filter sw_rs_syndrome sw_acq_step,$(SW_TOP)),)
   export HOLD_SLACK_MARGIN = 0
 endif
 
