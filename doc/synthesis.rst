@@ -570,8 +570,8 @@ needs a machine with much more memory than ours. The router takes about 18 GB fo
 cells on a 24 GB machine, and the small build's control unit has 61,522 cells in the synthesis
 above. We have therefore laid out blocks alone, each with the block's constraints, port delays,
 corners and check. Twelve blocks have been tried. Ten of them were routed and checked. Every layout
-of the UW correlator stopped before the end of detailed routing, and that of ``sw_acq_step``
-stopped in I/O placement.
+of the UW correlator stopped before the end of detailed routing, and every one of ``sw_acq_step``
+stopped before routing.
 
 .. list-table::
    :header-rows: 1
@@ -908,16 +908,17 @@ the block has not changed since.
      - 0
      - 4.3 GB
      - 21 min
-   * - ``sw_acq_step``, ``make pnr BUILD=large SYN_TOP=sw_acq_step NUM_CORES=2``
-     - I/O placement, stopped because the ports do not fit the die's perimeter
-     - not reported (4,341 port bits)
-     - not reported
-     - not reported
-     - not reported
-     - not reported
+   * - ``sw_acq_step``, port drive and load, 25 % utilization, hold repaired to zero, revision
+       6bf1ffd, ``make pnr BUILD=large SYN_TOP=sw_acq_step NUM_CORES=2``
+     - Clock tree synthesis, stopped when hold repair reached its buffer limit
+     - 14,675 after synthesis
+     - 3,330 placed
+     - 28%
+     - no setup violation after placement
+     - -41 / -3,617 after 4,525 hold buffers
      - not routed
-     - not reported
-     - not reported
+     - 0.8 GB
+     - 6 min
 
 UW correlator
 ~~~~~~~~~~~~~
@@ -1062,10 +1063,15 @@ from the ``freq_i`` input port, 522 ps after the reference flop's clock (the con
 input delay), through the loop filter's saturating add into the ``freq_o`` register. The add now
 takes its overflow from the sum's top bits, where it had compared the sum with both limits.
 
-The layout of ``sw_acq_step`` stopped in I/O placement. Alone, the unit brings 4,341 port bits to
-the die edge, and the flow asked for a perimeter of 416.74 um to place them against the die's
-354.81 um. It has no result. The unit has the same 4,341 port bits in the whole-block synthesis of
-the released RTL.
+``sw_acq_step`` alone brings 4,341 port bits to the die edge, which need a perimeter of 416.74 um.
+At 40 % utilization the die has 354.81 um and the first layout stopped in I/O placement, so the
+unit is now placed at 25 %. It then places with no setup violation, but after clock tree
+synthesis 2,689 endpoints miss hold at BC, the worst by 81 ps, nearly all of them the write data
+of the state RAM macros. Hold repair, with the 20 ps margin and again with none, stopped at its
+buffer limit after 4,525 buffers with -41 ps left on one write data pin, so there is no routed
+result. It is the same macro hold problem as in ``sw_ingest`` and ``sw_rs_syndrome``, and larger
+here because every state write comes straight from the unit's flops. This is the third attempt,
+and the miss stays among the known issues.
 
 Not run
 ~~~~~~~

@@ -174,7 +174,7 @@ average over 64 preamble symbols.
 | Layout of `sw_ingest` alone, small build, with its RAM macros | not finished: with 25 % utilization and 5 um macro halos, on aa1f709 with 30 context macros, global routing has no overflow and setup +29.7 ps at WC and hold +0.12 ps at BC after its repair, 36,363 cells, 10,542 um2; detailed routing was stopped at 20 % of its first pass at 19.3 GB, so there is no routed check. Sixth attempt. Earlier, at 40 % and 30 % with 2 um halos and the ports' driving cell and load, global routing overflowed (65 and 835). The best routed attempt, without port drive or load, had 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
-24 GB and has not been run. Eleven blocks were laid out alone instead (a twelfth, `sw_acq_step`, stopped in placement), with the block's constraints
+24 GB and has not been run. Eleven blocks were laid out alone instead (a twelfth, `sw_acq_step`, stopped before routing), with the block's constraints
 and check, as the rows above show (Synthesis and timing, Layout).
 
 ## Known issues
@@ -318,8 +318,11 @@ and check, as the rows above show (Synthesis and timing, Layout).
   third of the UW peak, and a search on coded data could confirm a false UW.
 - Of the eleven blocks laid out alone `sw_esn0`, `sw_esn0_moments`, `sw_rs_bm`, `sw_rs_chien`,
   `sw_vit_acs`, `sw_farrow`, `sw_cordic` and `sw_carrier_loop` pass their checks, the first two on
-  ecf3108. A layout of `sw_acq_step` alone stopped in
-  placement because its 4,341 ports do not fit the die's perimeter. `sw_rs_syndrome` routes with 0 DRC violations and
+  ecf3108. A layout of `sw_acq_step` alone, at 25 %
+  utilization so that its 4,341 port bits fit the die's edge, stopped in clock tree synthesis on
+  its third attempt: hold repair reached its buffer limit (4,525 buffers) with -41 ps left at BC
+  on the write data of its state RAM macros, with hold repaired to zero, after placement with no
+  setup violation. `sw_rs_syndrome` routes with 0 DRC violations and
   setup +106 ps at WC but misses hold at BC by 2 ps on its second attempt, with hold repaired to
   zero because a 20 ps margin ran the repair into its buffer limit on the RAM macro's write data
   inputs, the same kind of macro hold problem as `sw_ingest`, and the whole small build has not been laid out (Synthesis and timing, Layout).
