@@ -158,11 +158,16 @@ TB_C_SOURCES := sw/src/sw_bdm_fw.c dv/tb/tb_fw.c
 TB_CFLAGS := -CFLAGS -I$(CURDIR)/sw/include
 TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.c sw/include/*.h sw/src/*.c)
 
+# The top-level bench's C++ is compiled in a second step. Verilator holds about 8 GB for the whole
+# of its own build, and this frees it before gcc starts.
+TB_VERILATE_FLAGS := $(filter-out --binary,$(VERILATOR_FLAGS)) --main --exe
+
 $(OUT)/tb/obj/tb_top: $(shell cat rtl/*.f rtl/*/*.f 2>/dev/null | grep '\.sv') $(TB_SOURCES)
 	mkdir -p $(OUT)/tb
 	$(CC) -std=c99 -Wall -Wextra -Werror -pedantic -Isw/include -fsyntax-only sw/src/sw_bdm_fw.c
-	verilator $(VERILATOR_FLAGS) $(TB_CFLAGS) -Mdir $(OUT)/tb/obj -f $(RTL_F) -f $(CHK_F) -f dv/tb/tb.f \
+	verilator $(TB_VERILATE_FLAGS) $(TB_CFLAGS) -Mdir $(OUT)/tb/obj -f $(RTL_F) -f $(CHK_F) -f dv/tb/tb.f \
 	  $(TB_C_SOURCES) --top-module tb_top -o tb_top
+	$(MAKE) -C $(OUT)/tb/obj -f Vtb_top.mk -j $(JOBS) tb_top
 
 LONG_TESTS := $(shell grep -v '^\#' dv/tests/long_tests.txt 2>/dev/null)
 
