@@ -158,8 +158,8 @@ TB_C_SOURCES := sw/src/sw_bdm_fw.c dv/tb/tb_fw.c
 TB_CFLAGS := -CFLAGS -I$(CURDIR)/sw/include
 TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.c sw/include/*.h sw/src/*.c)
 
-# The top-level bench's C++ is compiled in a second step. Verilator holds about 8 GB for the whole
-# of its own build, and this frees it before gcc starts.
+# The top-level bench's C++ is compiled in a second step. Verilator keeps its memory through a
+# build that it runs itself, and this frees it before gcc starts.
 TB_VERILATE_FLAGS := $(filter-out --binary,$(VERILATOR_FLAGS)) --main --exe
 
 $(OUT)/tb/obj/tb_top: $(shell cat rtl/*.f rtl/*/*.f 2>/dev/null | grep '\.sv') $(TB_SOURCES)
