@@ -89,6 +89,9 @@ module sw_uw_peak
   logic select;
 
   // Candidate and neighbours as complex metrics
+  logic [1:0] candidate_phase;
+  logic candidate_half;
+  logic candidate_negative;
   metric_t symbol_line[LineLength];
   metric_t half_line[LineLength];
   metric_t neighbour_m[3];
@@ -192,6 +195,15 @@ module sw_uw_peak
     end
   end
 
+  // The previous candidate stands in the early segment from the visit's first cycle to the
+  // products at t = 7, so a copy taken a cycle later is exact, and the operand select no longer
+  // runs from the segment register into the multipliers' first stage.
+  always_ff @(posedge clk_i) begin
+    candidate_phase <= peak_phase_i;
+    candidate_half <= peak_half_i;
+    candidate_negative <= peak_negative_i;
+  end
+
   // Metrics by sample offset from the previous visit's tau - 7 (symbol alignment) and tau - 5
   // (half-symbol alignment). The quadrature metric of a symbol-alignment phase is the
   // half-symbol metric two samples later, and that of a half-symbol phase is the negated
@@ -209,9 +221,9 @@ module sw_uw_peak
     for (int offset = HalfHistory; offset < LineLength; offset++) begin
       half_line[offset] = metric_half_i[offset-HalfHistory];
     end
-    base = peak_half_i ? int'(peak_phase_i) : int'(peak_phase_i) + 2;
+    base = candidate_half ? int'(candidate_phase) : int'(candidate_phase) + 2;
     for (int neighbour = 0; neighbour < 3; neighbour++) begin
-      if (peak_half_i) begin
+      if (candidate_half) begin
         neighbour_m[neighbour] = half_line[base+neighbour];
         neighbour_q[neighbour] = symbol_line[base+neighbour];
       end else begin
@@ -249,8 +261,8 @@ module sw_uw_peak
   end
 
   // Oriented candidate for the angle
-  assign centre_m = peak_negative_i ? -neighbour_m[1] : neighbour_m[1];
-  assign centre_y = (peak_negative_i ^ peak_half_i) ? -neighbour_q[1] : neighbour_q[1];
+  assign centre_m = candidate_negative ? -neighbour_m[1] : neighbour_m[1];
+  assign centre_y = (candidate_negative ^ candidate_half) ? -neighbour_q[1] : neighbour_q[1];
 
   sw_uw_angle #(
       .AngleWidth(PhaseWidth)
@@ -263,10 +275,10 @@ module sw_uw_peak
   );
 
   // Same for the first half of the UW
-  assign first_y = (!peak_half_i && peak_phase_i[1]) ? first_half_i[peak_phase_i-2'd2] :
+  assign first_y = (!candidate_half && candidate_phase[1]) ? first_half_i[candidate_phase-2'd2] :
       first_y_i;
-  assign first_centre_m = peak_negative_i ? -first_m_i : first_m_i;
-  assign first_centre_y = (peak_negative_i ^ peak_half_i) ? -first_y : first_y;
+  assign first_centre_m = candidate_negative ? -first_m_i : first_m_i;
+  assign first_centre_y = (candidate_negative ^ candidate_half) ? -first_y : first_y;
 
   sw_uw_angle #(
       .AngleWidth(PhaseWidth)
