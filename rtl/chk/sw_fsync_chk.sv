@@ -4,6 +4,7 @@ module sw_fsync_chk
   import sw_pkg::*;
   import sw_fsync_pkg::LastCandidate, sw_fsync_pkg::BlockSymbols, sw_fsync_pkg::DataBlocks;
   import sw_fsync_pkg::SeenBlocks, sw_fsync_pkg::QuietBlocks, sw_fsync_pkg::HoldSymbols;
+  import sw_fsync_pkg::CarrierQuietBlocks;
   import sw_fsync_pkg::SearchSymbolsMax;
   import sw_fsync_pkg::BlockWidth, sw_fsync_pkg::RunWidth, sw_fsync_pkg::search_t;
   import sw_fsync_pkg::fsync_state_e, sw_fsync_pkg::FsPreamble;
@@ -65,6 +66,7 @@ module sw_fsync_chk
     input logic            [ChannelIndexWidth-1:0] record_channel_i,
     input soft_t                                   record_decision_i,
     input reference_seed_t                         record_seed_i,
+    input logic                                    record_early_load_i,
     input logic                                    record_found_i,
     input fsync_state_e                            writeback_state_i,
     input search_t                                 writeback_search_i
@@ -267,6 +269,7 @@ module sw_fsync_chk
   logic [RunWidth:0] shadow_run[NumChannels];
   logic [RuleCountWidth-1:0] shadow_seen[NumChannels];
   logic [RuleCountWidth-1:0] shadow_quiet[NumChannels];
+  logic shadow_quiet_carrier[NumChannels];
   logic [ShadowSinceWidth-1:0] shadow_since[NumChannels];
   logic block_end;
   shadow_t block_sum_i;
@@ -277,6 +280,7 @@ module sw_fsync_chk
   logic [RunWidth:0] run_next;
   logic [RuleCountWidth-1:0] seen_next;
   logic [RuleCountWidth-1:0] quiet_next;
+  logic quiet_carrier_next;
   logic [ShadowSinceWidth-1:0] since_next;
   logic held;
   logic rule_end;
@@ -304,6 +308,7 @@ module sw_fsync_chk
     run_next = first_symbol ? '0 : shadow_run[record_channel_i];
     seen_next = first_symbol ? '0 : shadow_seen[record_channel_i];
     quiet_next = first_symbol ? '0 : shadow_quiet[record_channel_i];
+    quiet_carrier_next = first_symbol ? 1'b0 : shadow_quiet_carrier[record_channel_i];
     since_next = first_symbol ? NoCarrier : shadow_since[record_channel_i];
     if (since_next != NoCarrier) since_next = since_next + 1'b1;
     rule_end = 1'b0;
@@ -313,13 +318,20 @@ module sw_fsync_chk
       run_next = run_next + 1'b1;
       if (seen_next != RuleCountWidth'(SeenBlocks)) seen_next = seen_next + 1'b1;
       quiet_next = '0;
+      quiet_carrier_next = 1'b0;
       rule_end = run_next == (RunWidth + 1)'(DataBlocks);
     end else if (block_end) begin
       if (carrier_block) run_next = '0;
       if (carrier_block) since_next = '0;
+      if (carrier_block) quiet_carrier_next = 1'b1;
       if (quiet_next != RuleCountWidth'(QuietBlocks + 1)) quiet_next = quiet_next + 1'b1;
-      rule_end = seen_next == RuleCountWidth'(SeenBlocks) && quiet_next == RuleCountWidth'(QuietBlocks);
+      rule_end = seen_next == RuleCountWidth'(SeenBlocks) &&
+          (quiet_next == RuleCountWidth'(QuietBlocks) ||
+           (quiet_next == RuleCountWidth'(CarrierQuietBlocks) && quiet_carrier_next));
     end
+
+    // Early load
+    if (record_early_load_i && !quiet_carrier_next) seen_next = '0;
 
     // Limit and hold
     held = since_next <= ShadowSinceWidth'(HoldSymbols) &&
@@ -336,6 +348,7 @@ module sw_fsync_chk
         shadow_run[channel] <= '0;
         shadow_seen[channel] <= '0;
         shadow_quiet[channel] <= '0;
+        shadow_quiet_carrier[channel] <= 1'b0;
         shadow_since[channel] <= NoCarrier;
       end
     end else if (writeback_valid_i && search_visit_i) begin
@@ -345,6 +358,7 @@ module sw_fsync_chk
       shadow_run[record_channel_i] <= run_next;
       shadow_seen[record_channel_i] <= seen_next;
       shadow_quiet[record_channel_i] <= quiet_next;
+      shadow_quiet_carrier[record_channel_i] <= quiet_carrier_next;
       shadow_since[record_channel_i] <= since_next;
     end
   end
@@ -381,7 +395,7 @@ module sw_fsync_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       event_valid_i && search_count_i <= 16'(LastCandidate) |->
-      block_end && search_count_i >= 16'((SeenBlocks + QuietBlocks) * BlockSymbols - 1))
+      block_end && search_count_i >= 16'((SeenBlocks + CarrierQuietBlocks) * BlockSymbols - 1))
   else $error("early UW miss off a block end");
 
   // The sums that a search carries on, in the bits it shares with the payload view
@@ -461,6 +475,7 @@ bind sw_frame_sync sw_fsync_chk #(
     .record_channel_i   (late.channel),
     .record_decision_i  (late.decision),
     .record_seed_i      (late.seed),
+    .record_early_load_i(late.early_load),
     .record_found_i     (late.ctx.fsync.uw_found),
     .writeback_state_i  (writeback.ctx.fsync.state),
     .writeback_search_i (writeback.ctx.fsync.progress.search)

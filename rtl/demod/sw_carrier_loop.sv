@@ -52,6 +52,7 @@ module sw_carrier_loop
     output logic signed    [      LagWidth-1:0] lag_sum_o,
     output logic                                seed_valid_o,
     output logic           [ReferenceWidth-1:0] seed_angle_o,
+    output logic                                early_load_o,
 
     input  logic signed [InterpWidth-1:0] previous_half_i_i,
     input  logic                          previous_sign_i_i,
@@ -599,6 +600,13 @@ module sw_carrier_loop
       seed_valid_o <= follow_end && follow_clean;
       seed_angle_o <= (follow_end && follow_clean) ?
           ReferenceWidth'((AngleWidth'(follow_angle) + SeedRound) >> SeedShift) : '0;
+    end
+  end
+
+  // Early load flag for the search block counts in frame sync
+  always_ff @(posedge clk_i) begin
+    if (valid[2]) begin
+      early_load_o <= early_load;
     end
   end
 

@@ -133,6 +133,7 @@ module sw_demod
   logic signed [LagWidth-1:0] lag_sum;
   logic seed_valid;
   logic [ReferenceWidth-1:0] seed_angle;
+  logic early_load;
   logic signed [InterpWidth-1:0] previous_half_i;
   logic previous_sign_i;
   logic previous_sign_q;
@@ -457,6 +458,7 @@ module sw_demod
       .lag_sum_o       (lag_sum),
       .seed_valid_o    (seed_valid),
       .seed_angle_o    (seed_angle),
+      .early_load_o    (early_load),
 
       .previous_half_i_i(entry.ctx.carrier.previous_half_i),
       .previous_sign_i_i(entry.ctx.carrier.previous_sign_i),
@@ -568,6 +570,7 @@ module sw_demod
         record.step.need = StepWidth'(IssueSamples);
         record.seed.valid = seed_valid;
         record.seed.angle = seed_angle;
+        record.early_load = early_load;
         record.ctx.timing.mu = loop_mu;
         record.ctx.timing.integrator = loop_integrator;
         record.ctx.carrier.phase = loop_phase[NcoWidth-1-:PhaseWidth];

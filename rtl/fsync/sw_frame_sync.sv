@@ -59,6 +59,7 @@ module sw_frame_sync
     logic [CountWidth+MuWidth-1:0] tau_position;
     step_t step;
     reference_seed_t seed;
+    logic early_load;
     ctx_t ctx;
     logic signed [FreqWidth:0] freq_total;
     logic signed [31:0] freq_hz;
@@ -181,6 +182,7 @@ module sw_frame_sync
     incoming.tau_position = symbol.symbol.tau_position;
     incoming.step = symbol.symbol.step;
     incoming.seed = symbol.symbol.seed;
+    incoming.early_load = symbol.symbol.early_load;
     incoming.ctx = symbol.symbol.ctx;
     if (symbol.symbol.first) begin
       incoming.ctx.fsync = '0;
@@ -308,6 +310,7 @@ module sw_frame_sync
       if (data_block) begin
         search_next.data_blocks = early.search.data_blocks + 1'b1;
         blocks.quiet = '0;
+        blocks.quiet_carrier = 1'b0;
         if (blocks.data_seen != SeenWidth'(SeenBlocks)) begin
           blocks.data_seen = blocks.data_seen + 1'b1;
         end
@@ -315,13 +318,22 @@ module sw_frame_sync
       end else begin
         if (carrier_block) begin
           search_next.data_blocks = '0;
+          blocks.quiet_carrier = 1'b1;
         end
         if (blocks.quiet != QuietWidth'(QuietBlocks)) begin
           blocks.quiet = blocks.quiet + 1'b1;
         end
-        data_run = (early.ctx.fsync.blocks.quiet == QuietWidth'(QuietBlocks - 1)) &&
-            (early.ctx.fsync.blocks.data_seen == SeenWidth'(SeenBlocks));
+        data_run = (early.ctx.fsync.blocks.data_seen == SeenWidth'(SeenBlocks)) &&
+            ((early.ctx.fsync.blocks.quiet == QuietWidth'(QuietBlocks - 1)) ||
+             ((early.ctx.fsync.blocks.quiet == QuietWidth'(CarrierQuietBlocks - 1)) &&
+              blocks.quiet_carrier));
       end
+    end
+
+    // Data blocks that no carrier block has followed when the loop takes the early frequency may
+    // be a preamble turned by the coarse error, so they are forgotten
+    if (early.early_load && !blocks.quiet_carrier) begin
+      blocks.data_seen = '0;
     end
     blocks_next = blocks;
   end

@@ -58,12 +58,15 @@ package sw_fsync_pkg;
   // Early UW miss. A block of 16 search symbols is data when twice |S_I| + |S_Q| of its soft
   // sums is below the sum of its soft magnitudes M, which no carrier meets at any phase, and a
   // carrier block when four times |S_I| + |S_Q| reaches 3 M. Blocks in between neither count nor
-  // break a run. The search gives up on the sixth data block without a carrier block among them,
-  // and on the second non-data block in a row once two data blocks have been seen.
+  // break a run. The search gives up on the sixth data block without a carrier block among them.
+  // Once two data blocks have been seen it also gives up on the third non-data block in a row, or
+  // on the second when one of the two is a carrier block. No block inside a UW reads as a carrier
+  // block, and three blocks after two that hold UW chips reach past the confirming symbol.
   localparam int unsigned BlockSymbols = 16;
   localparam int unsigned DataBlocks = 6;
   localparam int unsigned SeenBlocks = 2;
-  localparam int unsigned QuietBlocks = 2;
+  localparam int unsigned CarrierQuietBlocks = 2;
+  localparam int unsigned QuietBlocks = 3;
   localparam int unsigned DecisionLimit = 2 ** (SoftWidth - 1) - 1;
   localparam int unsigned BlockWidth = $clog2(BlockSymbols);
   localparam int unsigned BlockSumWidth = $clog2(BlockSymbols * DecisionLimit + 1) + 1;
@@ -82,6 +85,7 @@ package sw_fsync_pkg;
   typedef struct packed {
     logic [SeenWidth-1:0] data_seen;
     logic [QuietWidth-1:0] quiet;
+    logic quiet_carrier;
     logic [SinceWidth-1:0] since_carrier;
   } block_state_t;
 

@@ -26,10 +26,11 @@ OK, HDR_FAIL, TRUNCATED, UW_MISS, QUIET = range(5)
 # that turns into data, a carrier with one rail near zero, a UW after a run of data, data with a
 # silent block after its fifth block, data blocks between carriers, a block that is neither
 # between data blocks, a UW behind a carrier that runs past the last candidate, and a carrier up
-# to symbol 330 followed by data or by data with every other block unbalanced), and a UW behind a
-# carrier whose phase jumps past the last candidate, which needs the preamble reference seeds
+# to symbol 330 followed by data or by data with every other block unbalanced), a UW behind a
+# carrier whose phase jumps past the last candidate, which needs the preamble reference seeds,
+# three blocks that are neither after data, and data before an early load of the carrier loop
 (PLAIN, SWEEP, ANGLE, DRIFT, EARLY, ONE_RAIL, RUN, SILENT, RETURN, NEITHER, HOLD_UW, HOLD_DATA,
- HOLD_END, HOLD_SEED) = range(14)
+ HOLD_END, HOLD_SEED, THIRD, LOADED) = range(16)
 SWEEP_STEPS = 64
 ANGLE_DEGREES = (30.0, -30.0, 40.0, -40.0)
 ANGLE_REPEATS = 4
@@ -49,7 +50,8 @@ AT_NONE, AT_PREAMBLE, AT_HEADER, AT_WAIT, AT_PAYLOAD, AT_WAIT_HELD = range(6)
 BLOCK_SYMBOLS = 16
 DATA_BLOCKS = 6
 SEEN_BLOCKS = 2
-QUIET_BLOCKS = 2
+CARRIER_QUIET_BLOCKS = 2
+QUIET_BLOCKS = 3
 # Data whose rails change sign with this probability keeps its block sums small. The drawn data
 # must pass the rule with this factor on the block magnitude, so that the soft values the bench
 # drives, 3 or 4 where the drawn value is 1, still give a data block.
@@ -72,6 +74,10 @@ SILENT_BLOCK = 7
 RETURN_CASES = [(0, 2), (4, 2), (4, 3)]
 # Carrier blocks 0 and 1, data blocks 2 to 4 and 6 to 8, and block 5 neither
 NEITHER_BLOCK = 5
+# Carrier blocks 0 and 1, data blocks 2 and 3, blocks 4 to 6 neither and a carrier after them
+THIRD_DATA_START = 2
+# Data blocks 0 to 2 and a carrier from symbol 48 on, with the early load on symbol 49
+LOADED_DATA_BLOCKS = 3
 # The hold bursts keep their carrier up to tracked symbol 399 before the UW, or up to 330
 HOLD_UW_SYMBOL = 400
 HOLD_CARRIER_END = 330
@@ -272,20 +278,21 @@ def block_kind(block, margin=1.0):
 def early_miss(halves, first, margin=1.0):
     """The early end rules on the sent values from burst symbol first on: the tracked symbol of
     the first early end (or None) and the data blocks since the start or the last carrier block
-    after every symbol."""
+    after every symbol, for a search without an early load of the carrier loop."""
     values = halves[2 * first:].reshape(-1, 2)
-    runs, run, seen, quiet, trigger = [], 0, 0, 0, None
+    runs, run, seen, quiet, quiet_carrier, trigger = [], 0, 0, 0, False, None
     for k in range(len(values)):
         if k % BLOCK_SYMBOLS == BLOCK_SYMBOLS - 1:
             kind = block_kind(values[k + 1 - BLOCK_SYMBOLS:k + 1], margin)
             if kind == 1:
-                run, seen, quiet = run + 1, seen + 1, 0
+                run, seen, quiet, quiet_carrier = run + 1, seen + 1, 0, False
             else:
                 quiet += 1
             if kind == 2:
-                run = 0
+                run, quiet_carrier = 0, True
+            quiet_end = quiet == QUIET_BLOCKS or (quiet == CARRIER_QUIET_BLOCKS and quiet_carrier)
             if trigger is None and ((kind == 1 and run == DATA_BLOCKS) or
-                                    (kind != 1 and seen >= SEEN_BLOCKS and quiet == QUIET_BLOCKS)):
+                                    (kind != 1 and seen >= SEEN_BLOCKS and quiet_end)):
                 trigger = k
         runs.append(run)
     return trigger, runs
@@ -345,6 +352,14 @@ def make_burst(rng, scenario, max_depth):
             fill_data(rng, halves, first_tracked, 2 * BLOCK_SYMBOLS, tracked)
             neither = first_tracked + NEITHER_BLOCK * BLOCK_SYMBOLS
             halves[2 * neither:2 * (neither + BLOCK_SYMBOLS)] = unbalanced_block()
+        elif s.kind == THIRD:
+            start = THIRD_DATA_START * BLOCK_SYMBOLS
+            fill_data(rng, halves, first_tracked, start, start + 2 * BLOCK_SYMBOLS)
+            for block in range(THIRD_DATA_START + 2, THIRD_DATA_START + 5):
+                at = first_tracked + block * BLOCK_SYMBOLS
+                halves[2 * at:2 * (at + BLOCK_SYMBOLS)] = unbalanced_block()
+        elif s.kind == LOADED:
+            fill_data(rng, halves, first_tracked, 0, LOADED_DATA_BLOCKS * BLOCK_SYMBOLS)
         elif s.kind in (HOLD_DATA, HOLD_END):
             fill_data(rng, halves, first_tracked, HOLD_CARRIER_END + 1, tracked)
             # Every other block from the second whole block of data on
@@ -508,6 +523,8 @@ def plan(rng, channels, max_depth):
     add(5 % channels, UW_MISS, kind=HOLD_DATA)
     add(6 % channels, UW_MISS, kind=HOLD_END)
     add(1 % channels, OK, kind=HOLD_SEED, eps=0.5)
+    add(2 % channels, UW_MISS, kind=THIRD)
+    add(3 % channels, UW_MISS, kind=LOADED)
     return scenarios
 
 
@@ -550,7 +567,7 @@ def main():
                 s.rotation = int(round(s.eps * SWEEP_STEPS)) // 4 % 4
             elif s.kind == ANGLE or s.kind == ONE_RAIL:
                 s.residual = s.angle / 360.0
-            elif s.kind in (EARLY, RETURN, NEITHER, HOLD_DATA, HOLD_END):
+            elif s.kind in (EARLY, RETURN, NEITHER, HOLD_DATA, HOLD_END, THIRD, LOADED):
                 s.eps = s.sweep_eps if s.sweep_eps is not None else float(rng.uniform(0.3, 0.7))
             elif s.kind == SILENT:
                 s.eps = s.sweep_eps

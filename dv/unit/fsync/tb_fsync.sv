@@ -41,11 +41,16 @@ module tb_fsync
   localparam int KindHoldData = 11;
   localparam int KindHoldEnd = 12;
   localparam int KindHoldSeed = 13;
+  localparam int KindThird = 14;
+  localparam int KindLoaded = 15;
   // Search end rules, on the decisions that the bench drives
   localparam int RuleBlockSymbols = 16;
   localparam int RuleDataBlocks = 6;
   localparam int RuleSeenBlocks = 2;
-  localparam int RuleQuietBlocks = 2;
+  localparam int RuleCarrierQuietBlocks = 2;
+  localparam int RuleQuietBlocks = 3;
+  // The demodulator's early load, which the bench gives the loaded burst on this symbol
+  localparam int RuleEarlyLoadSymbol = 49;
   localparam int SearchLimitSymbol = 312;
   localparam int HoldSymbols = 112;
   // The UW window level follows |I| + |Q| at tau over the first search symbols. Kept in whole
@@ -66,6 +71,8 @@ module tb_fsync
   localparam int RuleNeitherResets = 2;
   localparam int RuleNeitherData = 3;
   localparam int RuleNoHold = 4;
+  localparam int RuleTwoQuiet = 5;
+  localparam int RuleNoForget = 6;
   // Worst TOA error of the noise-free sweep in 1/64 symbol, both for the reported TOA and for
   // the timing preset of the first header symbol, which is not rounded to the TOA step
   localparam real SweepLimit = 1.0;
@@ -214,6 +221,8 @@ module tb_fsync
   int silent_count;
   int return_count;
   int neither_count;
+  int third_count;
+  int loaded_count;
   int hold_uw_count;
   int hold_data_count;
   int hold_end_count;
@@ -419,6 +428,10 @@ module tb_fsync
       record.seed.valid = 1'b1;
       record.seed.angle = ReferenceWidth'(seed_angle[current[channel]][seen[channel].visits]);
     end
+    // The loaded burst stands for a search whose loop takes the early frequency
+    record.early_load = s.kind == KindLoaded && !first_pending[channel] &&
+        stored_ctx[channel].fsync.state == FsPreamble &&
+        seen[channel].visits == RuleEarlyLoadSymbol;
 
     // Phase error at the first header symbol, after the UW preset
     if (stored_ctx[channel].fsync.uw_found && stored_ctx[channel].fsync.state == FsHeader &&
@@ -503,7 +516,9 @@ module tb_fsync
     int magnitude_sum;
     int seen_blocks;
     int quiet;
+    bit quiet_carrier;
     int carrier_end;
+    bit loaded;
     end_symbol = -1;
     cause = 0;
     run = 0;
@@ -511,7 +526,9 @@ module tb_fsync
     neither_blocks = 0;
     seen_blocks = 0;
     quiet = 0;
+    quiet_carrier = 1'b0;
     carrier_end = -1;
+    loaded = current[channel] >= 0 && scenario[current[channel]].kind == KindLoaded;
     sum_i = 0;
     sum_q = 0;
     magnitude_sum = 0;
@@ -541,21 +558,32 @@ module tb_fsync
           run++;
           seen_blocks++;
           quiet = 0;
+          quiet_carrier = 1'b0;
         end else begin
           quiet++;
           if (carrier || variant == RuleNeitherResets) run = 0;
           if (carrier) carrier_end = symbol_index;
+          if (carrier) quiet_carrier = 1'b1;
         end
         if (data && run == RuleDataBlocks) begin
           end_symbol = symbol_index;
           cause = EndData;
-        end else if (!data && seen_blocks >= RuleSeenBlocks && quiet == RuleQuietBlocks) begin
+        end else if (!data && seen_blocks >= RuleSeenBlocks &&
+                     (quiet == RuleQuietBlocks ||
+                      (quiet == RuleCarrierQuietBlocks &&
+                       (quiet_carrier || variant == RuleTwoQuiet)))) begin
           end_symbol = symbol_index;
           cause = EndQuiet;
         end
         sum_i = 0;
         sum_q = 0;
         magnitude_sum = 0;
+      end
+
+      // Early load
+      if (loaded && symbol_index == RuleEarlyLoadSymbol && !quiet_carrier &&
+          variant != RuleNoForget) begin
+        seen_blocks = 0;
       end
 
       // Limit and hold
@@ -1125,7 +1153,7 @@ module tb_fsync
         int run;
         int zero_blocks;
         int neither_blocks;
-        int wrong[RuleNoHold+1];
+        int wrong[RuleNoForget+1];
         int wrong_cause;
         int carrier_last;
         longint distance;
@@ -1133,7 +1161,7 @@ module tb_fsync
           fail({name, ": UW miss handling"});
         end
         carrier_last = (s.length - 4 * TailSymbols - int'(s.start)) / 4;
-        for (int variant = RuleZeroData; variant <= RuleNoHold; variant++) begin
+        for (int variant = RuleZeroData; variant <= RuleNoForget; variant++) begin
           search_rule(channel, v.visits, variant, wrong[variant], wrong_cause, run, zero_blocks,
                       neither_blocks);
         end
@@ -1150,7 +1178,7 @@ module tb_fsync
         if (s.kind != KindPlain) begin
           $display("%s: UW miss on symbol %0d (%s), %0d silent and %0d other blocks neither", name,
                    expected, cause == EndData ? "sixth data block" : cause == EndQuiet ?
-                   "second block that is not data" : cause == EndLimit ? "limit" : "hold ended",
+                   "blocks that are not data" : cause == EndLimit ? "limit" : "hold ended",
                    zero_blocks, neither_blocks);
         end
 
@@ -1189,6 +1217,22 @@ module tb_fsync
               fail({name, ": no block that the rule must neither count nor let end the run"});
             end else begin
               neither_count++;
+            end
+          end
+          // Two blocks that are neither after the data must not end the search, the third must
+          KindThird: begin
+            if (cause != EndQuiet || wrong[RuleTwoQuiet] == expected) begin
+              fail({name, ": the third block that is not data does not end the search alone"});
+            end else begin
+              third_count++;
+            end
+          end
+          // The data blocks before the early load are forgotten, so the carrier after it holds
+          KindLoaded: begin
+            if (cause == EndQuiet || wrong[RuleNoForget] == expected) begin
+              fail({name, ": the early load does not clear the data blocks seen"});
+            end else begin
+              loaded_count++;
             end
           end
           KindHoldData: begin
@@ -1284,6 +1328,8 @@ module tb_fsync
              return_count);
     $display("Block that is neither in a data run: %0d searches ended on the sixth data block",
              neither_count);
+    $display("Non-data blocks after data: %0d searches ended on the third, %0d after an early load",
+             third_count, loaded_count);
     $display("Hold past the last candidate: %0d UWs found, %0d searches ended by data, %0d by the hold",
              hold_uw_count, hold_data_count, hold_end_count);
     $display("Preamble reference seeds: %0d UWs behind a carrier phase jump with the sent rotation",
@@ -1291,7 +1337,7 @@ module tb_fsync
     if (early_miss_count == 0 || one_rail_count == 0 || run_partial_count == 0 ||
         run_complete_count == 0 || silent_count == 0 || return_count == 0 ||
         neither_count == 0 || hold_uw_count == 0 || hold_data_count == 0 ||
-        hold_end_count == 0 || hold_seed_count == 0) begin
+        hold_end_count == 0 || hold_seed_count == 0 || third_count == 0 || loaded_count == 0) begin
       fail("search end cases not all run");
     end
     $display("UW window level: %0d search symbols, worst deviation %0.1f, limit %0.1f",
