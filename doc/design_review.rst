@@ -16,7 +16,8 @@ the trace of a payload of 0xFF bytes lost in the large build 50, and a review of
 rotation reference and the equalized Es/N0 moments added those from 51 to 54. The work on the
 preamble estimate for detections left more than 2.5 bins off added 55, the work on bursts
 behind a payload that is a carrier to its end added 57, a review of the carrier follow added 58
-to 62, and the work on windows that open on a run inside a failed payload added 63. Each row gives the
+to 62, the work on windows that open on a run inside a failed payload added 63, and the work on
+early UW misses of real bursts added 64. Each row gives the
 failing case, its severity, the fix that the specification and RTL now carry, and the test or
 run that covers it. Where that test is not yet in the suite, the row says so.
 
@@ -708,3 +709,25 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        lost before, 0, 0 and 1 after) and 3,906 normal bursts through the receiver with and
        without the early start (early-miss draws at 2 to 10 dB, late windows 0 to 119 symbols
        from noise-free to 2 dB, and the bursts dumped by the tests), whose reports are identical.
+   * - 64
+     - The early UW miss on two non-data blocks after two data blocks ends real searches. A burst
+       detected 87 symbols into its preamble at 10 dB reads UW blocks 2 and 3 as data and UW
+       blocks 4 and 5, turned by the residual frequency, as neither (A of 54 and 66 against M of
+       108 and 116), and ends on symbol 95, two symbols before its confirmation, without a report.
+       A link with a coarse frequency 5.3 to 7.9 bins off reads its first preamble blocks as data
+       and the blocks after the early load as carrier blocks, and ends on symbol 79 (20 of 24
+       such placements in the floating-point receiver, noise-free). That burst is then found only
+       by the next link, late in its preamble.
+     - High
+     - The second case ends on the third non-data block in a row, or on the second when one of
+       the two is a carrier block. No block inside a UW reads as a carrier block, and three
+       blocks cannot fit between two data blocks that hold UW chips and the confirmation. When
+       the loop takes the early frequency and no carrier block has followed the last data block,
+       the data blocks seen are forgotten. The record carries the early load to frame sync.
+     - ``uw_block_miss``, the frame sync unit test (three neither blocks after data, data before
+       an early load) and ``dv/unit/fsync/uw_blocks.py``. In the floating-point receiver no
+       search ended early on 24 placements drawn as in ``dv/model/coarse_window.py`` 5 to 8 bins
+       off, nor on 2,000 late windows at 10 dB (1 before). ``dv/model/payload_runs.py`` (200
+       draws each, noise-free, 10 dB and 4 dB) loses 0, 1 and 5 good bursts in the chain case,
+       1, 0 and 2 in the window case and 0, 0 and 7 in the carrier case, against 0, 1 and 4,
+       0, 0 and 1, and 0, 0 and 7 before.

@@ -265,19 +265,19 @@ covers every link that passes with x of 7.5 or more. A pass with x below 7.5 is 
 4,000 draws) and comes from the failed burst's own payload adding to the peak bin. Such a link ends
 in a UW miss, search resumes behind the UW, and the next burst is lost.
 
-A link can also pass on a stretch of a failed payload that is itself a carrier. Bytes 0x00 and
-0xFF code to constant symbols and the format has no scrambler, so a run of such bytes passes the
-peak test like a preamble, and so does a payload that is a carrier to its end. Such a link tracks
-and searches for a UW, and its search ends in one of three ways (Tracking). Coded data after the
-run gives data blocks, and six of them end the search. Two to five data blocks followed by the
-next preamble end it once two blocks that are not data follow, which the guard and the first
-preamble block usually are, and the next link then lands early enough in the preamble to decode
-it. A carrier that runs on into the next preamble, as a payload that is a carrier to its end
-does, keeps the search holding past its last candidate, so the search meets the next burst's UW
-itself. For example, a failed burst at rate 1/2 with RS(255,239), I = 1 and k' = 114 whose data
-bytes 90 to 113 are 0x00 gives a run of 187 constant symbols and then 134 coded symbols. A window
-that opens on the run tracks the coded symbols as data blocks, with a few that are neither, and
-the sixth data block ends the search before the next preamble begins.
+A link can also pass on a stretch of a failed payload that is itself a carrier. Bytes 0x00 and 0xFF
+code to constant symbols and the format has no scrambler, so a run of such bytes passes the peak
+test like a preamble, and so does a payload that is a carrier to its end. Such a link tracks and
+searches for a UW, and its search ends in one of three ways (Tracking). Coded data after the run
+gives data blocks, and six of them end the search. Two to five data blocks followed by the next
+preamble end it on the guard and the first preamble blocks, which are not data (Tracking), and the
+next link then lands early enough in the preamble to decode it. A carrier that runs on into the next
+preamble, as a payload that is a carrier to its end does, keeps the search holding past its last
+candidate, so the search meets the next burst's UW itself. For example, a failed burst at rate 1/2
+with RS(255,239), I = 1 and k' = 114 whose data bytes 90 to 113 are 0x00 gives a run of 187 constant
+symbols and then 134 coded symbols. A window that opens on the run tracks the coded symbols as data
+blocks, with a few that are neither, and the sixth data block ends the search before the next
+preamble begins.
 
 While a search holds past its last candidate, the carrier loop follows the carrier it holds on.
 From tracked symbol 305 it sums the derotated symbols in halves of 8, two halves to a block of 16.
@@ -292,7 +292,7 @@ with the next burst's own phase nor the UW of a next burst stronger than the pay
 frequency. A search that did not load the preamble estimate and has seen a data block (a window
 that opened on a run, for example, which then tracks the payload's data and the next preamble)
 starts following earlier, at the first of tracked symbols 113, 129, 145 and so on at which the
-data block count is not zero, and from there follows exactly as from 305.
+count of data blocks seen (Tracking) is not zero, and from there follows exactly as from 305.
 
 The UW rotation r of a burst whose UW is found past the last candidate is taken against the
 preamble in front of that UW, not against the carrier that the link tracked before. Every clean
@@ -397,15 +397,25 @@ UW candidate, which is then found as usual:
 
 * the block is the sixth data block since the start of the search or since the last carrier
   block, whichever is later;
-* the block is the second block in a row that is not a data block, and at least two data blocks
-  have been seen since the start of the search.
+* at least two data blocks have been seen, and the block is the third block in a row that is not
+  a data block, or the second when one of those two is a carrier block.
+
+The data blocks seen are counted from the start of the search, with one exception. When the
+carrier loop takes the early frequency on tracked symbol 49 and no carrier block has ended since
+the last data block, the count goes back to zero on that symbol. A coarse frequency 5 bins or
+more off turns the preamble fast enough that its blocks read as data until the loop takes the
+early frequency, and the blocks after that read as carrier blocks. For example, a link that
+passes with a coarse frequency 6 bins off reads blocks 0 to 2 as data and blocks 3 and 4 as
+carrier blocks, and without the restart it would end its search on symbol 79.
 
 An early UW miss is handled exactly like any other UW miss. For example, a search that tracks
 blocks 0 and 1 as data and blocks 2 and 3 as a carrier ends on symbol 63, the earliest early miss.
-A UW and the symbol that confirms it span at most five blocks, and the blocks after a UW are data,
-so the first case can end the search of a real burst only if a block of its preamble reads as
-data, and the second only if two blocks of its preamble do. In the floating-point receiver neither
-ended the search of a real burst at 2 dB (Verification, Early UW miss on real bursts).
+A UW and the symbol that confirms it span at most five blocks, and the blocks after a UW are data.
+No block that lies inside a UW reads as a carrier block, and three blocks that are not data
+cannot follow two data blocks that hold UW chips before the UW is confirmed. Either case can
+therefore end the search of a real burst only if a block of its preamble reads as data and still
+counts. In the floating-point receiver neither ended the search of a real burst at 2 dB
+(Verification, Early UW miss on real bursts).
 
 The UW is found at any of the four carrier phase rotations. The header follows it. A header with a
 CRC error or an invalid field gives a ``hdr_fail`` report without bytes. Otherwise the payload is

@@ -230,7 +230,9 @@ symbol 95, before the load. On symbol 49 the loop frequency is therefore set to 
 f\ :sub:`e` is 2 bins or more from zero and block 8 passes the clean test below. The phase stays as
 the loop left it, and E is not touched. Noise never sets f\ :sub:`e` 2 bins off a burst whose coarse
 error is the FFT's 0.3 bin, and when UW chips fall into the short blocks of a late detection,
-block 8 holds UW chips and fails the test, so such a burst keeps the loop frequency it had.
+block 8 holds UW chips and fails the test, so such a burst keeps the loop frequency it had. The
+record of symbol 49 carries the load to frame sync as ``early_load``, because the search blocks
+read before it can be the turning preamble (Frame sync, Early UW miss).
 
 The angles come from the CORDIC. On symbols 5, 9, ..., 33 and 49, 65, 81 and 97 the sum just
 completed (shifted down to the interpolant width) enters the CORDIC as a sixth item after the five

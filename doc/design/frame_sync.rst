@@ -196,22 +196,39 @@ soft ring after the UW). The tracked symbols fall into blocks of 16 (block b hol
 A = \|S_I\| + \|S_Q\|, the block is a data block when 2 A < M and a carrier block when
 4 A >= 3 M with M > 0. The run of data blocks counts up on a data block and clears on a carrier
 block, so a block that is neither, such as an unbalanced stretch of coded data, does not restart
-it. A second count, ``quiet``, counts non-data blocks in a row, and ``data_seen`` counts data
-blocks up to two. The visit leaves exactly as a miss at the limit does, with ``EventUwMiss`` and
-``rearm_wait`` and the cursor on the sample where the next symbol would have been fetched, on the
-last symbol of a sixth data block in the run, or of a second quiet block once two data blocks have
-been seen. A candidate confirmed on that same visit wins, and the UW is found. The earliest early
-miss is on symbol 63.
+it. A second count, ``quiet``, counts non-data blocks in a row up to three, ``quiet_carrier``
+notes a carrier block among them, and ``data_seen`` counts data blocks up to two. The visit leaves
+exactly as a miss at the limit does, with ``EventUwMiss`` and ``rearm_wait`` and the cursor on
+the sample where the next symbol would have been fetched, on the last symbol of a sixth data
+block in the run or, once two data blocks have been seen, of a third quiet block or of a second
+one when ``quiet_carrier`` is set. A candidate confirmed on that same visit wins, and the UW is
+found. The earliest early miss is on symbol 63.
 
-A carrier gives nearly the same pair of decisions on every symbol, so A stays close to M
-whatever angle the loop holds it at. A count of sign changes of the hard decisions would depend
-on that angle. A preamble held 45 degrees off the preamble point puts one rail on noise around
-zero, and at 2 dB the chatter on that rail makes some of its blocks look like data to such a
-count. The sums see the same block as a carrier on the other rail, with A near M. Random data
-gives sums near zero. So does the UW, whose every 16-symbol span has A of at most 10 in units of
-one symbol, against an M of 32. A UW and its confirming symbol touch at most five blocks and the
-header after it is data, so after a tracked preamble they complete neither a sixth data block
-nor a quiet pair. At 2 dB about one preamble block in ten reads as neither kind in the
+The demodulator marks the record of symbol 49 with ``early_load`` when the loop takes the early
+frequency there. If ``quiet_carrier`` is clear on that record, we clear ``data_seen``. A link
+whose coarse frequency is 5 bins or more off reads its first preamble blocks as data, because the
+point turns by more than half a cycle per block, and its first blocks after the load as carrier
+blocks. A search that kept those data blocks would end on symbol 79 and leave the burst to the
+next link. A carrier block before the load shows that the loop was already near a carrier, so the
+data blocks before it were data and are kept.
+
+A carrier gives nearly the same pair of decisions on every symbol, so A stays close to M whatever
+angle the loop holds it at. A count of sign changes of the hard decisions would depend on that
+angle. A preamble held 45 degrees off the preamble point puts one rail on noise around zero, and at
+2 dB the chatter on that rail makes some of its blocks look like data to such a count. The sums see
+the same block as a carrier on the other rail, with A near M. Random data gives sums near zero. So
+does the UW at its own timing, where every 16-symbol span has A of at most 10 in units of one symbol
+against an M of 32. Before the UW, though, the timing steps four samples per symbol from D, so a
+search can read the UW up to half a symbol off its chips and turned by the residual frequency of the
+loop, and then a UW block can read as neither. That is why a pair of neither blocks after two data
+blocks does not end the search. ``dv/unit/fsync/uw_blocks.py`` takes every UW pattern and rotation,
+timing offsets of -1/2 to 1/2 symbol, residual frequencies and phases and level scales of 0.4 to
+1.2, noise-free. Below 0.01 cycle per symbol a block inside the UW reaches an A/M of at most 0.63,
+and no such block reaches 3/4 below 0.046 cycle per symbol, far beyond what the loop leaves. A block
+that begins before the UW reads as data only if it holds at least two UW chips, so two data blocks
+and three quiet blocks end on UW symbol 65 or later, and the UW, confirmed on UW symbol 64 or 65,
+wins. After a tracked preamble a UW and its confirming symbol therefore complete neither a sixth
+data block nor the second case. At 2 dB about one preamble block in ten reads as neither kind in the
 floating-point receiver, which is why such blocks leave the run alone.
 
 Past the last candidate (symbol 311) the search holds while ``since_carrier``, the number of
@@ -228,21 +245,21 @@ path of a late detection, and the write-back clears ``loaded`` in the carrier co
 demodulator follows the header with the late gains. The hold also lapses at tracked symbol 32,767, which keeps ``symbol_count`` from wrapping
 under a carrier that never ends.
 
-The search view of ``progress`` in the frame sync context holds S_I and S_Q in 8 bits each (-112
-to 112), M in 8 bits (0 to 224) and the run of data blocks in 3 bits, 27 bits in all, beside
-the preamble reference of the reported rotation (21 bits, see Reported rotation). Its payload
-view holds the payload count ``remaining`` and the report frequency ``freq_hz``. Both are written
-on the visit that posts the payload and read only from then on, because a ``hdr_fail`` report and
-a truncation before the payload take the frequency of their own record. The two views share 48
-bits of the context. ``data_seen``, ``quiet`` and ``since_carrier`` (2, 2 and 7 bits) sit in the
-context beside them in ``blocks``. The block position is the low four bits of
+The search view of ``progress`` in the frame sync context holds S_I and S_Q in 8 bits each (-112 to
+112), M in 8 bits (0 to 224) and the run of data blocks in 3 bits, 27 bits in all, beside the
+preamble reference of the reported rotation (21 bits, see Reported rotation). Its payload view holds
+the payload count ``remaining`` and the report frequency ``freq_hz``. Both are written on the visit
+that posts the payload and read only from then on, because a ``hdr_fail`` report and a truncation
+before the payload take the frequency of their own record. The two views share 48 bits of the
+context. ``data_seen``, ``quiet``, ``quiet_carrier`` and ``since_carrier`` (2, 2, 1 and 7 bits) sit
+in the context beside them in ``blocks``. The block position is the low four bits of
 ``symbol_count``, which equals the tracked symbol number while the channel searches. The record's
 decisions are there from t = 0, so we add them to the sums at t = 0. At t = 1 a block end compares
 and clears the sums, updates the counts and sets ``data_run`` in the record, which keeps the adds
-and the compare in separate cycles. The outcome at t = 19 adds ``data_run`` to the miss
-condition and takes the hold from the record's ``since_carrier``, and only a search visit that
-goes on writes the sums and counts back. The sums rely on decisions of -7 to 7, and the checker
-asserts that a search never sees -8.
+and the compare in separate cycles. The outcome at t = 19 adds ``data_run`` to the miss condition
+and takes the hold from the record's ``since_carrier``, and only a search visit that goes on writes
+the sums and counts back. The sums rely on decisions of -7 to 7, and the checker asserts that a
+search never sees -8.
 
 TOA and timing preset
 ---------------------
@@ -608,7 +625,7 @@ limit is 16. The held-header case flushes a burst in ``FsWaitHead`` and returns 
 result only after 4000 cycles per channel, well after the same channel's next burst would have
 posted its own header.
 
-Four groups of bursts check the early UW miss. The bench applies the rule to the soft decisions
+Six groups of bursts check the early UW miss. The bench applies the rule to the soft decisions
 it drives, so the expected symbol does not come from the unit. ``gen.py`` draws the data of these
 bursts until every block of it passes the rule with 0.65 M in place of M, so that the soft values
 of 3 and 4 that the bench makes of a sent symbol still give data blocks.
@@ -625,6 +642,12 @@ of 3 and 4 that the bench makes of a sent symbol still give data blocks.
 * Two bursts carry data from tracked symbol 80 to their UW (pattern 2). One is confirmed 8
   symbols into the sixth data block and the other on its last symbol. Both must be found on that
   symbol and decode.
+* One burst has carrier blocks 0 and 1, data blocks 2 and 3 and three unbalanced blocks that
+  are neither. Its search must end on symbol 111, the third of them, not on 95.
+* One burst has data blocks 0 to 2 and a carrier after them, and the bench marks its record of
+  symbol 49 with ``early_load``. The carrier blocks must not end its search, which holds past
+  the limit and ends 112 symbols after the carrier, where a search that kept the data blocks
+  would end on symbol 79.
 * One noise-free burst has five data blocks, a silent block 7 (M = 0) and data after it. Its
   search must end on symbol 223, six data blocks after the silence, where a rule that took M = 0
   as data would end it on symbol 127. The silence comes after symbol 96 because the level that
