@@ -193,6 +193,7 @@ SHORT_ARGS_late_esn0_short := +bursts=64
 SHORT_ARGS_late_rotation := +bursts=48
 SHORT_ARGS_esn0_hdr_offset := +bursts=16
 SHORT_ARGS_late_rotation_noise := +bursts=64
+SHORT_ARGS_uw_block_miss := +rounds=1 +bursts=128
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it. A test that reads its
 # cases takes them from dv/tests/cases/<test>.txt.

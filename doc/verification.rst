@@ -1031,6 +1031,62 @@ same four bursts. The full run takes about 60 s.
 Case 9 at 6 dB is not a first detection with a coarse error on the block. The testbench's noise
 takes its peak test to 0.99, and the next link, 136 symbols later, decodes the burst.
 
+Real bursts behind blocks that read as data
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``uw_block_miss`` checks that the early UW miss (Interface, Tracking) never ends the search of a
+real burst whose first detection holds its preamble. It has two parts, and in both every burst
+must give exactly one report, ``ok`` and right in every field and byte, as the scoreboard holds
+any report to the reference model.
+
+The first part takes bursts whose UW starts so that four search blocks of nearly all UW chips end
+before the symbol that confirms it. Tracked symbol k is taken at D + 546 + 4k, and the window is
+placed so that the first UW chip falls on tracked symbol 16, 17, 32 or 33, which opens it 87 to
+104 symbols into the preamble. Such a UW can read as two data blocks and then, with its chips
+turned by the residual frequency that the held loop carries, two blocks that are not. The bursts
+are at 10 dB with the carrier ahead of the receive filter at 0.05 to 0.08 of the symbol rate
+either way, k' = 1 and I = 1 with the inner rate and RS code drawn, and a drawn UW rotation. The
+UW patterns go over the eight channels in order from a drawn first one, so each is sent on two
+channels. ``CH_UW_MISS`` must stay at 0 on every channel (``uw_miss ch <n>``), and a report that
+matches no burst fails the test (``spurious``). Every pattern is sent because they differ here.
+Of the four, the last UW blocks of UW 1 at these placements come nearest to the data limit.
+
+The second part places a scheduled window on the payload of a burst A that no window caught, a
+few symbols before the next burst B, as ``coarse_window`` does, so that the first detection passes
+its peak test with a coarse frequency 5 to 7 bins off B's carrier. The cases are read from
+``dv/tests/cases/uw_block_miss.txt``, which ``dv/model/uw_block_miss.py`` writes
+(``--cases 16 --seed 11``) with the rules of ``dv/model/coarse_window.py``: x from 8 to 14
+symbols, noise-free for even cases and 10 dB for odd ones, where 12 of 16 draws of the model's
+noise must also land in the range. Such a coarse error turns the first preamble blocks into data
+blocks until the loop takes the early frequency on tracked symbol 49. A case whose first detection
+passes its peak test must leave ``CH_UW_MISS`` unchanged (``uw_miss case <n>``). The testbench
+logs a ``UW BLOCK`` line per case with the coarse error it computes on the samples sent and both
+counters.
+
+The cases run first, one round of eight at a time, and leave every channel idle for the late
+windows. ``make test`` runs 8 cases and 128 late bursts (``+rounds=1 +bursts=128``), in about
+3 min 20 s of simulation in the small build, and ``make top-uw_block_miss`` runs all 16 cases and
+512 bursts in about 12 min.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cases with a UW miss behind a passed first detection
+     - Late bursts not ``ok``
+     - Other errors
+   * - ``make run-top-uw_block_miss BUILD=small SEED=11 SHORT=1``, on 25baa44
+     - 6 of 8 (coarse errors 5.48 to 6.89 bins), case 5 failed its peak test on the testbench's
+       noise and case 7 (5.25 bins) found its UW
+     - 0 of 128
+     - Es/N0 of 2 late bursts (8.25 dB for 10 dB)
+
+On 25baa44 the six cases are listed in ``dv/tests/known_issues.txt``, and each of their bursts was
+decoded by the next link, 136 symbols later in its preamble. The full run gives the same on 12 of
+its 16 cases and no late burst that is not ``ok``. The late part at seed 11 gives no early miss on
+that revision, so it has not reproduced a UW lost inside its own blocks, which stays a weakness of
+the test. Its low Es/N0 readings are those of ``late_esn0_short``.
+
 Constant payloads
 ~~~~~~~~~~~~~~~~~
 
@@ -1978,7 +2034,14 @@ after the cycle:
    * - ``lost burst <id>``
      - A burst without a report
    * - ``placement case <n>``
-     - A noise-free case of ``coarse_window`` whose samples do not give the placement of its file
+     - A noise-free case of ``coarse_window`` or ``uw_block_miss`` whose samples do not give the
+       placement of its file
+   * - ``uw_miss case <n>``, ``uw_miss ch <n>``
+     - A UW miss in ``uw_block_miss`` where the first detection held the preamble
+   * - ``placement burst <id>``
+     - A late burst of ``uw_block_miss`` whose UW does not start on the tracked symbol planned
+   * - ``spurious``
+     - Reports of ``uw_block_miss`` that match no late burst
    * - ``unexpected ch <n>``
      - A report that matches no burst
    * - ``chain ch <n> pair <k>``, or ``chain`` and the run's name in ``holdoff_payload``

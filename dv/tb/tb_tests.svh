@@ -12,6 +12,7 @@
 `include "tb_tests_constant.svh"
 `include "tb_tests_estimates.svh"
 `include "tb_tests_toa.svh"
+`include "tb_tests_uw_block_miss.svh"
 
 class tb_tests;
 
@@ -81,6 +82,7 @@ class tb_tests;
       "chain_sweep": tb_chain_sweep::start(env, name);
       "chain_coarse": tb_chain_coarse::start(env, name);
       "coarse_window": tb_coarse_window::start(env, name);
+      "uw_block_miss": tb_uw_block_miss::start(env, name);
       "carrier_handover": tb_carrier_handover::start(env, name);
       "constant_payload": tb_constant_tests::start(env);
       "esn0_offset": tb_esn0_offset::start(env);

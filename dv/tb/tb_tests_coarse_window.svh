@@ -206,7 +206,7 @@ class tb_coarse_window extends tb_chain_tests;
 
   // The channel is idle with every earlier sample taken, so search begins at the case's first
   // sample and the groups of four start there
-  task start_case(int s, int k);
+  virtual task start_case(int s, int k);
     int rates[4] = '{64000, 512000, 128000, 256000};
     tb_burst f = earlier_of[k];
     tb_burst g = burst_of[k];
@@ -244,7 +244,7 @@ class tb_coarse_window extends tb_chain_tests;
 
   // A good burst without its report by the deadline is lost, and every channel is then made idle
   // with its windows cancelled for the next round
-  task finish_round();
+  virtual task finish_round();
     longint deadline;
     bit [31:0] value;
     int cycles;
@@ -269,7 +269,7 @@ class tb_coarse_window extends tb_chain_tests;
 
   // Checks
 
-  function void check_case(int s, int n, int k);
+  virtual function void check_case(int s, int n, int k);
     tb_burst f = failed[s][n];
     tb_burst g = good[s][n];
     string points = "";

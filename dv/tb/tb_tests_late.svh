@@ -185,7 +185,7 @@ class tb_late_tests;
   // preamble, so D never lies later than that offset. Before the UW the receiver samples at
   // D + 546 + 4n, and the timing offset puts those instants in the burst's quarter of the symbol.
   // Quarter 0 is centred on the half-symbol point, where the UW chips are read at their crossings.
-  function void place(tb_burst b, longint first_index, longint resume);
+  virtual function void place(tb_burst b, longint first_index, longint resume);
     longint target = first_index + 4 * b.lead_symbols + 4 * offset_of[b.id];
     longint open_at = target - ((target - resume) % 4 + 4) % 4;
     real instant = 1.5 + quarter_of[b.id] + $urandom_range(1023, 0) / 1024.0;
