@@ -2196,12 +2196,12 @@ Early UW miss on real bursts
 
 A link that passes its peak test on a run of 0x00 or 0xFF bytes inside a failed payload tracks
 data with no UW in it. The early UW miss (Interface, Tracking) ends such a search after six data
-blocks of soft-decision sums, or after two data blocks and then two that are not, so the chain of
-links goes on before the next preamble. It
+blocks of soft-decision sums, or after two data blocks and then three blocks that are not (two
+when one of them is a carrier block), so the chain of links goes on before the next preamble. It
 must never end the search of a real burst at the lowest Es/N0 of the PER runs, rate 1/2 at 2 dB
-(point ``0_8``), and neither must the second early end, after two data blocks and two that are
-not. In the floating-point receiver the sums are kept by ``DataBlocks`` and the rule
-is switched off by ``EARLY_UW_MISS``.
+(point ``0_8``), and neither must the second early end. In the floating-point receiver the sums
+are kept by ``DataBlocks``, which also starts its count of data blocks again when the loop takes
+the early frequency, and the rule is switched off by ``EARLY_UW_MISS``.
 
 ``dv/model/early_end.py`` draws bursts as the ``per`` test does (k' = 64, RS(255,223), I = 1,
 random carrier offset within 0.125 of the symbol rate, phase, timing, UW select, lead of 16 to 64

@@ -68,7 +68,8 @@ EARLY_UW_MISS = True
 SEARCH_BLOCK_SYMBOLS = 16
 DATA_BLOCKS_TO_MISS = 6
 DATA_BLOCKS_SEEN = 2
-QUIET_BLOCKS_TO_MISS = 2
+QUIET_BLOCKS_TO_MISS = 3
+QUIET_BLOCKS_WITH_CARRIER = 2
 # Past the last candidate a search holds while a carrier block ended this many symbols ago or less
 HOLD_SYMBOLS = 112
 SEARCH_SYMBOLS_MAX = 2 ** 15 - 1
@@ -256,6 +257,7 @@ class Tracker:
         self.follow_levels = []
         self.following = False
         self.data_block_seen = False
+        self.early_taken = False
 
     def tau(self):
         return self.base + 2 + self.mu
@@ -458,6 +460,7 @@ class Tracker:
         if (k == EARLY_LOAD_SYMBOL and abs(self.early_freq) >= EARLY_LOAD_LIMIT
                 and self.block[3] >= CLEAN_BLOCK_FRACTION * self.amplitude / math.sqrt(2.0)):
             self.freq = self.early_freq
+            self.early_taken = True
         if BLOCK_FIRST <= k < LOAD_SYMBOL:
             turn = correction - (self.early_freq * (k - EARLY_SYMBOL) if k >= EARLY_SYMBOL else 0.0)
             self.block_sum += point * cmath.exp(2j * math.pi * turn)
@@ -633,6 +636,7 @@ class DataBlocks:
         self.run = 0
         self.seen = 0
         self.quiet = 0
+        self.carrier_since_data = False
         self.last_carrier = None
         self.blocks = []
 
@@ -661,11 +665,22 @@ class DataBlocks:
             self.run += 1
             self.seen = min(self.seen + 1, DATA_BLOCKS_SEEN)
             self.quiet = 0
+            self.carrier_since_data = False
             return self.run == DATA_BLOCKS_TO_MISS
         if carrier:
             self.run = 0
-        self.quiet += 1
-        return self.seen == DATA_BLOCKS_SEEN and self.quiet == QUIET_BLOCKS_TO_MISS
+            self.carrier_since_data = True
+        self.quiet = min(self.quiet + 1, QUIET_BLOCKS_TO_MISS)
+        quiet_enough = self.quiet == QUIET_BLOCKS_TO_MISS or (self.quiet == QUIET_BLOCKS_WITH_CARRIER
+                                                             and self.carrier_since_data)
+        return self.seen == DATA_BLOCKS_SEEN and quiet_enough
+
+    def restart(self):
+        """The count of data blocks seen starts again when the loop takes the early frequency,
+        unless a carrier block ended since the last data block. The preamble blocks before that
+        symbol read as data when the coarse frequency is 5 bins or more off."""
+        if not self.carrier_since_data:
+            self.seen = 0
 
 
 def magnitude_estimate(point):
@@ -921,6 +936,8 @@ def follow(samples, detection, coarse, uw_select, max_depth):
             early_end = visit
         derotation = tracker.phase
         tracker.update(values)
+        if visit == EARLY_LOAD_SYMBOL and tracker.early_taken:
+            blocks.restart()
         reference.add(values[1], visit, tracker.phase - derotation)
         # A clean follow block is the preamble the held search may meet a UW after
         if tracker.follow_seed is not None:
