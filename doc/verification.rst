@@ -1075,17 +1075,26 @@ windows. ``make test`` runs 8 cases and 128 late bursts (``+rounds=1 +bursts=128
      - Cases with a UW miss behind a passed first detection
      - Late bursts not ``ok``
      - Other errors
-   * - ``make run-top-uw_block_miss BUILD=small SEED=11 SHORT=1``, on 25baa44
-     - 6 of 8 (coarse errors 5.48 to 6.89 bins), case 5 failed its peak test on the testbench's
-       noise and case 7 (5.25 bins) found its UW
+   * - ``make run-top-uw_block_miss BUILD=small SEED=11 SHORT=1``
+     - 0 of 8, case 5 failed its peak test on the testbench's noise and was decoded by the next link
      - 0 of 128
      - Es/N0 of 2 late bursts (8.25 dB for 10 dB)
+   * - ``make run-top-uw_block_miss BUILD=small SEED=11 SHORT=1``, on 3d853d1
+     - 6 of 8 (coarse errors 5.48 to 6.89 bins), case 7 (5.25 bins) found its UW
+     - 0 of 128
+     - The same
+   * - ``make run-top-uw_block_miss BUILD=small SEED=11``, on 3d853d1
+     - 12 of 16 (5.02 to 6.89 bins), cases 7, 11 and 12 (5.00 to 5.25 bins) found their UW
+     - 0 of 512
+     - Es/N0 of 8 late bursts
 
-On 25baa44 the six cases are listed in ``dv/tests/known_issues.txt``, and each of their bursts was
-decoded by the next link, 136 symbols later in its preamble. The full run gives the same on 12 of
-its 16 cases and no late burst that is not ``ok``. The late part at seed 11 gives no early miss on
-that revision, so it has not reproduced a UW lost inside its own blocks, which stays a weakness of
-the test. Its low Es/N0 readings are those of ``late_esn0_short``.
+Revision 3d853d1 is the one before the second case of the early UW miss took a third block that
+is not data, or a carrier block, and forgot the data blocks before the early frequency. There each
+burst whose first search ended early on its own preamble was decoded by the next link, 136 symbols
+later in its preamble. The late part gave no early miss at seed 11 on either revision, so it has
+not reproduced a UW lost inside its own blocks, which stays a weakness of the test. Its low Es/N0
+readings are those of ``late_esn0_short``, and ``dv/tests/known_issues.txt`` lists the two of the
+short run.
 
 Constant payloads
 ~~~~~~~~~~~~~~~~~
