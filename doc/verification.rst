@@ -1079,6 +1079,10 @@ windows. ``make test`` runs 8 cases and 128 late bursts (``+rounds=1 +bursts=128
      - 0 of 8, case 5 failed its peak test on the testbench's noise and was decoded by the next link
      - 0 of 128
      - Es/N0 of 2 late bursts (8.25 dB for 10 dB)
+   * - ``make run-top-uw_block_miss BUILD=small SEED=11``
+     - 0 of 16, case 5 as above
+     - 0 of 512
+     - Es/N0 of 8 late bursts (8.00 to 8.25 dB for 10 dB)
    * - ``make run-top-uw_block_miss BUILD=small SEED=11 SHORT=1``, on 3d853d1
      - 6 of 8 (coarse errors 5.48 to 6.89 bins), case 7 (5.25 bins) found its UW
      - 0 of 128
