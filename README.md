@@ -290,7 +290,9 @@ and check, as the rows above show (Synthesis and timing, Layout).
 - A short burst detected late reads low when its moments run in the recover gear's phase wander,
   which the equalizer's taps cannot follow over a few tens of symbols: `late_esn0_short` reads
   8.25 dB for 10 dB on one burst of 64 in `make test` (seed 11), while its full run reads all 192
-  bursts within the limit, from 8.50 to 11.50 dB.
+  bursts within the limit, from 8.50 to 11.50 dB. The late bursts of `uw_block_miss` (k' = 1, with the
+  carrier ahead of the filter) read 8.25 dB for 10 dB on 2 of 128 in `make test` and 8.00 to 8.25 dB
+  on 8 of 512 in its full run, with every burst decoded.
 - With the carrier ahead of the matched filter `make top-toa_offset` measures a TOA RMS error
   within the limit over the whole acquisition range (1.257/64 symbol at 10 dB against 1.43/64,
   1.915/64 at 6 dB against 2.27/64), but not at every offset. Above 0.125 of the symbol rate it is
