@@ -171,7 +171,8 @@ $(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/ob
 	$(MAKE) --no-print-directory run-top-$*
 
 # The chain tests run one or two rounds per channel in make test and four by name (chain_coarse eight,
-# coarse_window every case of its file, carrier_handover the cases its file marks and then all)
+# coarse_window every case of its file, carrier_handover the cases its file marks and then all,
+# weak_next one round of its four)
 SHORT_ARGS_chain_runs := +rounds=2
 SHORT_ARGS_chain_runs_end := +rounds=1
 SHORT_ARGS_chain_carrier := +rounds=1
@@ -180,6 +181,7 @@ SHORT_ARGS_chain_run_window := +rounds=1
 SHORT_ARGS_chain_coarse := +rounds=2
 SHORT_ARGS_coarse_window := +rounds=1
 SHORT_ARGS_carrier_handover := +short
+SHORT_ARGS_weak_next := +rounds=1
 
 # A statistical test runs shorter in make test and in full by name (make top-<name>)
 SHORT_ARGS_toa_rms := +bursts=16
@@ -269,7 +271,7 @@ model-compare:
 # The chain tests dump their good bursts for model-compare like the hold-off tests, and
 # constant_payload dumps every burst
 MODEL_ALL_TESTS += chain_runs chain_runs_end chain_carrier chain_windows chain_run_window chain_coarse \
-  constant_payload carrier_handover
+  constant_payload carrier_handover weak_next
 
 # Coverage
 

@@ -682,6 +682,19 @@ floating-point receiver.
      - as ``chain_runs``, with the good burst's UW rotation held to 0 and the ``hdr_fail``
        report's Es/N0 not checked. The link on the payload must reach tracked symbol 328 before
        the good preamble (``placement case <n>``)
+   * - ``weak_next``
+     - a ``hdr_fail`` burst with a CRC error at 500 to 900 LSB and a good burst behind it 6 dB
+       weaker, or 9 to 12 dB weaker on channels 2 and 5, within 2 bins of its carrier and 0 to 60
+       symbols past the minimum guard, with ``CH_THRESHOLD`` at 0.6 of the good preamble's power
+       (2 A\ :sup:`2`). On channels 0 to 5 every data byte of the failed burst is 0x00 and its
+       code (any inner rate, RS code, I up to 4) gives a payload of 300 to 1,200 symbols. On
+       channels 6 and 7 it has rate 3/4 to 7/8, RS(255,239), I = 1 and k' from 100 to 120, with 64
+       bytes of 0x00 that end 0 to 4 bytes before its last data byte. Channel 6 reaches that run
+       through the chain in a free-running window, and channel 7 through a scheduled window that
+       opens on the run, so its first FFT window lies on the constant symbols. One pair per
+       channel and round, 4 rounds, and ``make test`` runs the first (``+rounds=1``)
+     - as ``carrier_handover``, without the placement check. The log gives the tracked symbol of
+       the last link before each good preamble (``WEAK`` lines)
 
 With the search rules of the Interface (data, carrier and neither blocks, the early end after
 data and a returning carrier, and the hold past the last candidate), ``make test`` (``SHORT=1``,
@@ -822,6 +835,20 @@ k' = 40 with its last 8 data bytes 0x00 the link that passes tracks from only ab
 before the good preamble, and at rates 3/4 and above the parity after a run at the end of the data
 is about 90 symbols or fewer, less than six blocks. Both are the residual limit that the Interface
 page states.
+
+Weaker burst behind a held search
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``weak_next`` puts a good burst behind a carrier that a link has tracked since its first symbols,
+so every level that the search takes from those symbols comes from the stronger payload. On
+revision 25baa44, before a follow step restarted the levels, the test failed in both forms
+(``make run-top-weak_next BUILD=small SEED=11``, with and without ``SHORT=1``). The short form
+lost 3 of its 8 good bursts (``lost burst 1``, ``lost burst 5``, ``lost burst 11``), and burst 9
+ended ``truncated`` with its header fields read as 0. The full form lost 18 of 32 and truncated
+1, all behind carrier payloads: every one of the 12 noise-free pairs and 7 of the 12 at 10 dB.
+Every good burst behind a run decoded, because there the early UW miss ends the held search and
+the next link takes its levels from the good preamble. The test dumps its good bursts for ``make
+model-compare``.
 
 Payload runs in the floating-point receiver
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -9,6 +9,7 @@
 `include "tb_tests_chain_coarse.svh"
 `include "tb_tests_coarse_window.svh"
 `include "tb_tests_carrier_handover.svh"
+`include "tb_tests_weak_next.svh"
 `include "tb_tests_constant.svh"
 `include "tb_tests_estimates.svh"
 `include "tb_tests_toa.svh"
@@ -82,6 +83,7 @@ class tb_tests;
       "chain_coarse": tb_chain_coarse::start(env, name);
       "coarse_window": tb_coarse_window::start(env, name);
       "carrier_handover": tb_carrier_handover::start(env, name);
+      "weak_next": tb_weak_next::start(env, name);
       "constant_payload": tb_constant_tests::start(env);
       "esn0_offset": tb_esn0_offset::start(env);
       "esn0_hdr_offset": tb_esn0_hdr_offset::start(env);
