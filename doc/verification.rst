@@ -912,6 +912,57 @@ one reports the rotation sent. The other kept bursts are found by later links, a
 in every column, most of them found past the last candidate by a link that held on a run (README,
 Known issues).
 
+``--weaker`` puts the good burst that many dB below the failed one, which is then at 500 to 900 LSB,
+within 2 bins of its carrier where the two carriers differ and 0 to 60 symbols past the minimum
+guard, with ``CH_THRESHOLD`` at 0.6 of the good preamble's power and the noise at the good burst's
+Es/N0. The table gives the good bursts lost of 64 per column (``--draws 64 --seed 11``) in the
+receiver with the level restart of the carrier follow and in that of revision 25baa44, before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Noise-free
+     - 10 dB
+     - 4 dB
+   * - carrier, 6 dB weaker, level restart
+     - 0
+     - 0
+     - 1
+   * - carrier, 6 dB weaker, before
+     - 64
+     - 34
+     - 32
+   * - carrier, 12 dB weaker, level restart
+     - 0
+     - 0
+     - 1
+   * - carrier, 12 dB weaker, before
+     - 64
+     - 57
+     - 37
+   * - chain, 6 and 12 dB weaker, both
+     - 0
+     - 0
+     - 2
+   * - window, 6 dB weaker, both
+     - 3
+     - 0
+     - 1
+   * - window, 12 dB weaker, both
+     - 1
+     - 0
+     - 0
+
+Behind runs the restart changes no outcome, because there the early UW miss usually ends the held
+search and the next link takes its own levels. The window draws that lose a weaker good burst
+noise-free lose the same ones either way. In two of them (seeds 1100017 and 1100026 at 6 dB) the
+last link ends in a UW miss and no later link finds the good burst. In the first that is the link
+after the window's, early at tracked symbol 159, and in the second the window's own link, which
+held on the run to tracked symbol 336. We have not traced them further. With the restart the 200-draw runs at equal power above
+lose the same bursts as before, and a link that holds on a carrier payload finds 177, 176 and 161
+of the kept ones, all with the rotation sent.
+
 Links that hold part of a preamble
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -74,13 +74,13 @@ HOLD_SYMBOLS = 112
 SEARCH_SYMBOLS_MAX = 2 ** 15 - 1
 # A search held past its last candidate follows the carrier from block to block. Blocks of 16
 # symbols start at symbol 305 and are summed in halves of 8. A half is clean at 5/8 of its own
-# magnitude sum and 1/4 of the nominal level, and each step between two clean blocks turns the
-# frequency by half of the residual it shows.
+# magnitude sum and 1/16 of the nominal level, and each step between two clean blocks turns the
+# frequency by half of the residual it shows and restarts the amplitude and the UW window level.
 FOLLOW_START = 305
 FOLLOW_BLOCK_SYMBOLS = 16
 FOLLOW_HALF_SYMBOLS = 8
 FOLLOW_FRACTION = 5.0 / 8.0
-FOLLOW_FLOOR = 1.0 / 4.0
+FOLLOW_FLOOR = 1.0 / 16.0
 FOLLOW_GAIN = 0.5
 # A search that has seen a data block and did not load the preamble estimate starts following at
 # the first block from symbol 113, one block after the load
@@ -256,6 +256,7 @@ class Tracker:
         self.follow_levels = []
         self.following = False
         self.data_block_seen = False
+        self.level_restart = False
 
     def tau(self):
         return self.base + 2 + self.mu
@@ -377,13 +378,16 @@ class Tracker:
         against the NCO follow a carrier that the search holds on, for example the preamble of a
         burst on another carrier behind a payload that was a carrier to its end. Each block is
         summed as two halves of 8 symbols. A half is clean when its sum reaches 5/8 of the sum of
-        its points' magnitudes and 1/4 of the nominal level, so UW chips and noise fail at any
+        its points' magnitudes and 1/16 of the nominal level, so UW chips and noise fail at any
         level, and a block is clean when both halves are and the smaller reaches 5/8 of the
         larger. Two clean blocks in a row whose four halves all reach 5/8 of the largest give a
         step, so a guard between two carriers, which leaves a weak half, never enters one. The
         step is unwrapped around twice the turn between the block's own halves, and half of it is
         taken. The reference for the next step is the block's angle moved on by the change over
-        half a block.
+        half a block. A step also sets the amplitude from the four half levels, the value of
+        |I(tau)| + |Q(tau + 2)| that a carrier of that level gives at 45 degrees, and the UW window
+        level follows it from the next symbol, so a next burst weaker than the carrier before it
+        gets its own levels.
 
         A link that tracked the end of a failed payload sees a data block and then the next
         preamble, which spoils the preamble estimate and leaves the loop at the payload's
@@ -424,6 +428,8 @@ class Tracker:
             step = 2.0 * turn + wrap(angle - self.follow_reference - 2.0 * turn)
             self.freq += FOLLOW_GAIN * step / FOLLOW_BLOCK_SYMBOLS
             angle += FOLLOW_GAIN * step / 2.0
+            self.amplitude = math.sqrt(2.0) * sum(four) / (4 * FOLLOW_HALF_SYMBOLS)
+            self.level_restart = True
         self.follow_reference = angle if clean else None
         self.follow_levels = levels if clean else []
         self.follow_seed = first[0] + turn / 2.0 if clean else None
@@ -926,6 +932,9 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         if tracker.follow_seed is not None:
             reference.reseed(tracker.follow_seed)
             tracker.follow_seed = None
+        if tracker.level_restart:
+            search.level = tracker.amplitude
+            tracker.level_restart = False
         references.append((reference.phase, reference.usable()))
         states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded))
 

@@ -34,9 +34,10 @@ def trial(job):
     """Whether the good burst gives its ok report with every byte right, whether that report has
     another UW rotation than the one sent, whether its UW came past the last candidate of the link
     that found it, and the draw."""
-    seed, case, esn0_db = job
+    seed, case, esn0_db, weaker_db = job
     rng = np.random.default_rng(seed)
-    amplitude = float(rng.integers(160, 851))
+    amplitude = float(rng.integers(500, 901) if weaker_db else rng.integers(160, 851))
+    good_amplitude = amplitude * 10.0 ** (-weaker_db / 20.0)
     rate = int(rng.integers(0, 5))
     kprime = int(rng.integers(100, 121))
     length = int(rng.choice([8, 16, 24]))
@@ -61,10 +62,16 @@ def trial(job):
     same = bool(rng.integers(0, 2))
     signal, failed_t0 = place(failed, failed_start, freq, phase, amplitude, total)
     good_freq = freq if same else rng.uniform(-FREQ_LIMIT, FREQ_LIMIT)
+    # A weaker good burst comes up to 2 FFT bins from the failed carrier and 0 to 60 symbols
+    # past the minimum guard
+    if weaker_db and not same:
+        good_freq = freq + rng.uniform(-2.0, 2.0) / bdm_receiver.FFT_POINTS
+    if weaker_db:
+        good_start += 4 * int(rng.integers(0, 61))
     good_phase = phase + 2 * math.pi * freq * (good_start - failed_t0) / 4.0 if same else rng.uniform(0, 2 * np.pi)
-    signal = signal + place(good, good_start, good_freq, good_phase, amplitude, total)[0]
+    signal = signal + place(good, good_start, good_freq, good_phase, good_amplitude, total)[0]
     if esn0_db is not None:
-        sigma = model.noise_sigma(amplitude, esn0_db)
+        sigma = model.noise_sigma(good_amplitude, esn0_db)
         taps = model.root_raised_cosine_taps()
         white = sigma * (rng.standard_normal(total + len(taps)) + 1j * rng.standard_normal(total + len(taps)))
         signal = signal + np.convolve(white, taps, mode="valid")[:total]
@@ -77,7 +84,7 @@ def trial(job):
             int(8 * first * RATE_SYMBOLS[rate] / 2)
         opening = int(failed_start + 4 * (run_symbol + rng.integers(0, 4 * length)))
         window = (opening - opening % 4, total)
-    reports = bdm_receiver.receive_all(rail_i + 1j * rail_q, 0.6 * 2 * amplitude ** 2, ACQ_BINS, 0, 4, window=window)
+    reports = bdm_receiver.receive_all(rail_i + 1j * rail_q, 0.6 * 2 * good_amplitude ** 2, ACQ_BINS, 0, 4, window=window)
     sent = [value for codeword in good_data for value in codeword]
     ok = [r for r in reports if r["status"] == "ok" and r["bytes"] == sent]
     if len(ok) != 1:
@@ -91,11 +98,13 @@ def main():
     parser.add_argument("--case", choices=["chain", "window", "carrier"], default="chain",
                         help="run reached by the chain, window opening on the run, or carrier payload")
     parser.add_argument("--draws", type=int, default=200)
+    parser.add_argument("--weaker", type=float, default=0.0,
+                        help="good burst this many dB below the failed one, which is then at 500 to 900 LSB")
     parser.add_argument("--seed", type=int, default=11)
     parser.add_argument("--processes", type=int, default=3)
     args = parser.parse_args()
     for esn0_db in (None, 10.0, 4.0):
-        jobs = [(args.seed * 100000 + n, args.case, esn0_db) for n in range(args.draws)]
+        jobs = [(args.seed * 100000 + n, args.case, esn0_db, args.weaker) for n in range(args.draws)]
         with Pool(args.processes) as pool:
             results = pool.map(trial, jobs)
         lost = [draw for good, _, _, draw in results if not good]
