@@ -6,7 +6,8 @@
 // phase errors before the plain one takes over, for longer and with a wider integrator when the
 // load was missed. While the search holds past its last candidate, the loop follows the carrier
 // it holds on from one 16-symbol block to the next, each block judged by its two 8-symbol halves.
-// A search that missed the load after a data block starts following from symbol 113.
+// A search that missed the load after a data block starts following from symbol 113. Each step
+// between two blocks also restarts the amplitude from their four half levels.
 
 module sw_carrier_loop
   import sw_pkg::*;
@@ -52,6 +53,8 @@ module sw_carrier_loop
     output logic signed    [      LagWidth-1:0] lag_sum_o,
     output logic                                seed_valid_o,
     output logic           [ReferenceWidth-1:0] seed_angle_o,
+    output logic                                level_restart_o,
+    output logic           [    LevelWidth-1:0] restart_amplitude_o,
 
     input  logic signed [InterpWidth-1:0] previous_half_i_i,
     input  logic                          previous_sign_i_i,
@@ -160,6 +163,10 @@ module sw_carrier_loop
   logic signed [AngleWidth-1:0] residual;
   logic signed [FollowStepWidth-1:0] follow_step;
   logic follow_update;
+  logic [FollowLevelWidth:0] previous_pair;
+  logic [FollowLevelWidth+1:0] level_total;
+  logic [LevelWidth-1:0] restart_partial;
+  logic [LevelWidth-1:0] restart_eighth;
   logic early_load;
   logic jump;
   logic signed [FreqWidth-1:0] jump_freq;
@@ -510,16 +517,20 @@ module sw_carrier_loop
     return (level >> 1) + (level >> 3);
   endfunction
 
-  // A half is clean when its level reaches 5/8 of its magnitude sum and 1/4 of the nominal
+  // A half is clean when its level reaches 5/8 of its magnitude sum and 1/16 of the nominal
   // level of 8 symbols. The level carries the CORDIC gain and a sixteenth of the sum, so the
   // first test takes 1/16 + 1/512 of the magnitude sum, an effective 0.626. The nominal level is
-  // sqrt(2)/64 x 1.647 of the amplitude, and 1/128 + 1/1024 + 1/4096 of it is 0.248 of that.
+  // sqrt(2)/64 x 1.647 of the amplitude, and 1/512 + 1/4096 + 1/16384 of it is 0.062 of that.
+  // The floor is that low so that a next burst 18 dB below the carrier before it still gives
+  // clean blocks, which then restart the amplitude.
   always_ff @(posedge clk_i) begin
     if (measure.valid) begin
       rail_i <= rail_magnitude(measure.interp[1].i);
       rail_q <= rail_magnitude(measure.interp[1].q);
       magnitude_level <= FollowLevelWidth'((half_state.magnitude >> 4) + (half_state.magnitude >> 9));
-      floor_level <= (amplitude_i >> 7) + (amplitude_i >> 10) + (amplitude_i >> 12);
+      floor_level <= (amplitude_i >> 9) + (amplitude_i >> 12) + (amplitude_i >> 14);
+      previous_pair <= (FollowLevelWidth + 1)'(block_state.previous_min) +
+          (FollowLevelWidth + 1)'(block_state.previous_max);
       first_fraction <= five_eighths(half_state.first_level);
       previous_fraction <= five_eighths(block_state.previous_max);
       angle_offset <= first_angle - last_angle_i;
@@ -588,6 +599,31 @@ module sw_carrier_loop
     if (valid[2]) begin
       follow_step   <= (FollowStepWidth'(turn_halves) <<< 1) + FollowStepWidth'(residual);
       follow_update <= follow_end && follow_clean && four_even;
+    end
+  end
+
+  // Amplitude restart on a step. A carrier whose half level is L gives an amplitude of
+  // 64 / (sqrt(2) x 1.647) L, so the four half levels of the step take 6.875 times their sum.
+  always_ff @(posedge clk_i) begin
+    if (valid[0]) begin
+      level_total <= (FollowLevelWidth + 2)'(previous_pair) +
+          (FollowLevelWidth + 2)'(half_state.first_level) +
+          (FollowLevelWidth + 2)'(FollowLevelWidth'(block_level_i));
+    end
+    if (valid[1]) begin
+      restart_partial <= (LevelWidth'(level_total) << 3) - LevelWidth'(level_total);
+      restart_eighth  <= LevelWidth'(level_total >> 3);
+    end
+    if (valid[2]) begin
+      restart_amplitude_o <= restart_partial - restart_eighth;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      level_restart_o <= 1'b0;
+    end else if (valid[2]) begin
+      level_restart_o <= follow_end && follow_clean && four_even;
     end
   end
 

@@ -133,6 +133,8 @@ module sw_demod
   logic signed [LagWidth-1:0] lag_sum;
   logic seed_valid;
   logic [ReferenceWidth-1:0] seed_angle;
+  logic level_restart;
+  logic [LevelWidth-1:0] restart_amplitude;
   logic signed [InterpWidth-1:0] previous_half_i;
   logic previous_sign_i;
   logic previous_sign_q;
@@ -441,22 +443,24 @@ module sw_demod
       .phase_o          (loop_phase),
       .freq_o           (loop_freq),
 
-      .block_angle_i   (block_angle),
-      .block_level_i   (block_level),
-      .estimate_point_i(estimate_point),
-      .estimate_tau_i  (entry.estimate_tau),
-      .estimate_phase_i(entry.ctx.carrier.estimate_phase),
-      .estimate_sum_i  (entry.ctx.carrier.estimate_sum),
-      .early_i         (entry.ctx.carrier.early),
-      .last_angle_i    (entry.ctx.carrier.last_angle),
-      .lag_sum_i       (entry.ctx.carrier.lag_sum),
-      .estimate_sum_o  (estimate_sum),
-      .estimate_phase_o(estimate_phase),
-      .early_o         (early),
-      .last_angle_o    (last_angle),
-      .lag_sum_o       (lag_sum),
-      .seed_valid_o    (seed_valid),
-      .seed_angle_o    (seed_angle),
+      .block_angle_i      (block_angle),
+      .block_level_i      (block_level),
+      .estimate_point_i   (estimate_point),
+      .estimate_tau_i     (entry.estimate_tau),
+      .estimate_phase_i   (entry.ctx.carrier.estimate_phase),
+      .estimate_sum_i     (entry.ctx.carrier.estimate_sum),
+      .early_i            (entry.ctx.carrier.early),
+      .last_angle_i       (entry.ctx.carrier.last_angle),
+      .lag_sum_i          (entry.ctx.carrier.lag_sum),
+      .estimate_sum_o     (estimate_sum),
+      .estimate_phase_o   (estimate_phase),
+      .early_o            (early),
+      .last_angle_o       (last_angle),
+      .lag_sum_o          (lag_sum),
+      .seed_valid_o       (seed_valid),
+      .seed_angle_o       (seed_angle),
+      .level_restart_o    (level_restart),
+      .restart_amplitude_o(restart_amplitude),
 
       .previous_half_i_i(entry.ctx.carrier.previous_half_i),
       .previous_sign_i_i(entry.ctx.carrier.previous_sign_i),
@@ -533,13 +537,15 @@ module sw_demod
   );
 
   sw_soft_quantizer u_soft_quantizer (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .measure       (measure.sink),
-      .amplitude_i   (entry.ctx.carrier.amplitude),
-      .symbol_count_i(entry.ctx.carrier.symbol_count),
-      .amplitude_o   (amplitude),
-      .decision_o    (decision)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .measure            (measure.sink),
+      .amplitude_i        (entry.ctx.carrier.amplitude),
+      .symbol_count_i     (entry.ctx.carrier.symbol_count),
+      .restart_i          (level_restart),
+      .restart_amplitude_i(restart_amplitude),
+      .amplitude_o        (amplitude),
+      .decision_o         (decision)
   );
 
   // Symbol record
@@ -568,6 +574,7 @@ module sw_demod
         record.step.need = StepWidth'(IssueSamples);
         record.seed.valid = seed_valid;
         record.seed.angle = seed_angle;
+        record.level_restart = level_restart;
         record.ctx.timing.mu = loop_mu;
         record.ctx.timing.integrator = loop_integrator;
         record.ctx.carrier.phase = loop_phase[NcoWidth-1-:PhaseWidth];

@@ -1,6 +1,7 @@
 // Amplitude estimate and 4-bit soft decisions. The amplitude is the mean of
 // |I(tau)| + |Q(tau+T/2)| over the first tracked symbols, which lie on the preamble, and is
-// then held for the burst. The soft value maps the amplitude A of one rail to 4, using the
+// then held for the burst, except that a step of the carrier follow restarts it from the
+// carrier the search holds on. The soft value maps the amplitude A of one rail to 4, using the
 // amplitude's leading one for the shift and a 16-entry reciprocal table for its mantissa.
 
 module sw_soft_quantizer
@@ -14,6 +15,8 @@ module sw_soft_quantizer
 
     input  logic  [      LevelWidth-1:0] amplitude_i,
     input  logic  [SymbolCountWidth-1:0] symbol_count_i,
+    input  logic                         restart_i,
+    input  logic  [      LevelWidth-1:0] restart_amplitude_i,
     output logic  [      LevelWidth-1:0] amplitude_o,
     output soft_t                        decision_o
 );
@@ -104,10 +107,13 @@ module sw_soft_quantizer
     end
   end
 
+  // The follow's restart comes two cycles after the average, on the same symbol
   always_ff @(posedge clk_i) begin
     if (valid[1]) begin
       amplitude_o <= level_hold ? amplitude_i :
           LevelWidth'($signed({2'b0, amplitude_i}) + (level_difference >>> level_shift));
+    end else if (valid[3] && restart_i) begin
+      amplitude_o <= restart_amplitude_i;
     end
   end
 

@@ -11,6 +11,7 @@ module sw_frame_sync
   import sw_pkg::ModeTrack, sw_pkg::ModeSearch, sw_pkg::EventUwMiss;
   import sw_pkg::StatusOk, sw_pkg::StatusHdrFail, sw_pkg::StatusTruncated;
   import sw_demod_pkg::MuWidth, sw_demod_pkg::PhaseWidth;
+  import sw_demod_pkg::LevelWidth, sw_demod_pkg::RailSumWidth;
   import sw_fsync_pkg::*;
   import sw_ctx_pkg::*;
 #(
@@ -32,6 +33,8 @@ module sw_frame_sync
   localparam int unsigned ChannelIndexWidth = $clog2(NumChannels);
   localparam int unsigned Stages = 23;
   localparam int unsigned HalfCount = CountWidth / 2;
+  // Fraction bits of the demodulator's amplitude, which is the window level's sum of two rails
+  localparam int unsigned AmplitudeFraction = LevelWidth - RailSumWidth;
 
   typedef post.post_e post_kind_e;
 
@@ -204,6 +207,8 @@ module sw_frame_sync
       .symbol_count_i (incoming.ctx.fsync.symbol_count),
       .uw_select_i    (incoming.ctx.fsync.uw_select),
       .level_i        (incoming.ctx.fsync.level),
+      .restart_i      (symbol.symbol.level_restart),
+      .restart_level_i(SignalLevelWidth'(incoming.ctx.carrier.amplitude >> AmplitudeFraction)),
       .carry_soft_i   (incoming.ctx.fsync.carry_soft),
       .interp_i       (symbol.symbol.interp),
       .level_o        (level),

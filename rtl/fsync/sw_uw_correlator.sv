@@ -23,6 +23,8 @@ module sw_uw_correlator
     input logic        [                 15:0] symbol_count_i,
     input logic        [                  1:0] uw_select_i,
     input logic        [ SignalLevelWidth-1:0] level_i,
+    input logic                                restart_i,
+    input logic        [ SignalLevelWidth-1:0] restart_level_i,
     input logic signed [  WindowSoftWidth-1:0] carry_soft_i,
     input cplx_t       [        NumInterp-1:0] interp_i,
 
@@ -60,6 +62,8 @@ module sw_uw_correlator
   logic [15:0] symbol_count;
   logic [1:0] uw_select;
   logic [SignalLevelWidth-1:0] level;
+  logic restart;
+  logic [SignalLevelWidth-1:0] restart_level;
   soft_value_t carry_soft;
   cplx_t [NumInterp-1:0] interp;
   logic [PositionWidth-1:0] write_position;
@@ -166,6 +170,8 @@ module sw_uw_correlator
       symbol_count <= symbol_count_i;
       uw_select <= uw_select_i;
       level <= level_i;
+      restart <= restart_i;
+      restart_level <= restart_level_i;
       carry_soft <= carry_soft_i;
       interp <= interp_i;
       write_position <= symbol_count_i[PositionWidth-1:0];
@@ -208,7 +214,8 @@ module sw_uw_correlator
     end
   end
 
-  // Level average and threshold, half the noise-free peak
+  // Level average and threshold, half the noise-free peak. A step of the carrier follow sets the
+  // level from the restarted amplitude, which applies from the next visit.
   always_ff @(posedge clk_i) begin
     if (step[1]) begin
       logic signed [SignalLevelWidth+1:0] difference;
@@ -217,6 +224,8 @@ module sw_uw_correlator
       difference = $signed({1'b0, sample_level}) - $signed({2'b0, level});
       if (first) begin
         level_o <= sample_level[SignalLevelWidth-1:0];
+      end else if (restart) begin
+        level_o <= restart_level;
       end else if (symbol_count < 16'(LevelSymbols)) begin
         level_o <= SignalLevelWidth'($signed({2'b0, level}) + (difference >>> 4));
       end else begin

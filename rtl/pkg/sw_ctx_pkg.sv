@@ -34,6 +34,7 @@ package sw_ctx_pkg;
     logic signed [EsN0Width-1:0] esn0;
     step_t step;
     reference_seed_t seed;
+    logic level_restart;
     acq_result_t init;
     ctx_t ctx;
   } symbol_t;
