@@ -663,8 +663,9 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        the follow 0 were lost on the payload's own carrier).
      - High
      - A half is clean when its sum reaches 5/8 of the sum of its points' magnitude estimates
-       (the larger rail plus half the smaller) and 1/4 of the nominal level. A 16-symbol span of
-       any UW pattern sums to at most 0.44 of its magnitudes, so UW chips fail at any level.
+       (the larger rail plus half the smaller) and a floor of the nominal level (row 64). A
+       16-symbol span of any UW pattern sums to at most 0.44 of its magnitudes, so UW chips fail
+       at any level.
      - The demodulator unit test's second follow set (next bursts 10 and 16 dB stronger running
        into their UW), and the runs of row 58 with the good burst 10 dB stronger (none of 360 lost
        noise-free or at 10 dB) and 16 dB stronger (none of 60).
@@ -708,3 +709,16 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        lost before, 0, 0 and 1 after) and 3,906 normal bursts through the receiver with and
        without the early start (early-miss draws at 2 to 10 dB, late windows 0 to 119 symbols
        from noise-free to 2 dB, and the bursts dumped by the tests), whose reports are identical.
+   * - 64
+     - A burst 6 dB weaker than the carrier payload of a failed burst in front of it, found by a
+       link that holds on the payload, is lost. The UW window level, the amplitude and the lock
+       floor keep the payload's level, so the UW threshold sits at the weaker burst's peak and a
+       burst that is found ends ``truncated`` (29 of 32 lost and 3 ``truncated`` noise-free, 17
+       lost and 2 ``truncated`` of 32 at 10 dB, both builds). The follow's floor of 1/4 of the
+       nominal level would also stop the follow on a burst 12 dB weaker.
+     - High
+     - Every step of the follow restarts the amplitude at sqrt(2)/32 of its four half levels,
+       and frame sync sets its UW window level to it on the same record. The follow's floor is
+       1/16 of the nominal level, so next bursts up to 18 dB weaker still give clean blocks.
+     - ``weak_next``, and ``dv/model/payload_runs.py`` in all three cases, whose lost bursts are
+       the same before and after.

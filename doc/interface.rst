@@ -282,17 +282,29 @@ the sixth data block ends the search before the next preamble begins.
 While a search holds past its last candidate, the carrier loop follows the carrier it holds on.
 From tracked symbol 305 it sums the derotated symbols in halves of 8, two halves to a block of 16.
 A half is clean when the magnitude of its sum reaches 5/8 of the sum of its symbols' magnitude
-estimates max(\|I\|, \|Q\|) + min(\|I\|, \|Q\|)/2 and 1/4 of the nominal level, and a block is clean when both halves are and the smaller half
-level reaches 5/8 of the larger. When a block and the one before it are both clean and all four
-half levels reach 5/8 of the largest, the loop moves its frequency by half the residual that the
-phase step between the blocks shows, without turning its phase. The step is unwrapped around twice
-the turn between the block's own halves. A burst behind a payload that is a carrier to its end is
+estimates max(\|I\|, \|Q\|) + min(\|I\|, \|Q\|)/2 and 1/16 of the nominal level of 8
+preamble symbols at the burst's amplitude, and a block is clean when both halves are and the
+smaller half level reaches 5/8 of the larger. When a block and the one before it are both clean
+and all four half levels reach 5/8 of the largest, the loop moves its frequency by half the
+residual that the phase step between the blocks shows, without turning its phase. The step is
+unwrapped around twice the turn between the block's own halves. A burst behind a payload that is a carrier to its end is
 therefore found also on another carrier a few FFT bins from the payload's, and neither a guard
 with the next burst's own phase nor the UW of a next burst stronger than the payload moves the
 frequency. A search that did not load the preamble estimate and has seen a data block (a window
 that opened on a run, for example, which then tracks the payload's data and the next preamble)
 starts following earlier, at the first of tracked symbols 113, 129, 145 and so on at which the
 data block count is not zero, and from there follows exactly as from 305.
+
+Every step also restarts the burst's levels from the carrier that the loop follows. The
+amplitude, against which the soft decisions are scaled and the lock detector later judges the
+payload, becomes sqrt(2)/32 of the sum of the four half levels of the step, which is the
+amplitude that a preamble of that level gives. Frame sync's UW window level takes the same value
+from the next symbol on, so the UW threshold is half the peak of the carrier that the last step
+saw. A clean block without a step restarts nothing. A next burst weaker than the carrier payload
+or run in front of it is therefore found and decoded like one of equal power. The low floor lets
+the first blocks of a next burst up to 18 dB below the carrier before it (the whole amplitude
+range) pass as clean. Noise alone can pass the floor too, but a restart needs two clean blocks in
+a row with even levels, which noise seldom gives.
 
 The UW rotation r of a burst whose UW is found past the last candidate is taken against the
 preamble in front of that UW, not against the carrier that the link tracked before. Every clean
@@ -301,7 +313,7 @@ against the last such block before the UW and the preamble symbols after it. The
 receiver reported the rotation sent for every one of the 478 good bursts that a held link found
 behind a carrier payload (Verification, Payload runs in the floating-point receiver).
 
-The chain can still lose a burst in four cases. A link that passes with x below 7.5, or one
+The chain can still lose a burst in three cases. A link that passes with x below 7.5, or one
 whose coarse frequency is far enough off that the burst misses its UW, is described above. The
 third is a next burst on another carrier behind a payload that is a carrier to its end, or behind
 a run that fewer than two data blocks follow, when the follow does not bring the loop onto its
@@ -311,10 +323,7 @@ is missed or lets the hold lapse too late for the next link to decode it. In the
 receiver (``dv/model/payload_runs.py``, 200 draws each, noise-free, 10 dB and 4 dB) 0, 0 and 7
 good bursts were lost behind a carrier payload, 0, 1 and 4 behind a run that a link of the chain
 reached, and 0, 0 and 1 behind a run that a window opened on. At 4 dB some of these are lost on
-their own, as 2 of the same 200 are with a random payload. The fourth is a next burst 6 dB or
-more weaker than a carrier payload: the UW threshold, the lock level and the soft-decision scale
-come from the first tracked symbols, which the payload set, so its UW is missed or it ends
-``truncated``, with or without the follow.
+their own, as 2 of the same 200 are with a random payload.
 
 Each link is a detection and follows the window rule (Windows), with one exception. A link taken
 at the first sample searched after a failed link, whether that failed on its peak test or as a

@@ -344,8 +344,8 @@ preamble blocks, which is idle from symbol 98 on, so no CORDIC pass is added.
 
 The tests compare each half with its own points, so they hold at any level of the carrier:
 
-* A half is clean when its level reaches 5/8 of its magnitude sum and 1/4 of the nominal level of
-  8 preamble symbols. UW chips and noise fail the first test, and a guard fails the second.
+* A half is clean when its level reaches 5/8 of its magnitude sum and 1/16 of the nominal level
+  of 8 preamble symbols. UW chips and noise fail the first test, and a guard fails the second.
 * A block is clean when both halves are clean and the smaller level is at least 5/8 of the
   larger.
 * The block angle is the first half's angle plus half the turn t between the halves, with t
@@ -367,8 +367,8 @@ inside its UW, because a half of UW chips sums to well below 5/8 of its magnitud
 
 The half level out of the CORDIC carries its gain and 1/16 of the sum. The magnitude test
 compares it with 1/16 + 1/512 of the magnitude sum, an effective fraction of 0.626. The nominal
-level of a half is sqrt(2)/64 x 1.647 of the amplitude, and the floor of 1/128 + 1/1024 + 1/4096
-of the amplitude is 0.248 of it. The four-level test needs only four compares, because the kept
+level of a half is sqrt(2)/64 x 1.647 of the amplitude, and the floor of 1/512 + 1/4096 + 1/16384
+of the amplitude is 0.062 of it. The four-level test needs only four compares, because the kept
 levels of the block before have passed the block test already: each of this block's levels must
 reach 5/8 of the kept larger one, and the kept smaller one must reach 5/8 of each of this block's.
 
@@ -384,6 +384,20 @@ block ended on the symbol before that (counts of 15 modulo 16), so the count is 
 floating-point receiver uses. A normal burst that missed the load was detected late, so where it
 starts early its blocks hold UW chips and header symbols, which are never clean, and no step is
 taken.
+
+Every step also restarts the amplitude from the carrier being followed. Until then the amplitude is
+the one the search took on its first 64 symbols, which for a link on a carrier payload is the
+payload's level, and a next burst 6 dB weaker would meet a UW threshold at its own peak and a lock
+floor above its level. A half level L of a carrier means an amplitude of 64 / (sqrt(2) x 1.647) L,
+so the step writes 6.875 times the sum of its four half levels (the two of the block and the two
+kept from the block before) into ``carrier.amplitude``, and sets ``level_restart`` in the record.
+Frame sync then sets its UW window level to the same value (Frame sync page, UW search). We take the
+four halves rather than the block alone because 32 symbols keep the estimate about as quiet as the
+64-symbol average at 4 dB (8 % against 6 % standard deviation), and we tie the restart to the step,
+not to a clean block, because two clean blocks in a row with even levels are rare on noise. As an
+example, a 0x00 payload at 800 LSB followed by a burst at 200 LSB gives clean blocks on the new
+preamble at a quarter of the nominal level, which pass the floor of 1/16, and the second of them
+restarts the amplitude at the new burst's level about 200 symbols before its UW.
 
 Every clean block also hands its block angle to frame sync, rounded to 13 bits of a cycle, in the
 record of the symbol after it (``seed``, with a valid bit). There it restarts the preamble
@@ -416,11 +430,14 @@ is held from symbol 305 on in any case, because the 16-bit distance from the det
 freezes the loop wraps after 16,384 symbols. Before the start and after the UW nothing changes
 but the cleared flag bit, so no normal burst sees the follow.
 
-The follow keeps one adder or compare to a stage. The magnitude threshold, the floor and the
-5/8 levels of the context's halves are registered on the measure cycle, the half tests and the
-turn on the cycle after the half angle, the block tests, block angle and step residual a stage
-later, and then the step. The new frequency shares one register with the early frequency of
-symbol 49, so the update of ``freq`` has no more inputs than before.
+The follow keeps one adder or compare to a stage. The magnitude threshold, the floor and the 5/8
+levels of the context's halves are registered on the measure cycle, the half tests and the turn on
+the cycle after the half angle, the block tests, block angle and step residual a stage later, and
+then the step. The restart adds the kept pair on the measure cycle and all four levels a cycle
+later, forms 7 times and 1/8 of the sum on the next and subtracts them on the cycle of the step, and
+the soft quantizer writes the result over its own average a cycle after that, two cycles before the
+record leaves. The new frequency shares one register with the early frequency of symbol 49, so the
+update of ``freq`` has no more inputs than before.
 
 After the UW
 ------------
@@ -534,14 +551,15 @@ up to its own noise.
 Amplitude, lock and Es/N0
 -------------------------
 
-The amplitude is the average of \|I(tau)\| + \|Q(tau+2)\| (about 2A, with the CORDIC gain of
-1.647 included) over the first 64 tracked symbols, which lie on the preamble, and is held for the
-rest of the burst. It is a running mean whose step is set by the leading one of the count, from 1
-on symbol 0 to 1/64 on symbol 63, so the last 16 symbols carry 39 % of the weight and the estimate
-is as noisy as a plain mean over 54 symbols. The lock floor below is a fixed fraction of it, so a
-noisier estimate would move the floor with it. The soft decision is round(8 x / amplitude) limited to [-7, 7], so a rail
-amplitude A gives 4. The division is a shift by the amplitude's leading one and a multiply by a
-16-entry reciprocal table of its mantissa.
+The amplitude is the average of \|I(tau)\| + \|Q(tau+2)\| (about 2A, with the CORDIC gain of 1.647
+included) over the first 64 tracked symbols, which lie on the preamble, and is held for the rest of
+the burst, unless a step of the carrier follow restarts it (Carrier follow). It is a running mean
+whose step is set by the leading one of the count, from 1 on symbol 0 to 1/64 on symbol 63, so the
+last 16 symbols carry 39 % of the weight and the estimate is as noisy as a plain mean over 54
+symbols. The lock floor below is a fixed fraction of it, so a noisier estimate would move the floor
+with it. The soft decision is round(8 x / amplitude) limited to [-7, 7], so a rail amplitude A gives
+4. The division is a shift by the amplitude's leading one and a multiply by a 16-entry reciprocal
+table of its mantissa.
 
 The lock detector restarts on the first symbol with ``uw_found`` set and keeps two averages: the
 level \|I(tau)\| + \|Q(tau+2)\| over 32 symbols, and the surplus of the decision rails over the

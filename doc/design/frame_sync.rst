@@ -72,15 +72,20 @@ interpolants at tau-1 to tau+3 samples. We use them as four timing phases one sa
 rail from the previous record (kept as ``carry_soft``). The eight values are scaled to 6 bits
 with a step taken from the channel's level, the average of \|I\| + \|Q\| at tau with weight 1/16.
 The level follows the first 96 symbols of tracking (up to the carrier freeze point) and is held
-after that. Both rails are read at tau, not Q half a symbol later as the demodulator's amplitude
-is, so that modulated symbols put one rail on its chip and the other between chips at every
-rotation. With Q at its own instant, data turned by 90 or 270 degrees has both rails between
-chips, and a search that tracks such data learns a level near 0.6 of a carrier's. The threshold
-below then sits near a third of the UW peak, and the UW correlation of the data can reach it.
-Scaling by 2 or 3 and a shift puts the symbol amplitude between 12 and 18 steps, with saturation
-at +/-31. The window used 4 bits until we found that its rounding gave most of
-the TOA error of bursts without noise, where nothing dithers it (see Verification). In the large
-build the 6-bit words need no more macros than 5-bit ones would, three 128x64 macros per phase.
+after that, until a step of the carrier follow restarts the demodulator's amplitude. A record with
+``level_restart`` set makes the level that amplitude without its four fraction bits from the next
+visit on, so a search that holds past its last candidate takes its threshold from the carrier it
+followed last, for example the preamble of a weaker next burst behind a carrier payload. On a
+preamble at 45 degrees both measure the same sum of two rails, and the follow's level does not
+depend on the carrier's phase. Both rails are read at tau, not Q half a symbol later as the
+demodulator's amplitude is, so that modulated symbols put one rail on its chip and the other between
+chips at every rotation. With Q at its own instant, data turned by 90 or 270 degrees has both rails
+between chips, and a search that tracks such data learns a level near 0.6 of a carrier's. The
+threshold below then sits near a third of the UW peak, and the UW correlation of the data can reach
+it. Scaling by 2 or 3 and a shift puts the symbol amplitude between 12 and 18 steps, with saturation
+at +/-31. The window used 4 bits until we found that its rounding gave most of the TOA error of
+bursts without noise, where nothing dithers it (see Verification). In the large build the 6-bit
+words need no more macros than 5-bit ones would, three 128x64 macros per phase.
 
 The window keeps the last 64 symbols of every phase in four single-port RAMs, one per phase,
 each ``4 NumChannels`` words of 192 bits (16 symbols of 12 bits). Position *s* mod 64 holds symbol

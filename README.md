@@ -183,8 +183,9 @@ and check, as the rows above show (Synthesis and timing, Layout).
   after a failed burst). A link can pass its peak test on a run of 0x00 or 0xFF bytes in a failed
   payload, or on a payload that is a carrier to its end, and the UW search then ends, or holds and
   follows the carrier, so that the next burst is still found. The follow reaches about 4 FFT bins,
-  so a next burst further off on another carrier can still be lost, and so can one 6 dB or more
-  weaker than a carrier payload, whose UW threshold and lock level the payload set. In the
+  so a next burst further off on another carrier can still be lost. A next burst weaker than the
+  carrier in front of it is found, because every step of the follow restarts the amplitude and the
+  UW window level from the carrier it follows. In the
   floating-point receiver (`dv/model/payload_runs.py`, 200 draws per column, noise-free, 10 dB and
   4 dB) good bursts are lost 0, 0 and 7 times behind a payload that is a carrier to its end, 0, 1
   and 4 times behind a run that a link of the chain reaches and 0, 0 and 1 times behind a run that
