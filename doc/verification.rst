@@ -842,7 +842,7 @@ Weaker burst behind a held search
 ``weak_next`` puts a good burst behind a carrier that a link has tracked since its first symbols,
 so every level that the search takes from those symbols comes from the stronger payload. With the
 level restart of the carrier follow (Interface, Detection after a failed burst) both forms pass
-on revision ef0e2da, small build, seed 11. Every good burst decodes with every byte and field
+on revision 242f3f0, small build, seed 11. Every good burst decodes with every byte and field
 right, 8 of 8 in ``make run-top-weak_next BUILD=small SEED=11 SHORT=1`` and 32 of 32 in the full
 form (183 s of simulation), and ``dv/model/per.py counts`` finds no outcome that the block and the
 floating-point receiver do not share. Before the restart (revision 25baa44) the test failed in
