@@ -35,6 +35,7 @@ package sw_ctx_pkg;
     step_t step;
     reference_seed_t seed;
     logic early_load;
+    logic level_restart;
     acq_result_t init;
     ctx_t ctx;
   } symbol_t;
