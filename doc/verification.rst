@@ -682,6 +682,19 @@ floating-point receiver.
      - as ``chain_runs``, with the good burst's UW rotation held to 0 and the ``hdr_fail``
        report's Es/N0 not checked. The link on the payload must reach tracked symbol 328 before
        the good preamble (``placement case <n>``)
+   * - ``weak_next``
+     - a ``hdr_fail`` burst with a CRC error at 500 to 900 LSB and a good burst behind it 6 dB
+       weaker, or 9 to 12 dB weaker on channels 2 and 5, within 2 bins of its carrier and 0 to 60
+       symbols past the minimum guard, with ``CH_THRESHOLD`` at 0.6 of the good preamble's power
+       (2 A\ :sup:`2`). On channels 0 to 5 every data byte of the failed burst is 0x00 and its
+       code (any inner rate, RS code, I up to 4) gives a payload of 300 to 1,200 symbols. On
+       channels 6 and 7 it has rate 3/4 to 7/8, RS(255,239), I = 1 and k' from 100 to 120, with 64
+       bytes of 0x00 that end 0 to 4 bytes before its last data byte. Channel 6 reaches that run
+       through the chain in a free-running window, and channel 7 through a scheduled window that
+       opens on the run, so its first FFT window lies on the constant symbols. One pair per
+       channel and round, 4 rounds, and ``make test`` runs the first (``+rounds=1``)
+     - as ``carrier_handover``, without the placement check. The log gives the tracked symbol of
+       the last link before each good preamble (``WEAK`` lines)
 
 With the search rules of the Interface (data, carrier and neither blocks, the early end after
 data and a returning carrier, and the hold past the last candidate), ``make test`` (``SHORT=1``,
@@ -823,6 +836,25 @@ before the good preamble, and at rates 3/4 and above the parity after a run at t
 is about 90 symbols or fewer, less than six blocks. Both are the residual limit that the Interface
 page states.
 
+Weaker burst behind a held search
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``weak_next`` puts a good burst behind a carrier that a link has tracked since its first symbols,
+so every level that the search takes from those symbols comes from the stronger payload. With the
+level restart of the carrier follow (Interface, Detection after a failed burst) both forms pass
+on revision 242f3f0, small build, seed 11. Every good burst decodes with every byte and field
+right, 8 of 8 in ``make run-top-weak_next BUILD=small SEED=11 SHORT=1`` and 32 of 32 in the full
+form (183 s of simulation), and ``dv/model/per.py counts`` finds no outcome that the block and the
+floating-point receiver do not share. Before the restart (revision 25baa44) the test failed in
+both forms
+(``make run-top-weak_next BUILD=small SEED=11``, with and without ``SHORT=1``). The short form
+lost 3 of its 8 good bursts (``lost burst 1``, ``lost burst 5``, ``lost burst 11``), and burst 9
+ended ``truncated`` with its header fields read as 0. The full form lost 18 of 32 and truncated
+1, all behind carrier payloads: every one of the 12 noise-free pairs and 7 of the 12 at 10 dB.
+Every good burst behind a run decoded, because there the early UW miss ends the held search and
+the next link takes its levels from the good preamble. The test dumps its good bursts for ``make
+model-compare``.
+
 Payload runs in the floating-point receiver
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -884,6 +916,57 @@ one reports the rotation sent. The other kept bursts are found by later links, a
 4 dB report another rotation. In the chain and window cases 6 to 9 of 200 report another rotation
 in every column, most of them found past the last candidate by a link that held on a run (README,
 Known issues).
+
+``--weaker`` puts the good burst that many dB below the failed one, which is then at 500 to 900 LSB,
+within 2 bins of its carrier where the two carriers differ and 0 to 60 symbols past the minimum
+guard, with ``CH_THRESHOLD`` at 0.6 of the good preamble's power and the noise at the good burst's
+Es/N0. The table gives the good bursts lost of 64 per column (``--draws 64 --seed 11``) in the
+receiver with the level restart of the carrier follow and in that of revision 25baa44, before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Noise-free
+     - 10 dB
+     - 4 dB
+   * - carrier, 6 dB weaker, level restart
+     - 0
+     - 0
+     - 1
+   * - carrier, 6 dB weaker, before
+     - 64
+     - 34
+     - 32
+   * - carrier, 12 dB weaker, level restart
+     - 0
+     - 0
+     - 1
+   * - carrier, 12 dB weaker, before
+     - 64
+     - 57
+     - 37
+   * - chain, 6 and 12 dB weaker, both
+     - 0
+     - 0
+     - 2
+   * - window, 6 dB weaker, both
+     - 3
+     - 0
+     - 1
+   * - window, 12 dB weaker, both
+     - 1
+     - 0
+     - 0
+
+Behind runs the restart changes no outcome, because there the early UW miss usually ends the held
+search and the next link takes its own levels. The window draws that lose a weaker good burst
+noise-free lose the same ones either way. In two of them (seeds 1100017 and 1100026 at 6 dB) the
+last link ends in a UW miss and no later link finds the good burst. In the first that is the link
+after the window's, early at tracked symbol 159, and in the second the window's own link, which
+held on the run to tracked symbol 336. We have not traced them further. With the restart the 200-draw runs at equal power above
+lose the same bursts as before, and a link that holds on a carrier payload finds 177, 176 and 161
+of the kept ones, all with the rotation sent.
 
 Links that hold part of a preamble
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1030,6 +1113,75 @@ same four bursts. The full run takes about 60 s.
 
 Case 9 at 6 dB is not a first detection with a coarse error on the block. The testbench's noise
 takes its peak test to 0.99, and the next link, 136 symbols later, decodes the burst.
+
+Real bursts behind blocks that read as data
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``uw_block_miss`` checks that the early UW miss (Interface, Tracking) never ends the search of a
+real burst whose first detection holds its preamble. It has two parts, and in both every burst
+must give exactly one report, ``ok`` and right in every field and byte, as the scoreboard holds
+any report to the reference model.
+
+The first part takes bursts whose UW starts so that four search blocks of nearly all UW chips end
+before the symbol that confirms it. Tracked symbol k is taken at D + 546 + 4k, and the window is
+placed so that the first UW chip falls on tracked symbol 16, 17, 32 or 33, which opens it 87 to
+104 symbols into the preamble. Such a UW can read as two data blocks and then, with its chips
+turned by the residual frequency that the held loop carries, two blocks that are not. The bursts
+are at 10 dB with the carrier ahead of the receive filter at 0.05 to 0.08 of the symbol rate
+either way, k' = 1 and I = 1 with the inner rate and RS code drawn, and a drawn UW rotation. The
+UW patterns go over the eight channels in order from a drawn first one, so each is sent on two
+channels. ``CH_UW_MISS`` must stay at 0 on every channel (``uw_miss ch <n>``), and a report that
+matches no burst fails the test (``spurious``). Every pattern is sent because they differ here.
+Of the four, the last UW blocks of UW 1 at these placements come nearest to the data limit.
+
+The second part places a scheduled window on the payload of a burst A that no window caught, a
+few symbols before the next burst B, as ``coarse_window`` does, so that the first detection passes
+its peak test with a coarse frequency 5 to 7 bins off B's carrier. The cases are read from
+``dv/tests/cases/uw_block_miss.txt``, which ``dv/model/uw_block_miss.py`` writes
+(``--cases 16 --seed 11``) with the rules of ``dv/model/coarse_window.py``: x from 8 to 14
+symbols, noise-free for even cases and 10 dB for odd ones, where 12 of 16 draws of the model's
+noise must also land in the range. Such a coarse error turns the first preamble blocks into data
+blocks until the loop takes the early frequency on tracked symbol 49. A case whose first detection
+passes its peak test must leave ``CH_UW_MISS`` unchanged (``uw_miss case <n>``). The testbench
+logs a ``UW BLOCK`` line per case with the coarse error it computes on the samples sent and both
+counters.
+
+The cases run first, one round of eight at a time, and leave every channel idle for the late
+windows. ``make test`` runs 8 cases and 128 late bursts (``+rounds=1 +bursts=128``), in about
+3 min 20 s of simulation in the small build, and ``make top-uw_block_miss`` runs all 16 cases and
+512 bursts in about 12 min.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cases with a UW miss behind a passed first detection
+     - Late bursts not ``ok``
+     - Other errors
+   * - ``make run-top-uw_block_miss BUILD=small SEED=11 SHORT=1``
+     - 0 of 8, case 5 failed its peak test on the testbench's noise and was decoded by the next link
+     - 0 of 128
+     - Es/N0 of 2 late bursts (8.25 dB for 10 dB)
+   * - ``make run-top-uw_block_miss BUILD=small SEED=11``
+     - 0 of 16, case 5 as above
+     - 0 of 512
+     - Es/N0 of 8 late bursts (8.00 to 8.25 dB for 10 dB)
+   * - ``make run-top-uw_block_miss BUILD=small SEED=11 SHORT=1``, on 3d853d1
+     - 6 of 8 (coarse errors 5.48 to 6.89 bins), case 7 (5.25 bins) found its UW
+     - 0 of 128
+     - The same
+   * - ``make run-top-uw_block_miss BUILD=small SEED=11``, on 3d853d1
+     - 12 of 16 (5.02 to 6.89 bins), cases 7, 11 and 12 (5.00 to 5.25 bins) found their UW
+     - 0 of 512
+     - Es/N0 of 8 late bursts
+
+Revision 3d853d1 is the one before the second case of the early UW miss took a third block that
+is not data, or a carrier block, and forgot the data blocks before the early frequency. There each
+burst whose first search ended early on its own preamble was decoded by the next link, 136 symbols
+later in its preamble. The late part gave no early miss at seed 11 on either revision, so it has
+not reproduced a UW lost inside its own blocks, which stays a weakness of the test. Its low Es/N0
+readings are those of ``late_esn0_short``, and ``dv/tests/known_issues.txt`` lists the two of the
+short run.
 
 Constant payloads
 ~~~~~~~~~~~~~~~~~
@@ -1978,7 +2130,14 @@ after the cycle:
    * - ``lost burst <id>``
      - A burst without a report
    * - ``placement case <n>``
-     - A noise-free case of ``coarse_window`` whose samples do not give the placement of its file
+     - A noise-free case of ``coarse_window`` or ``uw_block_miss`` whose samples do not give the
+       placement of its file
+   * - ``uw_miss case <n>``, ``uw_miss ch <n>``
+     - A UW miss in ``uw_block_miss`` where the first detection held the preamble
+   * - ``placement burst <id>``
+     - A late burst of ``uw_block_miss`` whose UW does not start on the tracked symbol planned
+   * - ``spurious``
+     - Reports of ``uw_block_miss`` that match no late burst
    * - ``unexpected ch <n>``
      - A report that matches no burst
    * - ``chain ch <n> pair <k>``, or ``chain`` and the run's name in ``holdoff_payload``
@@ -2133,12 +2292,12 @@ Early UW miss on real bursts
 
 A link that passes its peak test on a run of 0x00 or 0xFF bytes inside a failed payload tracks
 data with no UW in it. The early UW miss (Interface, Tracking) ends such a search after six data
-blocks of soft-decision sums, or after two data blocks and then two that are not, so the chain of
-links goes on before the next preamble. It
+blocks of soft-decision sums, or after two data blocks and then three blocks that are not (two
+when one of them is a carrier block), so the chain of links goes on before the next preamble. It
 must never end the search of a real burst at the lowest Es/N0 of the PER runs, rate 1/2 at 2 dB
-(point ``0_8``), and neither must the second early end, after two data blocks and two that are
-not. In the floating-point receiver the sums are kept by ``DataBlocks`` and the rule
-is switched off by ``EARLY_UW_MISS``.
+(point ``0_8``), and neither must the second early end. In the floating-point receiver the sums
+are kept by ``DataBlocks``, which also starts its count of data blocks again when the loop takes
+the early frequency, and the rule is switched off by ``EARLY_UW_MISS``.
 
 ``dv/model/early_end.py`` draws bursts as the ``per`` test does (k' = 64, RS(255,223), I = 1,
 random carrier offset within 0.125 of the symbol rate, phase, timing, UW select, lead of 16 to 64

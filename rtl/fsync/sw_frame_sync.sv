@@ -11,6 +11,7 @@ module sw_frame_sync
   import sw_pkg::ModeTrack, sw_pkg::ModeSearch, sw_pkg::EventUwMiss;
   import sw_pkg::StatusOk, sw_pkg::StatusHdrFail, sw_pkg::StatusTruncated;
   import sw_demod_pkg::MuWidth, sw_demod_pkg::PhaseWidth;
+  import sw_demod_pkg::LevelWidth, sw_demod_pkg::RailSumWidth;
   import sw_fsync_pkg::*;
   import sw_ctx_pkg::*;
 #(
@@ -32,6 +33,8 @@ module sw_frame_sync
   localparam int unsigned ChannelIndexWidth = $clog2(NumChannels);
   localparam int unsigned Stages = 23;
   localparam int unsigned HalfCount = CountWidth / 2;
+  // Fraction bits of the demodulator's amplitude, which is the window level's sum of two rails
+  localparam int unsigned AmplitudeFraction = LevelWidth - RailSumWidth;
 
   typedef post.post_e post_kind_e;
 
@@ -59,6 +62,7 @@ module sw_frame_sync
     logic [CountWidth+MuWidth-1:0] tau_position;
     step_t step;
     reference_seed_t seed;
+    logic early_load;
     ctx_t ctx;
     logic signed [FreqWidth:0] freq_total;
     logic signed [31:0] freq_hz;
@@ -181,6 +185,7 @@ module sw_frame_sync
     incoming.tau_position = symbol.symbol.tau_position;
     incoming.step = symbol.symbol.step;
     incoming.seed = symbol.symbol.seed;
+    incoming.early_load = symbol.symbol.early_load;
     incoming.ctx = symbol.symbol.ctx;
     if (symbol.symbol.first) begin
       incoming.ctx.fsync = '0;
@@ -204,6 +209,8 @@ module sw_frame_sync
       .symbol_count_i (incoming.ctx.fsync.symbol_count),
       .uw_select_i    (incoming.ctx.fsync.uw_select),
       .level_i        (incoming.ctx.fsync.level),
+      .restart_i      (symbol.symbol.level_restart),
+      .restart_level_i(SignalLevelWidth'(incoming.ctx.carrier.amplitude >> AmplitudeFraction)),
       .carry_soft_i   (incoming.ctx.fsync.carry_soft),
       .interp_i       (symbol.symbol.interp),
       .level_o        (level),
@@ -308,6 +315,7 @@ module sw_frame_sync
       if (data_block) begin
         search_next.data_blocks = early.search.data_blocks + 1'b1;
         blocks.quiet = '0;
+        blocks.quiet_carrier = 1'b0;
         if (blocks.data_seen != SeenWidth'(SeenBlocks)) begin
           blocks.data_seen = blocks.data_seen + 1'b1;
         end
@@ -315,13 +323,22 @@ module sw_frame_sync
       end else begin
         if (carrier_block) begin
           search_next.data_blocks = '0;
+          blocks.quiet_carrier = 1'b1;
         end
         if (blocks.quiet != QuietWidth'(QuietBlocks)) begin
           blocks.quiet = blocks.quiet + 1'b1;
         end
-        data_run = (early.ctx.fsync.blocks.quiet == QuietWidth'(QuietBlocks - 1)) &&
-            (early.ctx.fsync.blocks.data_seen == SeenWidth'(SeenBlocks));
+        data_run = (early.ctx.fsync.blocks.data_seen == SeenWidth'(SeenBlocks)) &&
+            ((early.ctx.fsync.blocks.quiet == QuietWidth'(QuietBlocks - 1)) ||
+             ((early.ctx.fsync.blocks.quiet == QuietWidth'(CarrierQuietBlocks - 1)) &&
+              blocks.quiet_carrier));
       end
+    end
+
+    // Data blocks that no carrier block has followed when the loop takes the early frequency may
+    // be a preamble turned by the coarse error, so they are forgotten
+    if (early.early_load && !blocks.quiet_carrier) begin
+      blocks.data_seen = '0;
     end
     blocks_next = blocks;
   end
