@@ -1082,37 +1082,24 @@ agree with the file to 0.02 bin (``placement case <n>``). B's report is held to 
 model in every field, its UW rotation included. ``make test`` runs the first round
 (``+rounds=1``), and ``make top-coarse_window`` runs all 16 cases.
 
-On the current RTL the test fails, and it is listed in ``dv/tests/known_issues.txt``. In every
-case the block's first detection is stamped at ``open_at``. Each lost
-burst's UW search ends in a miss, at the limit (the next detection 1,800 samples after D) or early,
-and no later link finds the burst. No burst that decodes has a wrong field or rotation. The short
-run takes about 35 s of simulation in the small build and 60 s in the large one, and both lose the
-same four bursts. The full run takes about 60 s.
+The test passes. In every case the block's first detection is stamped at ``open_at``, and every
+good burst decodes with every field and its rotation right. The short run takes about 26 s of
+simulation in the small build and the full run about 60 s.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Cases
-     - Lost, noise-free
-     - Lost, 6 dB
-     - Coarse errors of the lost bursts
-     - Coarse errors of the decoded bursts
+     - Lost
    * - ``make run-top-coarse_window BUILD=small SEED=11 SHORT=1``
      - 8
-     - 1 of 4
-     - 3 of 4
-     - 3.91 noise-free, 3.03 to 3.84 at 6 dB
-     - 2.51 to 3.11
+     - 0
    * - ``make run-top-coarse_window BUILD=small SEED=11``
      - 16
-     - 2 of 8
-     - 6 of 8
-     - 3.91 and 4.48 noise-free, 3.03 to 6.40 at 6 dB
-     - 2.51 to 3.53
+     - 0
 
-Case 9 at 6 dB is not a first detection with a coarse error on the block. The testbench's noise
-takes its peak test to 0.99, and the next link, 136 symbols later, decodes the burst.
+Both rows were taken on revision 3c32757.
 
 Real bursts behind blocks that read as data
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -653,10 +653,11 @@ of 3 and 4 that the bench makes of a sent symbol still give data blocks.
   symbol 49 with ``early_load``. The carrier blocks must not end its search, which holds past
   the limit and ends 112 symbols after the carrier, where a search that kept the data blocks
   would end on symbol 79.
-* One noise-free burst has five data blocks, a silent block 7 (M = 0) and data after it. Its
-  search must end on symbol 223, six data blocks after the silence, where a rule that took M = 0
-  as data would end it on symbol 127. The silence comes after symbol 96 because the level that
-  scales the UW window is learnt on the first 96 symbols.
+* One noise-free burst has data blocks 2 to 6, a silent block 7 (M = 0) and data after it. The
+  silent block neither counts nor ends the run, so its search must end on symbol 143, on the
+  sixth data block, where a rule that took M = 0 as data would end it on symbol 127. The silence
+  comes after symbol 96 because the level that scales the UW window is learnt on the first 96
+  symbols.
 
 That a UW miss burst has no UW to find comes from the floating-point receiver. ``gen.py`` runs the
 receiver's UW search on the records that the bench will drive and redraws the data and noise of
