@@ -569,7 +569,7 @@ utilization, which is where the figures below come from.
 needs a machine with much more memory than ours. The router takes about 18 GB for 60,000 ASAP7
 cells on a 24 GB machine, and the small build's control unit has 61,522 cells in the synthesis
 above. We have therefore laid out blocks alone, each with the block's constraints, port delays,
-corners and check. Twelve blocks have been tried. Ten of them were routed and checked. Every layout
+corners and check. Thirteen blocks have been tried. Eleven of them were routed and checked. Every layout
 of the UW correlator stopped before the end of detailed routing, and every one of ``sw_acq_step``
 stopped before routing.
 
@@ -615,6 +615,8 @@ stopped before routing.
      - Acquisition's step pipeline, which decides every step and writes the state RAM, the window
        set and the FFT input buffer (16,925 cells in the synthesis above). It is the first unit of
        acquisition tried alone.
+   * - ``sw_uw_peak``, large build
+     - The UW peak fit of frame sync, which holds the worst path of the whole-block synthesis.
 
 ``sw_esn0`` takes the Es/N0 moments straight from the issue and registers them itself, so every
 path of the unit alone starts at one of its own flops or ends at one, and the ports see only those
@@ -908,6 +910,17 @@ the block has not changed since.
      - 0
      - 4.3 GB
      - 21 min
+   * - ``sw_uw_peak``, port drive and load, revision 63eceed, ``make pnr BUILD=large
+       SYN_TOP=sw_uw_peak NUM_CORES=2``
+     - Routed, setup fails
+     - 23,365
+     - 2,968
+     - 44%
+     - -68 / -1,401
+     - 15 / 0
+     - 0
+     - 6.7 GB
+     - 29 min
    * - ``sw_acq_step``, port drive and load, 25 % utilization, hold repaired to zero, revision
        6bf1ffd, ``make pnr BUILD=large SYN_TOP=sw_acq_step NUM_CORES=2``
      - Clock tree synthesis, stopped when hold repair reached its buffer limit
@@ -1062,6 +1075,18 @@ described in Results, passes with 159 ps of setup slack, and the CORDIC with 401
 from the ``freq_i`` input port, 522 ps after the reference flop's clock (the constraints' 30 %
 input delay), through the loop filter's saturating add into the ``freq_o`` register. The add now
 takes its overflow from the sum's top bits, where it had compared the sum with both limits.
+
+``sw_uw_peak`` routes with no DRC violation and meets hold at BC by 15 ps, but misses setup at WC
+by 68 ps on its second attempt. The first, on d114466, missed by 102 ps (TNS -4,078 ps)
+on the path from the ``peak_half`` input port through the operand select into the first stage of
+an in-phase product of the fit. The candidate's phase, half and sign are now registered inside
+the unit, and the worst path runs from the ``symbol_history`` input port, 522 ps after the
+reference flop's clock, through the select into the same multiplier stage, which alone takes
+about 720 ps. In the whole block that input is the frame sync's ``early`` register, and the
+whole-block synthesis times the path with +102 ps before placement. Registering the selected
+operands would take a cycle that the visit's schedule does not have before the decision at
+t = 9, and a multiplier split into three partial products would shorten the first stage at the
+cost of the second in every multiplier of the design. The miss stays among the known issues.
 
 ``sw_acq_step`` alone brings 4,341 port bits to the die edge, which need a perimeter of 416.74 um.
 At 40 % utilization the die has 354.81 um and the first layout stopped in I/O placement, so the
