@@ -569,7 +569,7 @@ utilization, which is where the figures below come from.
 needs a machine with much more memory than ours. The router takes about 18 GB for 60,000 ASAP7
 cells on a 24 GB machine, and the small build's control unit has 61,522 cells in the synthesis
 above. We have therefore laid out blocks alone, each with the block's constraints, port delays,
-corners and check. Thirteen blocks have been tried. Eleven of them were routed and checked. Every layout
+corners and check. Fifteen blocks have been tried. Thirteen of them were routed and checked. Every layout
 of the UW correlator stopped before the end of detailed routing, and every one of ``sw_acq_step``
 stopped before routing.
 
@@ -617,6 +617,9 @@ stopped before routing.
        acquisition tried alone.
    * - ``sw_uw_peak``, large build
      - The UW peak fit of frame sync, which holds the worst path of the whole-block synthesis.
+   * - ``sw_soft_quantizer`` and ``sw_timing_loop``, large build
+     - Two small units of the demodulator's back end, the first with the level restart of the
+       carrier follow.
 
 ``sw_esn0`` takes the Es/N0 moments straight from the issue and registers them itself, so every
 path of the unit alone starts at one of its own flops or ends at one, and the ports see only those
@@ -637,10 +640,11 @@ Cells exclude fill and tap cells and include the macros, and area is the placed 
 area. Peak memory and run time were taken with ``/usr/bin/time -v`` around the command, except for
 the first and fourth UW correlator runs and the second ingest run, whose figures come from the
 flow's own step logs. The machine was shared with other jobs at a load of 30 to 45 on 8 cores,
-so the run times are several times what an idle machine needs. Eight blocks pass the check with
+so the run times are several times what an idle machine needs. Ten blocks pass the check with
 the port delays against a flop's clock and the ports' driving cell and load: ``sw_esn0``,
-``sw_esn0_moments``, ``sw_rs_bm``, ``sw_rs_chien``, ``sw_vit_acs``, ``sw_farrow``, ``sw_cordic``
-and ``sw_carrier_loop``. ``sw_rs_syndrome`` misses hold by 2 ps. The first three UW correlator runs were made before both port changes, and the fourth, with
+``sw_esn0_moments``, ``sw_rs_bm``, ``sw_rs_chien``, ``sw_vit_acs``, ``sw_farrow``, ``sw_cordic``,
+``sw_carrier_loop``, ``sw_soft_quantizer`` and ``sw_timing_loop``. ``sw_rs_syndrome`` misses hold
+by 2 ps and ``sw_uw_peak`` setup by 68 ps. The first three UW correlator runs were made before both port changes, and the fourth, with
 both, did not finish. A row on an earlier revision holds for the released RTL where it says that
 the block has not changed since.
 
@@ -921,6 +925,28 @@ the block has not changed since.
      - 0
      - 6.7 GB
      - 29 min
+   * - ``sw_soft_quantizer``, port drive and load, revision d71a1ef, ``make pnr BUILD=large
+       SYN_TOP=sw_soft_quantizer NUM_CORES=2``
+     - Routed, passes
+     - 4,565
+     - 572
+     - 42%
+     - 352 / 0
+     - 16 / 0
+     - 0
+     - 2.0 GB
+     - 7 min
+   * - ``sw_timing_loop``, port drive and load, revision d71a1ef, ``make pnr BUILD=large
+       SYN_TOP=sw_timing_loop NUM_CORES=2``
+     - Routed, passes
+     - 1,886
+     - 229
+     - 46%
+     - 293 / 0
+     - 19 / 0
+     - 0
+     - 1.6 GB
+     - 4 min
    * - ``sw_acq_step``, port drive and load, 25 % utilization, hold repaired to zero, revision
        6bf1ffd, ``make pnr BUILD=large SYN_TOP=sw_acq_step NUM_CORES=2``
      - Clock tree synthesis, stopped when hold repair reached its buffer limit
