@@ -203,7 +203,8 @@ SHORT_ARGS_late_rotation_noise := +bursts=64
 SHORT_ARGS_uw_block_miss := +rounds=1 +bursts=128
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it. A test that reads its
-# cases takes them from dv/tests/cases/<test>.txt.
+# cases takes them from dv/tests/cases/<test>.txt, and uw_block_miss its fixed late bursts from
+# dv/tests/cases/uw_block_late.txt.
 run-top-%:
 	mkdir -p $(OUT)/tests/$*
 	cd $(OUT)/tests/$* && $(CURDIR)/$(OUT)/tb/obj/tb_top $(SIM_ARGS) $(if $(SHORT),$(SHORT_ARGS_$*)) \

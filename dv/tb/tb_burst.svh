@@ -78,6 +78,10 @@ class tb_burst;
   // Carrier and noise ahead of the receive filter instead of after the pulse shaping
   bit carrier_before_filter = 0;
 
+  // A fixed case seeds the channel's noise from noise_seed alone, so that its generator script
+  // reproduces the samples
+  bit noise_from_seed = 0;
+
   // Transmitter output
   bit [31:0] header_word;
   bit [7:0] header_crc;
@@ -118,6 +122,10 @@ class tb_burst;
 
   function int codeword_bytes();
     return kprime + 2 * t();
+  endfunction
+
+  function longint unsigned noise_key();
+    return noise_from_seed ? longint'(noise_seed) : longint'(noise_seed) ^ (longint'(id) << 32);
   endfunction
 
   function real esn0_db();

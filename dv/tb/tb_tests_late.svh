@@ -131,7 +131,7 @@ class tb_late_tests;
     return b;
   endfunction
 
-  function void dump(tb_burst b, const ref bit [31:0] words[$]);
+  virtual function void dump(tb_burst b, const ref bit [31:0] words[$]);
     string line;
     $fdisplay(dump_file, "burst %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0.4f %0d %0d %0d",
               b.id, b.channel, b.rate, b.rs_code, b.kprime, b.depth, b.noise_free, b.esn0_qdb, b.amplitude,
