@@ -725,8 +725,9 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        blocks cannot fit between two data blocks that hold UW chips and the confirmation. When
        the loop takes the early frequency and no carrier block has followed the last data block,
        the data blocks seen are forgotten. The record carries the early load to frame sync.
-     - ``uw_block_miss``, the frame sync unit test (three neither blocks after data, data before
-       an early load) and ``dv/unit/fsync/uw_blocks.py``. In the floating-point receiver no
+     - ``uw_block_miss``, whose 16 fixed late bursts revision 25baa44 loses inside their UW, the
+       frame sync unit test (three neither blocks after data, data before an early load) and
+       ``dv/unit/fsync/uw_blocks.py``. In the floating-point receiver no
        search ended early on 24 placements drawn as in ``dv/model/coarse_window.py`` 5 to 8 bins
        off, nor on 2,000 late windows at 10 dB (1 before). ``dv/model/payload_runs.py`` (200
        draws each, noise-free, 10 dB and 4 dB) loses 0, 1 and 5 good bursts in the chain case,

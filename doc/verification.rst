@@ -1105,7 +1105,7 @@ Real bursts behind blocks that read as data
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 ``uw_block_miss`` checks that the early UW miss (Interface, Tracking) never ends the search of a
-real burst whose first detection holds its preamble. It has two parts, and in both every burst
+real burst whose first detection holds its preamble. It has three parts, and in each every burst
 must give exactly one report, ``ok`` and right in every field and byte, as the scoreboard holds
 any report to the reference model.
 
@@ -1133,10 +1133,27 @@ passes its peak test must leave ``CH_UW_MISS`` unchanged (``uw_miss case <n>``).
 logs a ``UW BLOCK`` line per case with the coarse error it computes on the samples sent and both
 counters.
 
+The third part replays 16 fixed late bursts placed as in the first part, read from
+``dv/tests/cases/uw_block_late.txt``. ``dv/model/uw_block_late.py`` draws them with UW 1, which
+was the only pattern to come near the data limit there in the floating-point receiver. It renders
+each burst with the testbench's channel model and noise generator in the same order of
+operations, so the quantized samples are the same, and runs the receiver with the second
+early-miss case of revision 25baa44, which took any two blocks that are not data after two data
+blocks. A draw is kept when that rule ends the search early inside the UW (on tracked symbol 79
+or 95) and the current receiver decodes the burst, which happens in about 1 draw in 220. Of the
+first 32 such draws (``--cases 32 --seed 11``), the file holds the 16 lost by the RTL of revision
+25baa44, and its header gives the command that writes it. Each case carries its noise seed, which
+the testbench takes as the whole seed of its generator, and the sum of |I| + |Q| over its
+samples, which the testbench checks (``samples fixed case <n>``). The cases run eight at a time,
+one per channel, and each channel is first disabled until idle, so the groups of four start on
+the case's first sample and D lies where the file puts it. Every case must decode and leave
+``CH_UW_MISS`` unchanged (``uw_miss fixed case <n>``).
+
 The cases run first, one round of eight at a time, and leave every channel idle for the late
-windows. ``make test`` runs 8 cases and 128 late bursts (``+rounds=1 +bursts=128``), in about
-3 min 20 s of simulation in the small build, and ``make top-uw_block_miss`` runs all 16 cases and
-512 bursts in about 12 min.
+windows. The fixed late bursts run last, so the draws of the other parts do not depend on them.
+``make test`` runs 8 cases, 128 late bursts (``+rounds=1 +bursts=128``) and the 16 fixed bursts,
+in about 3 min 40 s of simulation in the small build, and ``make top-uw_block_miss`` runs all 16
+cases, 512 bursts and the 16 fixed bursts in about 12 min.
 
 .. list-table::
    :header-rows: 1
@@ -1165,10 +1182,29 @@ windows. ``make test`` runs 8 cases and 128 late bursts (``+rounds=1 +bursts=128
 Revision 3d853d1 is the one before the second case of the early UW miss took a third block that
 is not data, or a carrier block, and forgot the data blocks before the early frequency. There each
 burst whose first search ended early on its own preamble was decoded by the next link, 136 symbols
-later in its preamble. The late part gave no early miss at seed 11 on either revision, so it has
-not reproduced a UW lost inside its own blocks, which stays a weakness of the test. Its low Es/N0
-readings are those of ``late_esn0_short``, and ``dv/tests/known_issues.txt`` lists the two of the
-short run.
+later in its preamble. The drawn late bursts gave no early miss at seed 11 on either revision,
+so only the fixed bursts reproduce a UW lost inside its own blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Fixed late bursts not ``ok``
+     - Fixed late bursts with a UW miss
+   * - ``make run-top-uw_block_miss BUILD=small SEED=11 SHORT=1``, on 9056e61
+     - 0 of 16
+     - 0 of 16
+   * - ``make run-top-uw_block_miss BUILD=small SEED=11``, on 9056e61
+     - 0 of 16
+     - 0 of 16
+   * - The same target with the testbench of 9056e61 on revision 25baa44
+     - 16 of 16, no report
+     - 16 of 16
+
+Of the 32 draws that the floating-point receiver lost under the rule of revision 25baa44, its RTL
+lost 21 and decoded 11, because these blocks lie close to the data limit, where the block and the
+floating-point receiver can read a block differently. The late part's low Es/N0 readings are those
+of ``late_esn0_short``, and ``dv/tests/known_issues.txt`` lists the two of the short run.
 
 Constant payloads
 ~~~~~~~~~~~~~~~~~
@@ -2123,6 +2159,10 @@ after the cycle:
      - A UW miss in ``uw_block_miss`` where the first detection held the preamble
    * - ``placement burst <id>``
      - A late burst of ``uw_block_miss`` whose UW does not start on the tracked symbol planned
+   * - ``placement fixed case <n>``, ``samples fixed case <n>``
+     - A fixed late case of ``uw_block_miss`` whose threshold or samples differ from its file
+   * - ``uw_miss fixed case <n>``
+     - A UW miss on a fixed late case of ``uw_block_miss``
    * - ``spurious``
      - Reports of ``uw_block_miss`` that match no late burst
    * - ``unexpected ch <n>``

@@ -105,8 +105,8 @@ of which `make test` runs 18), `make top-holdoff_spacing` (8 pairs per channel, 
 the full chain tests `make top-chain_runs`, `top-chain_runs_end`, `top-chain_carrier` and
 `top-chain_windows` (`make test` runs 1 or 2 of their 4 rounds), the full `make top-carrier_handover` (16 pairs,
 of which `make test` runs the 6 its case file marks), the full `make top-uw_block_miss` (16 cases and
-512 late bursts, of which `make test` runs 8 and 128), the full `make top-weak_next` (32 pairs, of
-which `make test` runs one round of 8) and `make per`. The netlist simulations (`make
+512 late bursts, of which `make test` runs 8 and 128, and 16 fixed late bursts in both), the full
+`make top-weak_next` (32 pairs, of which `make test` runs one round of 8) and `make per`. The netlist simulations (`make
 gls`, `make gls-unit-<unit>`, `make gls-reset`) run on the netlist of `make synth` for the same
 build, outside CI. `make test` runs `per_short`, a 32-burst subset of the packet error rate
 comparison.
