@@ -70,8 +70,10 @@ endif
 
 # The RS syndrome unit alone runs into the same buffer limit on its syndrome macro's write data,
 # with 2,193 hold buffers and -31 ps left at a 20 ps margin, and the acquisition step unit on its
-# state macro's write data, with 4,526 buffers and -41 ps left, so both also repair hold to zero
-ifneq ($(filter sw_rs_syndrome sw_acq_step,$(SW_TOP)),)
+# state macro's write data, with 4,526 buffers and -41 ps left, so both also repair hold to zero.
+# The Viterbi traceback, the report formatter and the RS write-back alone reach the limit on
+# paths from their input ports with 0 to 6 ps left, and repair to zero as well.
+ifneq ($(filter sw_rs_syndrome sw_acq_step sw_vit_traceback sw_report_formatter sw_rs_writeback,$(SW_TOP)),)
   export HOLD_SLACK_MARGIN = 0
 endif
 
