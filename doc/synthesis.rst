@@ -569,7 +569,7 @@ utilization, which is where the figures below come from.
 needs a machine with much more memory than ours. The router takes about 18 GB for 60,000 ASAP7
 cells on a 24 GB machine, and the small build's control unit has 61,522 cells in the synthesis
 above. We have therefore laid out blocks alone, each with the block's constraints, port delays,
-corners and check. Fifteen blocks have been tried. Thirteen of them were routed and checked. Every layout
+corners and check. Twenty-one blocks have been tried. Nineteen of them were routed and checked. Every layout
 of the UW correlator stopped before the end of detailed routing, and every one of ``sw_acq_step``
 stopped before routing.
 
@@ -620,6 +620,10 @@ stopped before routing.
    * - ``sw_soft_quantizer`` and ``sw_timing_loop``, large build
      - Two small units of the demodulator's back end, the first with the level restart of the
        carrier follow.
+   * - ``sw_lock_detector``, ``sw_fsync_header``, ``sw_uw_timing``, ``sw_vit_traceback``,
+       ``sw_report_formatter`` and ``sw_rs_writeback``, large build
+     - Small units of the demodulator, frame sync, Viterbi decoder, control and RS decoder that had
+       not been laid out, each with the block constraints.
 
 ``sw_esn0`` takes the Es/N0 moments straight from the issue and registers them itself, so every
 path of the unit alone starts at one of its own flops or ends at one, and the ports see only those
@@ -640,11 +644,16 @@ Cells exclude fill and tap cells and include the macros, and area is the placed 
 area. Peak memory and run time were taken with ``/usr/bin/time -v`` around the command, except for
 the first and fourth UW correlator runs and the second ingest run, whose figures come from the
 flow's own step logs. The machine was shared with other jobs at a load of 30 to 45 on 8 cores,
-so the run times are several times what an idle machine needs. Ten blocks pass the check with
+so the run times are several times what an idle machine needs. Fourteen blocks pass the check with
 the port delays against a flop's clock and the ports' driving cell and load: ``sw_esn0``,
 ``sw_esn0_moments``, ``sw_rs_bm``, ``sw_rs_chien``, ``sw_vit_acs``, ``sw_farrow``, ``sw_cordic``,
-``sw_carrier_loop``, ``sw_soft_quantizer`` and ``sw_timing_loop``. ``sw_rs_syndrome`` misses hold
-by 2 ps and ``sw_uw_peak`` setup by 68 ps. The first three UW correlator runs were made before both port changes, and the fourth, with
+``sw_carrier_loop``, ``sw_soft_quantizer``, ``sw_timing_loop``, ``sw_lock_detector``,
+``sw_fsync_header``, ``sw_uw_timing`` and ``sw_report_formatter``. ``sw_rs_syndrome`` misses hold
+by 2 ps, ``sw_vit_traceback`` and ``sw_rs_writeback`` by 1 ps, and ``sw_uw_peak`` setup by 68 ps.
+The three small units of the second group first stopped in clock tree synthesis, when hold repair
+to the 20 ps margin reached the resizer's buffer limit (273 to 985 buffers) with 6 to -2 ps left
+on paths from their input ports, and their second layouts repair hold to zero. Routing then moved
+one register-to-register path of each of the two that fail by a picosecond. The first three UW correlator runs were made before both port changes, and the fourth, with
 both, did not finish. A row on an earlier revision holds for the released RTL where it says that
 the block has not changed since.
 
@@ -947,6 +956,72 @@ the block has not changed since.
      - 0
      - 1.6 GB
      - 4 min
+   * - ``sw_lock_detector``, port drive and load, revision 7055b65, ``make pnr BUILD=large
+       SYN_TOP=sw_lock_detector NUM_CORES=2``
+     - Routed, passes
+     - 1,728
+     - 211
+     - 46%
+     - 45 / 0
+     - 19 / 0
+     - 0
+     - 1.4 GB
+     - 4 min
+   * - ``sw_fsync_header``, port drive and load, revision 7055b65, ``make pnr BUILD=large
+       SYN_TOP=sw_fsync_header NUM_CORES=2``
+     - Routed, passes
+     - 3,242
+     - 426
+     - 43%
+     - 471 / 0
+     - 15 / 0
+     - 0
+     - 1.8 GB
+     - 5 min
+   * - ``sw_uw_timing``, port drive and load, revision 7055b65, ``make pnr BUILD=large
+       SYN_TOP=sw_uw_timing NUM_CORES=2``
+     - Routed, passes
+     - 3,937
+     - 499
+     - 44%
+     - 153 / 0
+     - 16 / 0
+     - 0
+     - 1.9 GB
+     - 6 min
+   * - ``sw_vit_traceback``, port drive and load, hold repaired to zero, revision 2aba1cc, ``make pnr BUILD=large
+       SYN_TOP=sw_vit_traceback NUM_CORES=2``
+     - Routed, hold fails
+     - 1,218
+     - 168
+     - 47%
+     - 521 / 0
+     - -1 / -1
+     - 0
+     - 1.3 GB
+     - 3 min
+   * - ``sw_report_formatter``, port drive and load, hold repaired to zero, revision 2aba1cc, ``make pnr BUILD=large
+       SYN_TOP=sw_report_formatter NUM_CORES=2``
+     - Routed, passes
+     - 4,555
+     - 658
+     - 42%
+     - 418 / 0
+     - 0 / 0
+     - 0
+     - 2.3 GB
+     - 10 min
+   * - ``sw_rs_writeback``, port drive and load, hold repaired to zero, revision 2aba1cc, ``make pnr BUILD=large
+       SYN_TOP=sw_rs_writeback NUM_CORES=2``
+     - Routed, hold fails
+     - 1,328
+     - 217
+     - 49%
+     - 476 / 0
+     - -1 / -1
+     - 0
+     - 1.4 GB
+     - 5 min
    * - ``sw_acq_step``, port drive and load, 25 % utilization, hold repaired to zero, revision
        6bf1ffd, ``make pnr BUILD=large SYN_TOP=sw_acq_step NUM_CORES=2``
      - Clock tree synthesis, stopped when hold repair reached its buffer limit

@@ -176,10 +176,16 @@ average over 64 preamble symbols.
 | Layout of `sw_uw_peak` alone (frame sync's UW peak fit, the whole block's worst path after synthesis) | fails by 68 ps: routed, 0 DRC violations, setup -68 ps at WC (TNS -1,401 ps), hold +15 ps at BC; 23,365 cells, 2,968 um2, 44 % utilization, 6.7 GB peak, 29 min, on 63eceed. Second attempt, after the candidate's select was registered; the first missed by 102 ps (Known issues) | `make pnr BUILD=large SYN_TOP=sw_uw_peak NUM_CORES=2` |
 | Layout of `sw_soft_quantizer` alone (the demodulator's amplitude and soft decisions, with the follow's level restart) | passes: routed, 0 DRC violations, setup +352 ps at WC, hold +16 ps at BC; 4,565 cells, 572 um2, 42 % utilization, 2.0 GB peak, 7 min, on d71a1ef | `make pnr BUILD=large SYN_TOP=sw_soft_quantizer NUM_CORES=2` |
 | Layout of `sw_timing_loop` alone (the demodulator's timing loop) | passes: routed, 0 DRC violations, setup +293 ps at WC, hold +19 ps at BC; 1,886 cells, 229 um2, 46 % utilization, 1.6 GB peak, 4 min, on d71a1ef | `make pnr BUILD=large SYN_TOP=sw_timing_loop NUM_CORES=2` |
+| Layout of `sw_lock_detector` alone (the demodulator's lock detector) | passes: routed, 0 DRC violations, setup +45 ps at WC, hold +19 ps at BC; 1,728 cells, 211 um2, 46 % utilization, 1.4 GB peak, 4 min, on 7055b65 | `make pnr BUILD=large SYN_TOP=sw_lock_detector NUM_CORES=2` |
+| Layout of `sw_fsync_header` alone (frame sync's header decode and CRC) | passes: routed, 0 DRC violations, setup +471 ps at WC, hold +15 ps at BC; 3,242 cells, 426 um2, 43 % utilization, 1.8 GB peak, 5 min, on 7055b65 | `make pnr BUILD=large SYN_TOP=sw_fsync_header NUM_CORES=2` |
+| Layout of `sw_uw_timing` alone (frame sync's TOA assembly) | passes: routed, 0 DRC violations, setup +153 ps at WC, hold +16 ps at BC; 3,937 cells, 499 um2, 44 % utilization, 1.9 GB peak, 6 min, on 7055b65 | `make pnr BUILD=large SYN_TOP=sw_uw_timing NUM_CORES=2` |
+| Layout of `sw_report_formatter` alone (the report formatter) | passes: routed, 0 DRC violations, setup +418 ps at WC, hold 0 ps at BC; 4,555 cells, 658 um2, 42 % utilization, 2.3 GB peak, 10 min, on 2aba1cc, with hold repaired to zero. Second attempt; the first stopped in clock tree synthesis at the hold repair's buffer limit | `make pnr BUILD=large SYN_TOP=sw_report_formatter NUM_CORES=2` |
+| Layout of `sw_vit_traceback` alone (the Viterbi traceback) | fails by 1 ps: routed, 0 DRC violations, setup +521 ps at WC, hold -1 ps at BC; 1,218 cells, 168 um2, 47 % utilization, 1.3 GB peak, 3 min, on 2aba1cc, with hold repaired to zero. Second attempt; the first stopped at the hold repair's buffer limit (Known issues) | `make pnr BUILD=large SYN_TOP=sw_vit_traceback NUM_CORES=2` |
+| Layout of `sw_rs_writeback` alone (the RS decoder's write-back) | fails by 1 ps: routed, 0 DRC violations, setup +476 ps at WC, hold -1 ps at BC; 1,328 cells, 217 um2, 49 % utilization, 1.4 GB peak, 5 min, on 2aba1cc, with hold repaired to zero. Second attempt; the first stopped at the hold repair's buffer limit (Known issues) | `make pnr BUILD=large SYN_TOP=sw_rs_writeback NUM_CORES=2` |
 | Layout of `sw_ingest` alone, small build, with its RAM macros | not finished: with 25 % utilization and 5 um macro halos, on aa1f709 with 30 context macros, global routing has no overflow and setup +29.7 ps at WC and hold +0.12 ps at BC after its repair, 36,363 cells, 10,542 um2; detailed routing was stopped at 20 % of its first pass at 19.3 GB, so there is no routed check. Sixth attempt. Earlier, at 40 % and 30 % with 2 um halos and the ports' driving cell and load, global routing overflowed (65 and 835). The best routed attempt, without port drive or load, had 0 DRC violations and setup +117 ps, and missed hold at BC by -4 ps | `make pnr BUILD=small SYN_TOP=sw_ingest NUM_CORES=4 JOBS=2` |
 
 `make pnr BUILD=small` is the layout of the whole small build. It needs a machine with well over
-24 GB and has not been run. Fourteen blocks were laid out alone instead (a fifteenth, `sw_acq_step`, stopped before routing), with the block's constraints
+24 GB and has not been run. Twenty blocks were laid out alone instead (a twenty-first, `sw_acq_step`, stopped before routing), with the block's constraints
 and check, as the rows above show (Synthesis and timing, Layout).
 
 ## Known issues
@@ -324,9 +330,14 @@ and check, as the rows above show (Synthesis and timing, Layout).
   been traced. The UW window level now takes both rails at tau, as the frame sync notes give it.
   With the Q rail at its own instant, data turned by 90 or 270 degrees set the threshold near a
   third of the UW peak, and a search on coded data could confirm a false UW.
-- Of the fourteen blocks laid out alone `sw_esn0`, `sw_esn0_moments`, `sw_rs_bm`, `sw_rs_chien`,
-  `sw_vit_acs`, `sw_farrow`, `sw_cordic`, `sw_carrier_loop`, `sw_soft_quantizer` and
-  `sw_timing_loop` pass their checks, the first two on ecf3108. `sw_uw_peak` misses setup at WC by 68 ps on its second attempt (-102 ps on the first),
+- Of the twenty blocks laid out alone `sw_esn0`, `sw_esn0_moments`, `sw_rs_bm`, `sw_rs_chien`,
+  `sw_vit_acs`, `sw_farrow`, `sw_cordic`, `sw_carrier_loop`, `sw_soft_quantizer`,
+  `sw_timing_loop`, `sw_lock_detector`, `sw_fsync_header`, `sw_uw_timing` and
+  `sw_report_formatter` pass their checks, the first two on ecf3108. `sw_vit_traceback` and
+  `sw_rs_writeback` miss hold at BC by 1 ps on their second attempts, routed with 0 DRC
+  violations and setup above +470 ps at WC: their first layouts reached the hold repair's buffer
+  limit at the 20 ps margin, and at zero margin routing left one register-to-register path of each
+  a picosecond short. `sw_uw_peak` misses setup at WC by 68 ps on its second attempt (-102 ps on the first),
   from its `symbol_history` input port, with the block constraints' input delay, through the
   operand select into the first stage of a product of the UW peak fit, which alone takes about
   720 ps. In the whole block that input is a register of frame sync, and synthesis times the path
