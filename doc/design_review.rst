@@ -16,7 +16,9 @@ the trace of a payload of 0xFF bytes lost in the large build 50, and a review of
 rotation reference and the equalized Es/N0 moments added those from 51 to 54. The work on the
 preamble estimate for detections left more than 2.5 bins off added 55, the work on bursts
 behind a payload that is a carrier to its end added 57, a review of the carrier follow added 58
-to 62, and the work on windows that open on a run inside a failed payload added 63. Each row gives the
+to 62, the work on windows that open on a run inside a failed payload added 63, and the work on
+the UW rotation of noisy late bursts and of links tracked from early in the preamble added 64.
+Each row gives the
 failing case, its severity, the fix that the specification and RTL now carry, and the test or
 run that covers it. Where that test is not yet in the suite, the row says so.
 
@@ -708,3 +710,22 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        lost before, 0, 0 and 1 after) and 3,906 normal bursts through the receiver with and
        without the early start (early-miss draws at 2 to 10 dB, late windows 0 to 119 symbols
        from noise-free to 2 dB, and the bursts dumped by the tests), whose reports are identical.
+   * - 64
+     - The preamble reference of row 48 still reports another UW rotation than the one sent. With
+       the window 118 or 119 symbols in, the samples at tau of the one or two preamble symbols
+       already carry the first UW chip when the coarse timing is late, which put P up to 50
+       degrees off noise-free. A noisy symbol 0 far from the preamble kept every later symbol from
+       being near, so P never moved (6 of 1,000 bursts at 6 dB with windows 25 to 104 symbols in,
+       in the floating-point receiver). A burst with the preamble estimate took the peak's rotation
+       against an NCO that had run on the estimate's frequency error since the load: a link whose
+       FFT window ended 16 symbols into the preamble read rotation 1 for 0 at 6 dB, its UW peak 40
+       degrees into quadrant 1 (17 of 929 such links at 6 dB in the receiver).
+     - Medium
+     - P measures the point one sample before tau. From tracked symbol 16 an open P that holds only
+       its first symbol is set again by a symbol that is not near. A closed P takes off half of
+       each loop step, as the UW's start angle sees the steps on its early chips. The load of the
+       preamble estimate seeds P at the NCO's preamble point, and every burst reports its rotation
+       against P (Frame sync, Reported rotation).
+     - ``late_rotation_noise``, ``late_rotation``, ``rotation_early_link`` (links tracked 8 to 20
+       symbols into the preamble at 6 dB) and ``dv/model/late_rotation.py``. Misses that noise on
+       few preamble symbols causes remain (README, Known issues).

@@ -223,8 +223,8 @@ past symbol 311, and the search ends on the first visit from symbol 312 on that 
 The count saturates at 127 and starts saturated, so a search that has seen no carrier block never
 holds. A UW confirmed on a visit past symbol 312 belongs to a preamble that began after tracking
 did, so whatever the loop loaded at D + 928 came from another carrier. For that visit
-``preamble_loaded`` is low, which sends the UW timing unit and the rotation reference down the
-path of a late detection, and the write-back clears ``loaded`` in the carrier context, so the
+``preamble_loaded`` is low, which sends the UW timing unit down the path of a late detection,
+and the write-back clears ``loaded`` in the carrier context, so the
 demodulator follows the header with the late gains. The hold also lapses at tracked symbol 32,767, which keeps ``symbol_count`` from wrapping
 under a carrier that never ends.
 
@@ -408,18 +408,21 @@ adding theta undoes a residual angle theta.
 Reported rotation
 -----------------
 
-The report's r gives the rotation of the UW against the preamble's carrier. A burst with the
-preamble estimate has its NCO set to that carrier at the load, and the loop holds from there to
-the UW, so the rotation of the peak is r. A burst detected later has no such anchor. From 105
-symbols into the preamble its first UW chips even fall in the carrier loop's phase gear, which
-takes them for preamble symbols and can turn the NCO by up to about 48 degrees before the data
-score holds it. The peak's rotation against that NCO is then off by one whenever the turn, the
-walk across the UW and the residual angle add up past 45 degrees. We therefore keep the phase of
-the preamble itself beside the loop, in the NCO's own frame, and take r against it.
+The report's r gives the rotation of the UW against the preamble's carrier. The peak's rotation
+against the NCO is not enough for that. A burst detected 105 symbols or more into its preamble
+has its first UW chips in the carrier loop's phase gear, which takes them for preamble symbols and
+can turn the NCO by up to about 48 degrees before the data score holds it. A burst with the
+preamble estimate runs from the load to the UW on the estimate's frequency, and a link that
+tracks from 16 symbols into the preamble does so for about 140 symbols, so an error of 6e-4 cycle
+per symbol turns the NCO by 30 degrees or more. The peak's rotation against that NCO is then off
+by one whenever the turn, the walk across the UW and the residual angle add up past 45 degrees.
+We therefore keep the phase of the preamble itself beside the loop, in the NCO's own frame, and
+take r against it for every burst.
 
 The reference P is the phase of the preamble carrier against the NCO after the loop update. Every
-search record measures the angle a of its point at tau less 45 degrees, with a third vectoring
-CORDIC (``sw_uw_reference``), and updates P as follows:
+search record measures the angle a of its point one sample before tau, the first of its five
+interpolants, less 45 degrees, with a third vectoring CORDIC (``sw_uw_reference``), and updates P
+as follows:
 
 * Tracked symbol 0 sets P to a. Its point is derotated before the quadrant turn and can lie
   anywhere, so it goes into the CORDIC turned by half a cycle when I + Q is negative.
@@ -429,41 +432,61 @@ CORDIC (``sw_uw_reference``), and updates P as follows:
 * The score counts the other symbols like the loop's data score (2 up for a symbol that is not
   near, 1 down for one that is, held between 0 and 15). It starts once a second symbol has been
   taken, so that a noisy symbol 0 cannot shut out the preamble after it.
+* From tracked symbol 16 on, an open P that still holds only the symbol that set it is set again
+  by a symbol that is not near, as symbol 0 set it. A noisy symbol 0 far from the preamble would
+  otherwise keep every later symbol from being near.
 * A score of 8 closes P. Its bits then count every eighth symbol, up to 15.
 * Every record takes its own loop step off P, the NCO after the update less the phase it was
-  derotated with. P thus follows whatever the loop does to the NCO, on the UW chips as well.
+  derotated with, the whole step while P is open and half of it once P is closed. P thus follows
+  what the loop does to the NCO on the preamble, and on the UW chips after the close as far as
+  the UW angle sees it.
 * A record that carries a seed sets P to the seed less 45 degrees, with count 7, score 0 and P
   open, in place of its own update.
 
-Seeds come from the carrier follow while a search holds past its last candidate (Demodulator
-page, Carrier follow). Every follow block that passes the clean test hands its angle, rounded to
-the 13 bits of P, to frame sync in the record of the symbol after it (symbols 321, 337 and so on).
-A UW found past the last candidate follows a preamble of its own, which need not continue the
-carrier that the link first tracked. The last clean block before the UW sets P, and the preamble
-symbols after it pull P as usual, so r is taken against the preamble in front of the UW.
+The point is taken a sample early because with the coarse timing up to a sample and a half late
+the samples at tau of the last preamble symbol already carry the first UW chip. With the window
+118 or 119 symbols into the preamble that symbol is most of what P rests on, and at tau it put P
+up to 50 degrees off on noise-free bursts. Inside the preamble the sample before tau gives the same
+point.
+
+Only half of a closed reference's step is taken off because the UW angle sees a step through the
+chips after it. We walk the angle back to the UW's start as 2 theta_h - theta (see below), which
+sees a step on the m-th UW chip with a weight of 3m/64 up to m = 32. P closes within a few chips of
+the UW's start, and the loop's steps on the UW come in the phase gear and before the data score
+holds it, mostly within the first 32 chips.
+
+Seeds come from two places. The load of the preamble estimate on tracked symbol 97 hands 45
+degrees, so P opens at 0 against the NCO that the load has just set, and the preamble symbols up
+to the UW then pull it along whatever the estimate's frequency error turns. While a search holds
+past its last candidate, every follow block that passes the clean test hands its angle, rounded to
+the 13 bits of P, in the record of the symbol after it (symbols 321, 337 and so on) (Demodulator
+page, Carrier follow). A UW found past the last candidate follows a preamble of its own, which
+need not continue the carrier that the link first tracked. The last clean block before the UW
+sets P, and the preamble symbols after it pull P as usual, so r is taken against the preamble in
+front of the UW.
 
 UW chips arrive at whole quarter cycles from the preamble, so three in four of them miss P by more
 than 45 degrees and close it within a few symbols, and the chips that fall near carry the
-preamble's own phase. On confirmation of a burst without the preamble estimate the reported
-rotation is
+preamble's own phase. On confirmation the reported rotation is
 
   r = round(4 (rotation / 4 + theta - P - 2e)) mod 4
 
-in cycles, with the peak's rotation, the residual angle theta and the half walk e of the UW
-frequency estimate. The angle theta holds at the middle of the UW, and 2e walks it back to the UW's
-start, where the preamble ended. A reference closed for 9 counts or more (about 70 symbols) ended
-well before the UW and has walked off with the frequency error, and the peak's rotation is
-reported instead. The preset keeps the peak's rotation in every case, because that is the one that
-lines the NCO up with the UW.
-With few preamble symbols before the UW and much noise P can itself be more than 45 degrees
-off. How often that happens is measured in the floating-point receiver (Verification page, UW rotation
-of late detections).
+in cycles, with the peak's rotation, the residual angle theta and the half walk e = theta -
+theta_h, where theta_h is the angle of the UW's first half. The angle theta holds at the middle of
+the UW, and 2e walks it back to the UW's start, where the preamble ended. A reference closed for 9
+counts or more (about 70 symbols) ended well before the UW and has walked off with the frequency
+error, and the peak's rotation is reported instead. The preset keeps the peak's rotation in every
+case, because that is the one that lines the NCO up with the UW.
+
+With few preamble symbols before the UW and much noise, P can itself be more than 45 degrees off.
+At 4 dB one symbol's phase has a standard deviation of about 26 degrees. How often that happens
+is measured in the floating-point receiver (Verification page, UW rotation of late detections).
 
 For example a burst detected 117 symbols into its preamble starts its UW on tracked symbol 3, so
-symbols 0 to 2 set P, say to 0. The phase gear then turns the NCO by 40 degrees on the first UW
-chips, and P becomes -40 degrees. A UW sent with r = 0, whose frequency error walks it by -10
-degrees from its start to its middle, arrives at -50 degrees against the NCO. Its peak has
-rotation 3 and theta = 40 degrees, 2e is -10 degrees, and r = round((270 + 40 + 40 + 10) / 90)
+symbols 0 to 2 set P, say to 0. The first UW chips close P, and the phase gear then turns the NCO
+by 40 degrees over chips 2 to 12, so P becomes -20 degrees. The UW, sent with r = 0, sees most of
+that turn at its middle (theta = -35 degrees) and little of it at its start (theta - 2e = -12
+degrees, so 2e = -23 degrees). Its peak has rotation 0, and r = round((0 - 35 + 20 + 23) / 90)
 mod 4 = 0.
 
 P keeps the top 13 bits of a 16-bit phase and takes 21 bits of the search view of ``progress``
@@ -667,7 +690,7 @@ bench will drive. It hands the bench the seeds of the clean blocks (symbols 321 
 that the receiver gives the sent rotation with them and another one without them. The unit must
 report the sent rotation, and ``sw_fsync_chk`` asserts that every seeded symbol that goes on
 searching writes back P at the seed less 45 degrees, open and at full weight, and that seeds come
-only while a search holds past its last candidate. The bench has no carrier loop, so only the
+only on search records. The bench has no carrier loop, so only the
 header signs of this burst are checked.
 
 Every burst but the drift bursts has ``carrier.loaded`` set, as from a demodulator that loaded the

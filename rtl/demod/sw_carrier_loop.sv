@@ -80,6 +80,7 @@ module sw_carrier_loop
   localparam int unsigned LoadStages = 5;
   localparam int unsigned SeedShift = AngleWidth - ReferenceWidth;
   localparam logic [AngleWidth-1:0] SeedRound = AngleWidth'(1) << (SeedShift - 1);
+  localparam logic [ReferenceWidth-1:0] LoadSeed = ReferenceWidth'(1) << (ReferenceWidth - 3);
   // Preamble point at 45 degrees
   localparam logic [NcoWidth-1:0] EighthCycle = NcoWidth'(1) << (NcoWidth - 3);
   // The limit must be signed, because a compare with an unsigned one is unsigned and took the
@@ -592,13 +593,15 @@ module sw_carrier_loop
   end
 
   // Preamble reference seed. Every clean follow block hands its own angle, rounded to the
-  // reference's width, to frame sync, whether or not the frequency moved on it. The angle is
-  // zero without a seed, because the block angle register otherwise holds another channel's.
+  // reference's width, to frame sync, whether or not the frequency moved on it. The load of the
+  // preamble estimate hands 45 degrees, the preamble point of the NCO it sets. The angle is zero
+  // without a seed, because the block angle register otherwise holds another channel's.
   always_ff @(posedge clk_i) begin
     if (valid[2]) begin
-      seed_valid_o <= follow_end && follow_clean;
+      seed_valid_o <= (follow_end && follow_clean) || (gear[2] == GearLoad && block_clean);
       seed_angle_o <= (follow_end && follow_clean) ?
-          ReferenceWidth'((AngleWidth'(follow_angle) + SeedRound) >> SeedShift) : '0;
+          ReferenceWidth'((AngleWidth'(follow_angle) + SeedRound) >> SeedShift) :
+          (gear[2] == GearLoad && block_clean) ? LoadSeed : '0;
     end
   end
 

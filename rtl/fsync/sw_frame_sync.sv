@@ -441,7 +441,7 @@ module sw_frame_sync
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .start_i            (symbol.valid),
-      .point_i            (symbol.symbol.interp[1]),
+      .point_i            (symbol.symbol.interp[0]),
       .derotation_i       (symbol.symbol.phase_tau),
       .nco_i              ({symbol.symbol.ctx.carrier.phase, symbol.symbol.ctx.carrier.phase_fraction}),
       .hold_i             (stage[7]),
@@ -458,7 +458,6 @@ module sw_frame_sync
       .confirm_phase_i    (late.ctx.fsync.progress.search.preamble.phase),
       .confirm_closed_i   (late.ctx.fsync.progress.search.preamble.closed),
       .confirm_age_i      (late.ctx.fsync.progress.search.preamble.score),
-      .loaded_i           (preamble_loaded),
       .rotation_o         (reported_rotation)
   );
 

@@ -1,11 +1,10 @@
 // Preamble carrier phase against the NCO, kept beside the carrier loop while the UW is searched,
-// and the UW rotation reported for a burst without the preamble estimate. Every search record
-// measures the angle of its point at tau, pulls the reference towards it when it lies within 45
-// degrees and takes the loop's own step off, so the first UW chips that turn the NCO leave the
-// reference where the preamble put it. While the search holds past its last candidate, a clean
-// follow block of the carrier loop opens it again at the block's angle. At confirmation the
-// rotation is the UW's angle against the reference, walked back from the middle of the UW to its
-// start.
+// and the UW rotation reported against it. Every search record measures the angle of its point a
+// sample before tau, pulls the reference towards it when it lies within 45 degrees and takes the
+// loop's own step off, so the first UW chips that turn the NCO leave the reference where the
+// preamble put it. The preamble estimate's load and every clean follow block of the carrier loop
+// open it again at the NCO's preamble point. At confirmation the rotation is the UW's angle against
+// the reference, walked back from the middle of the UW to its start.
 
 module sw_uw_reference
   import sw_demod_pkg::InterpWidth, sw_demod_pkg::NcoWidth, sw_demod_pkg::PhaseWidth;
@@ -36,7 +35,6 @@ module sw_uw_reference
     input  logic        [ReferenceWidth-1:0] confirm_phase_i,
     input  logic                             confirm_closed_i,
     input  logic        [ReferenceScoreWidth-1:0] confirm_age_i,
-    input  logic                         loaded_i,
     output logic        [           1:0] rotation_o
 );
 
@@ -63,7 +61,9 @@ module sw_uw_reference
   logic [PhaseWidth-1:0] measured;
   logic [PhaseWidth-1:0] difference;
   logic [PhaseWidth-1:0] step_rounded;
+  logic [PhaseWidth-1:0] step_taken;
   logic first;
+  logic restart_allowed;
   logic near;
   reference_t held;
   logic [1:0] step_valid;
@@ -137,6 +137,7 @@ module sw_uw_reference
       difference <= angle - {reference_i.phase, ReferenceLsb'(0)};
       step_rounded <= step_held;
       first <= symbol_count_i == '0;
+      restart_allowed <= symbol_count_i >= 16'(ReferenceRestartSymbol);
       held <= reference_i;
       seeded <= seed_i.valid;
       seed_phase <= seed_i.angle - SeedOffset;
@@ -145,21 +146,26 @@ module sw_uw_reference
 
   // Symbol 0 sets the reference. Later symbols within 45 degrees pull it while the score is 0,
   // and the score runs once a second symbol has been taken. A closed reference ages instead.
+  // From symbol 16 a reference that still holds only the symbol that set it is set again by a
+  // symbol that is not near, because a noisy symbol 0 would otherwise shut out the preamble.
   // Within 45 degrees when the top three bits of the difference agree
   assign near = (difference[PhaseWidth-1-:3] == 3'b000) || (difference[PhaseWidth-1-:3] == 3'b111);
 
   always_ff @(posedge clk_i) begin
+    logic restart;
     logic accepted;
     logic [ReferenceCountWidth-1:0] count;
     logic [1:0] shift;
     if (step_valid[0]) begin
+      restart = first || (restart_allowed && !near && !held.closed && held.count == '0);
       accepted = near && !first && !held.closed && (held.score == '0);
       count = (accepted && held.count != CountMax) ? held.count + 1'b1 : held.count;
       shift = (count == CountMax) ? 2'd3 : (count >= 3'd3) ? 2'd2 : (count >= 3'd1) ? 2'd1 : 2'd0;
 
-      updated_count <= first ? '0 : count;
-      updated_closed <= !first && (held.closed || held.score >= ReferenceScoreWidth'(ReferenceCloseScore));
-      if (first) begin
+      updated_count <= restart ? '0 : count;
+      updated_closed <= !restart &&
+          (held.closed || held.score >= ReferenceScoreWidth'(ReferenceCloseScore));
+      if (restart) begin
         pulled <= measured;
         updated_score <= '0;
       end else begin
@@ -179,6 +185,11 @@ module sw_uw_reference
               ScoreMax : held.score + ReferenceScoreWidth'(ReferenceScoreUp);
         end
       end
+
+      // Only half of a loop step is taken off a closed reference. Its steps fall on UW chips,
+      // and the UW angle sees a step on an early chip through most of the UW but one on a late
+      // chip hardly at all.
+      step_taken <= held.closed ? PhaseWidth'($signed(step_rounded) >>> 1) : step_rounded;
     end
   end
 
@@ -200,7 +211,7 @@ module sw_uw_reference
         reference_o.score <= '0;
         reference_o.closed <= 1'b0;
       end else begin
-        reference_o.phase <= ReferenceWidth'((pulled - step_rounded +
+        reference_o.phase <= ReferenceWidth'((pulled - step_taken +
                                               PhaseWidth'(2 ** (ReferenceLsb - 1))) >> ReferenceLsb);
         reference_o.count <= updated_count;
         reference_o.score <= updated_score;
@@ -222,8 +233,8 @@ module sw_uw_reference
     if (report_i) begin
       rotation_base <= rotation_anchor + PhaseWidth'(angle_i);
       half_walk <= angle_i - first_angle_i;
-      use_reference <= !loaded_i &&
-          (!confirm_closed_i || confirm_age_i < ReferenceScoreWidth'(ReferenceStaleAge));
+      use_reference <= !confirm_closed_i ||
+          confirm_age_i < ReferenceScoreWidth'(ReferenceStaleAge);
     end
   end
 

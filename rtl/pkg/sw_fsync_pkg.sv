@@ -91,7 +91,7 @@ package sw_fsync_pkg;
     logic signed [31:0] freq_hz;
   } payload_t;
 
-  // Preamble reference for the rotation of a burst without the preamble estimate. The phase keeps
+  // Preamble reference for the reported UW rotation. The phase keeps
   // the top ReferenceWidth bits of a 16-bit phase. Its weight halves with every symbol taken, down
   // to 2^-ReferenceShiftLimit, and the count saturates there. The score is the loop's data score
   // in our own frame, and once it closes the reference its bits count every eighth symbol instead.
@@ -103,6 +103,7 @@ package sw_fsync_pkg;
   localparam int unsigned ReferenceCloseScore = 8;
   localparam int unsigned ReferenceAgeShift = 3;
   localparam int unsigned ReferenceStaleAge = 9;
+  localparam int unsigned ReferenceRestartSymbol = 16;
 
   typedef struct packed {
     logic [ReferenceWidth-1:0] phase;

@@ -164,7 +164,8 @@ def follow_expected(y, config):
     """Total loop frequency of the floating-point receiver on the same samples, in 2^-24 cycle per
     symbol, after the load and after every block from the early follow start on, keyed by the
     record's symbol count, with the preamble reference seed that the receiver takes on that
-    symbol (its block angle in 2^-24 cycle, or None after a block that is not clean) and the
+    symbol (its block angle in 2^-24 cycle, 1/8 cycle after the load, or None after a block that
+    is not clean) and the
     receiver's NCO phase after that symbol in 2^-24 cycle. Frame sync
     has seen a data block from the channel's data_block symbol on. Also the smallest margin of a
     follow test, and the symbol count of the last point before symbol 305 where the receiver
@@ -183,6 +184,9 @@ def follow_expected(y, config):
         early = early or (tracker.following and k < bdm_receiver.FOLLOW_START)
         seed = tracker.follow_seed
         tracker.follow_seed = None
+        # The load of the preamble estimate opens the reference at the NCO's preamble point
+        if k == bdm_receiver.LOAD_SYMBOL and tracker.loaded:
+            seed = 0.125
         if k + 1 == FOLLOW_CHECK_FIRST or bdm_receiver.FOLLOW_START_EARLY < k and \
                 (k - bdm_receiver.FOLLOW_START) % bdm_receiver.FOLLOW_BLOCK_SYMBOLS == 0:
             seed_units = None if seed is None else int(round(seed * 2 ** 24)) % 2 ** 24

@@ -53,7 +53,8 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   modulated stretches, with the timing loop held alongside it, so payloads of constant bytes
   decode, and an Es/N0 estimator. A burst whose window opens late in its preamble (up to 119 symbols in) is
   demodulated with the loop held over the UW, and frame sync measures its frequency from the two
-  halves of the UW and reports its UW rotation against the preamble's phase, kept beside the loop.
+  halves of the UW. Frame sync reports the UW rotation of every burst against the preamble's phase,
+  kept beside the loop.
 - Unique-word correlation at four timing phases and all four carrier rotations, the residual
   carrier angle of the correlation applied with the rotation, time of arrival to 1/64 symbol,
   header with CRC-8.
@@ -130,7 +131,7 @@ average over 64 preamble symbols.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 55 pass, among them `carrier_handover`, `chain_run_window` and `coarse_window`; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `esn0_hdr_offset`, `late_rotation_noise`); every unit bench passes | `make test BUILD=small SEED=11`, in `.ci/run` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 56 pass, among them `carrier_handover`, `chain_run_window`, `coarse_window` and `late_rotation_noise`; the 9 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `esn0_hdr_offset`); every unit bench passes | `make test BUILD=small SEED=11`, in `.ci/run` |
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.387/64 symbol at 6 dB (limit 2.27/64), 0.981/64 at 10 dB (limit 1.43/64) | `make top-toa_rms BUILD=small SEED=11` |
 | TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.958/64 symbol at 6 dB (limit 2.27/64), 1.303/64 at 10 dB (limit 1.43/64); above 0.125 of the symbol rate about 1.65/64 at 10 dB (octants 1.42 to 1.86), beyond the limit; the run fails because 1 of the 64 bursts at 6 dB (burst 62) ends `rs_fail`, as it did on the revisions before, where the receiver failed it too. The comparison with the receiver burst for burst was not rerun | `make top-toa_offset BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
@@ -244,25 +245,20 @@ and check, as the rows above show (Synthesis and timing, Layout).
   the demodulator's late sweep passes in both builds (`make late-sweep`), but such a burst can
   still leave the UW with up to 1.75e-3 cycle per symbol of frequency error, which the recover
   gear then takes out.
-- Frame sync reports the UW rotation of a burst without the preamble estimate against the
-  preamble's phase, kept beside the carrier loop, so the loop's turn on the first UW chips no
-  longer changes it. That reference rests on the few preamble symbols tracked before the UW,
-  though, and with noise it still misses by more than 45 degrees on some bursts. In the
-  floating-point receiver (`dv/model/late_rotation.py`, 1,000 bursts each) bursts detected 105 to
-  119 symbols into the preamble report another rotation than the one sent in 7.2 % of cases at
-  4 dB, 2.7 % at 6 dB, 0.5 % at 10 dB and 0.2 % noise-free, and bursts detected 25 to 104 symbols
-  in do so in 4.9 % at 4 dB and 0.7 % at 6 dB. The payload, TOA and frequency are not affected,
-  because the carrier preset takes the rotation of the UW peak. Two causes of these misses have
-  been traced in the receiver. With the window 118 or 119 symbols in, only symbol 0 is preamble, UW
-  chips on the next symbols lie within 45 degrees and pull the reference, and the UW angle averages
-  chips seen through the turning NCO (8 of 600 noise-free bursts at windows 118 and 119, 24 of 600
-  at 10 dB, none of 1,000 noise-free at 105 to 117). And a noisy symbol 0 that sets the reference
-  more than 45 degrees off is never corrected when no later preamble symbol falls within 45 degrees
-  of it (6 of 1,000 bursts at 6 dB with windows 25 to 104 symbols in). Taking the loop's own steps
-  under the UW chips off the UW angle, and a rule that sets the reference again, would be the next
-  steps. Neither is in this release. In the block, `late_rotation_noise` (rate 1/2 at 4.5 to 7 dB)
-  reports another rotation on 6 of its 192 bursts, all with windows 113 to 119 symbols in (full
-  run on dcf906c, seed 11), and on 2 of 64 in `make test`.
+- Frame sync reports the UW rotation of every burst against the preamble's phase, kept beside the
+  carrier loop and opened again at the NCO by the load of the preamble estimate, so neither the
+  loop's turn on the first UW chips nor the drift on the estimate's frequency error up to the UW
+  changes it. With few preamble symbols before the UW and much noise the reference can still be
+  more than 45 degrees off, because each symbol's phase is that noisy. In the floating-point
+  receiver (`dv/model/late_rotation.py`, 1,000 bursts each, seed 11) bursts detected 105 to 119
+  symbols into the preamble report another rotation than the one sent in 6.3 % of cases at 4 dB,
+  1.9 % at 6 dB, 0.3 % at 10 dB and never noise-free, bursts detected 25 to 104 symbols in in
+  3.7 % at 4 dB and 0.3 % at 6 dB, and bursts with the preamble estimate, on time or on a link
+  whose FFT window ends 8 to 20 symbols into the preamble, in up to 1.3 % at 4 dB and 0.1 % at
+  6 dB. At 6 dB with windows 105 to 119 symbols in that is more than the noise of the tracked
+  preamble symbols alone gives, and the rest has not been traced. The payload, TOA and frequency
+  are not affected, because the carrier preset takes the rotation of the UW peak. In the block,
+  `late_rotation_noise` reads every rotation right in `make test` (64 bursts, small build, seed 11).
 - The Es/N0 estimate misses its tolerance at offsets of 0.2 of the symbol rate and more applied
   ahead of the matched filter, as on air. The equalized moments take the offset's ISI off with
   decisions, and there the eye is nearly closed, so wrong decisions among the later chips leave
