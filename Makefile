@@ -171,7 +171,8 @@ $(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/ob
 	$(MAKE) --no-print-directory run-top-$*
 
 # The chain tests run one or two rounds per channel in make test and four by name (chain_coarse eight,
-# coarse_window every case of its file, carrier_handover the cases its file marks and then all)
+# coarse_window and rotation_early_link every case of their files, carrier_handover the cases its
+# file marks and then all)
 SHORT_ARGS_chain_runs := +rounds=2
 SHORT_ARGS_chain_runs_end := +rounds=1
 SHORT_ARGS_chain_carrier := +rounds=1
@@ -179,6 +180,7 @@ SHORT_ARGS_chain_windows := +rounds=1
 SHORT_ARGS_chain_run_window := +rounds=1
 SHORT_ARGS_chain_coarse := +rounds=2
 SHORT_ARGS_coarse_window := +rounds=1
+SHORT_ARGS_rotation_early_link := +rounds=1
 SHORT_ARGS_carrier_handover := +short
 
 # A statistical test runs shorter in make test and in full by name (make top-<name>)
@@ -193,6 +195,7 @@ SHORT_ARGS_late_esn0_short := +bursts=64
 SHORT_ARGS_late_rotation := +bursts=48
 SHORT_ARGS_esn0_hdr_offset := +bursts=16
 SHORT_ARGS_late_rotation_noise := +bursts=64
+SHORT_ARGS_esn0_short_offset := +bursts=64
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it. A test that reads its
 # cases takes them from dv/tests/cases/<test>.txt.

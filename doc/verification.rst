@@ -1028,6 +1028,29 @@ same four bursts. The full run takes about 60 s.
      - 3.91 and 4.48 noise-free, 3.03 to 6.40 at 6 dB
      - 2.51 to 3.53
 
+Rotation of links tracked early in the preamble
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``rotation_early_link`` runs the bench of ``coarse_window`` on links that track B from 8 to 20
+symbols into its preamble at 6 dB, and checks B's UW rotation. Such a link loads the preamble
+estimate on tracked symbol 97 and runs on it for about 175 symbols before the middle of the UW, so
+the estimate's frequency error can turn the NCO by more than 45 degrees there. B's report must
+still give the rotation sent.
+
+The cases are read from ``dv/tests/cases/rotation_early_link.txt``, which
+``dv/model/rotation_early_link.py`` writes (``--draws 256 --cases 64 --seed 11``). The script
+draws A, B and the window as ``coarse_window.py`` does for its 6 dB cases, but any coarse error up
+to 7 bins will do. It adds B's UW rotation, data and spare bits, and the seeds of the testbench's
+noise generator for A and B (``noise_key``). With these it renders the samples exactly as the
+testbench sends them and runs the floating-point receiver on them. Cases on which the receiver
+finds the UW peak in another quadrant than the rotation sent come first, each line with a comment
+that gives the receiver's result, and the others follow in draw order. B is at rate 1/2 to 3/4,
+with k' from 4 to 24 and I = 1 or 2, so that 6 dB decodes. Every check of ``coarse_window``
+applies, and B's report is held to the reference model in every field. ``make test`` runs the
+first round (``+rounds=1``, cases 0 to 7), and ``make top-rotation_early_link`` runs all 64. Both
+tests dump B with every sample from the case's first one, so ``dv/model/per.py counts`` can run
+the floating-point receiver on the bursts of a run.
+
 Case 9 at 6 dB is not a first detection with a coarse error on the block. The testbench's noise
 takes its peak test to 0.99, and the next link, 136 symbols later, decodes the burst.
 
@@ -1123,9 +1146,9 @@ of the full large run, all of which decode with rounding.
 Report estimates
 ~~~~~~~~~~~~~~~~
 
-Five tests hold the Es/N0 and the UW rotation of the report to the Interface page where the other
+Six tests hold the Es/N0 and the UW rotation of the report to the Interface page where the other
 tests seldom go: far from zero offset with the carrier ahead of the matched filter, and after a
-detection late in the preamble. In the first three every report also gets every check of the
+detection late in the preamble. In the first four every report also gets every check of the
 common table, so every payload must decode with every byte right. ``make test`` runs the short
 form given in the Makefile (``SHORT_ARGS_<test>``), and ``make top-<test>`` the full one.
 
@@ -1151,6 +1174,13 @@ form given in the Makefile (``SHORT_ARGS_<test>``), and ``make top-<test>`` the 
        symbols into its preamble, with the timing placed as in ``late_window``. 192 bursts by name,
        64 in ``make test`` (``+bursts=``)
      - Es/N0 from 8.5 to 11.5 dB, the mean and range in the log
+   * - ``esn0_short_offset``
+     - bursts drawn as in ``late_esn0_short`` but with the carrier ahead of the matched filter at
+       0.05 to 0.1 of the symbol rate. Each channel alternates a window that opens at most 16
+       symbols into the preamble with one that opens 50 to 100 symbols in. 192 bursts by name, 64
+       in ``make test`` (``+bursts=``)
+     - none, the common checks hold every report's Es/N0 to the limit. The log gives the mean and
+       lowest reading for each kind of window and one ``ESN0 SHORT OFFSET CASE`` line per miss
    * - ``late_rotation``
      - noise-free, random inner rate and RS code, k' from 1 to 16, I = 1, offsets up to 0.12 of the
        symbol rate with either sign, ``ACQ_RANGE`` at 16 bins, channels and windows as in
@@ -1173,8 +1203,9 @@ form given in the Makefile (``SHORT_ARGS_<test>``), and ``make top-<test>`` the 
      - the rotation of every report that matches a burst, whatever its status, equal to the r
        sent. Below 10 dB no other field is checked, as in ``late_window``
 
-``esn0_offset``, ``late_esn0_short``, ``esn0_hdr_offset`` and ``late_rotation_noise`` fail in
-``make test`` and are in the known-issues list, and the full ``late_esn0_short`` passes.
+``esn0_offset``, ``late_esn0_short``, ``esn0_short_offset``, ``esn0_hdr_offset`` and
+``late_rotation_noise`` fail in ``make test`` and are in the known-issues list, and the full
+``late_esn0_short`` passes.
 ``late_rotation`` passes since frame sync reports the rotation against the preamble reference
 (Frame sync, Reported rotation). The table gives the runs with ``SEED=11``. Every payload of every
 run decoded with every byte right (a ``hdr_fail`` report carries none), and every TOA and
@@ -1204,6 +1235,18 @@ times were taken on the shared machine under a load of about twice its cores.
    * - ``make top-late_esn0_short BUILD=small SEED=11``
      - 0 of 192. The mean is 9.82 dB and the readings 8.50 to 11.50 dB
      - 467 s
+   * - ``make run-top-esn0_short_offset BUILD=small SEED=11 SHORT=1``
+     - 1 of 64. Burst 60 (rate 2/3, RS(255,239), window 94 symbols into the preamble, +0.087 of
+       the symbol rate) reads 7.75 dB. The means are 9.45 dB with the windows at most 16 symbols in
+       and 9.50 dB with the late ones. The floating-point receiver reads 7.88 dB for burst 60 on
+       the samples of the run and 8.48 to 10.63 dB for the others
+     - 76 s
+   * - ``make top-esn0_short_offset BUILD=small SEED=11``
+     - 4 of 192, reading 8.00 or 8.25 dB: one of the 96 with the window at most 16 symbols in
+       (11 symbols, +0.052 of the symbol rate) and three of the 96 late ones (70 to 94 symbols in,
+       +0.083 to +0.087). The means are 9.46 and 9.40 dB. The floating-point receiver reads the
+       same four at 7.99 to 8.22 dB and three others at 8.44 to 8.46 dB
+     - 242 s
    * - ``make run-top-late_rotation BUILD=small SEED=11 SHORT=1``
      - 0 of 48. Before the preamble reference 6 of 48, five bursts sent with r = 0 reporting r = 1
        or 3 and one sent with r = 2 reporting 3, with windows 109 to 119 symbols in

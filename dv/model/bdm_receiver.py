@@ -984,7 +984,7 @@ def follow(samples, detection, coarse, uw_select, max_depth):
             reported = int(math.floor(4.0 * turn + 0.5)) % 4
     tracker.advance(move)
     tracker.after_uw = 0
-    report.update(toa=16.0 * uw_end, rotation=reported, theta=theta,
+    report.update(toa=16.0 * uw_end, rotation=reported, peak_rotation=rotation, theta=theta,
                   freq=coarse + tracker.freq, header=0, bytes=[], corrected=[])
 
     # Header

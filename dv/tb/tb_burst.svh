@@ -78,6 +78,9 @@ class tb_burst;
   // Carrier and noise ahead of the receive filter instead of after the pulse shaping
   bit carrier_before_filter = 0;
 
+  // A case file can fix the noise generator's seed, so that a model renders the same samples
+  longint unsigned noise_key = 0;
+
   // Transmitter output
   bit [31:0] header_word;
   bit [7:0] header_crc;

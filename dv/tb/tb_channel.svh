@@ -76,7 +76,8 @@ class tb_channel;
   // Renders a burst with its lead and guard into samples and stamps the burst with its true
   // TOA and last sample. first_index is the channel's count of the segment's first sample.
   static function void render(tb_burst b, longint first_index, ref bit [31:0] words[$]);
-    tb_random random = new(longint'(b.noise_seed) ^ (longint'(b.id) << 32));
+    tb_random random = new(b.noise_key != 0 ? b.noise_key :
+                            longint'(b.noise_seed) ^ (longint'(b.id) << 32));
     real taps[];
     real pulse_i[];
     real pulse_q[];
@@ -199,7 +200,8 @@ class tb_channel;
   // samples match render and the noise has the same variance. Away from zero the filter cuts
   // into the band and leaks each rail into the other.
   static function void render_before_filter(tb_burst b, longint first_index, ref bit [31:0] words[$]);
-    tb_random random = new(longint'(b.noise_seed) ^ (longint'(b.id) << 32));
+    tb_random random = new(b.noise_key != 0 ? b.noise_key :
+                            longint'(b.noise_seed) ^ (longint'(b.id) << 32));
     int span = 4 * PulseSpan;
     int symbols = b.num_symbols();
     int total = 4 * (b.lead_symbols + symbols + b.guard_symbols);

@@ -80,12 +80,12 @@ class tb_tests;
       end
       "chain_sweep": tb_chain_sweep::start(env, name);
       "chain_coarse": tb_chain_coarse::start(env, name);
-      "coarse_window": tb_coarse_window::start(env, name);
+      "coarse_window", "rotation_early_link": tb_coarse_window::start(env, name);
       "carrier_handover": tb_carrier_handover::start(env, name);
       "constant_payload": tb_constant_tests::start(env);
       "esn0_offset": tb_esn0_offset::start(env);
       "esn0_hdr_offset": tb_esn0_hdr_offset::start(env);
-      "late_esn0_short", "late_rotation", "late_rotation_noise": tb_late_estimates::start(env, name);
+      "late_esn0_short", "late_rotation", "late_rotation_noise", "esn0_short_offset": tb_late_estimates::start(env, name);
       "per", "per_short", "sweep": begin
         tb_per_tests extra = new(env);
         extra.run(name);

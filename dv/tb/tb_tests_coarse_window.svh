@@ -6,6 +6,7 @@ class tb_coarse_window extends tb_chain_tests;
   localparam int FftPoints = 128;
   localparam int AcqBins = 16;
   localparam int CaseFields = 28;
+  localparam int KeyedFields = 33;
   localparam int Deadline = 60000;
   localparam real MatchBins = 0.02;
   localparam real Pi = 3.141592653589793;
@@ -64,6 +65,12 @@ class tb_coarse_window extends tb_chain_tests;
     real x;
     real error;
     real share;
+    int rotation;
+    longint unsigned a_key;
+    longint unsigned b_key;
+    int b_spare;
+    string b_data;
+    int fields;
     tb_burst a;
     tb_burst b;
     if (!$value$plusargs("cases=%s", folder)) env.fail_now("no +cases folder given");
@@ -71,10 +78,14 @@ class tb_coarse_window extends tb_chain_tests;
     if (file == 0) env.fail_now({"cannot open ", folder, "/", name, ".txt"});
     while ($fgets(text, file)) begin
       if (text.len() < 2 || text[0] == "#") continue;
-      if ($sscanf(text, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %d %d %d %d %d %d %d %d %f %f %f", index,
-                  level, threshold, uw, open_at, a_lead, a_timing, a_amplitude, a_freq, a_phase, a_rate, a_rs,
-                  a_kprime, a_depth, a_spare, a_crc_bit, data, b_timing, b_amplitude, b_freq, b_phase, b_rate, b_rs,
-                  b_kprime, b_depth, x, error, share) != CaseFields || index != cases) begin
+      rotation = 0;
+      a_key = 0;
+      b_key = 0;
+      fields = $sscanf(text, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %d %d %d %d %d %d %d %d %f %f %f %d %h %h %d %s",
+                       index, level, threshold, uw, open_at, a_lead, a_timing, a_amplitude, a_freq, a_phase, a_rate,
+                       a_rs, a_kprime, a_depth, a_spare, a_crc_bit, data, b_timing, b_amplitude, b_freq, b_phase,
+                       b_rate, b_rs, b_kprime, b_depth, x, error, share, rotation, a_key, b_key, b_spare, b_data);
+      if (!(fields inside {CaseFields, KeyedFields}) || index != cases) begin
         env.fail_now($sformatf("case file line unreadable: %s", text));
       end
 
@@ -96,13 +107,14 @@ class tb_coarse_window extends tb_chain_tests;
       a.amplitude = a_amplitude;
       a.freq_micro = a_freq;
       a.phase_mdeg = a_phase;
+      a.noise_key = a_key;
       a.noise_free = level < 0;
       if (level >= 0) begin
         a.esn0_qdb = level + int'($floor(80.0 * $log10(real'(a_amplitude) / b_amplitude) + 0.5));
         if (int'(a.esn0_qdb) < 0) a.esn0_qdb = 0;
       end
 
-      // The good burst draws its data, spare bits and noise
+      // The good burst draws its data, spare bits and noise where the file does not give them
       b = env.new_burst(0);
       if (!b.randomize() with {
             rate == b_rate;
@@ -118,6 +130,13 @@ class tb_coarse_window extends tb_chain_tests;
       b.amplitude = b_amplitude;
       b.freq_micro = b_freq;
       b.phase_mdeg = b_phase;
+      if (fields == KeyedFields) begin
+        if (b_data.len() != 2 * b_depth * b_kprime) env.fail_now($sformatf("case %0d: %0d data digits", index, b_data.len()));
+        foreach (b.data[c]) foreach (b.data[c][j]) b.data[c][j] = b_data.substr(2 * (c * b_kprime + j), 2 * (c * b_kprime + j) + 1).atohex();
+        b.spare = 17'(b_spare);
+        b.noise_key = b_key;
+      end
+      b.uw_rotation = rotation;
       b.noise_free = level < 0;
       if (level >= 0) b.esn0_qdb = level;
 
@@ -230,6 +249,7 @@ class tb_coarse_window extends tb_chain_tests;
     e = tb_model::predict(g);
     e.rotation = g.uw_rotation;
     env.scoreboard.expect_report(e);
+    board.outcomes.expect_burst(g);
 
     // The window closes with the good burst's last sample
     window_open[g.id] = base_of[k] + open_of[k];
@@ -237,6 +257,7 @@ class tb_coarse_window extends tb_chain_tests;
     window_close[g.id] = window_open[g.id] + 4 * window_length[g.id];
     env.regs.sw_window(s, window_open[g.id], window_length[g.id]);
     gap(s, 4 * TailSymbols, load.sigma_of(g));
+    dump(s, g);
     predict(s, k);
     push_rest(s);
     launched[s] = good[s].size();
@@ -320,6 +341,7 @@ class tb_coarse_window extends tb_chain_tests;
     for (int s = 0; s < active; s++) begin
       foreach (good[s][n]) check_case(s, n, n * active + s);
     end
+    board.outcomes.close();
     $fclose(dump_file);
     $display("COARSE %s: %0d of %0d good bursts lost, %0d noise-free", name, failed_pairs,
              count * active < cases ? count * active : cases, lost_noise_free());

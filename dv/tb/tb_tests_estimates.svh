@@ -218,6 +218,7 @@ class tb_late_estimates extends tb_late_tests;
     case (name)
       "late_rotation": test.late_rotation();
       "late_rotation_noise": test.late_rotation_noise();
+      "esn0_short_offset": test.esn0_short_offset();
       default: test.late_esn0_short();
     endcase
   endtask
@@ -243,6 +244,15 @@ class tb_late_estimates extends tb_late_tests;
     end
     b.esn0_qdb = 40;
     b.freq_micro = ($urandom_range(1, 0) ? 1 : -1) * $urandom_range(80000, 50000);
+    return b;
+  endfunction
+
+  // Any inner rate and RS code with the carrier ahead of the receive filter at 0.05 to 0.1 of the
+  // symbol rate
+  function tb_burst draw_short_offset(int slot);
+    tb_burst b = draw_short(slot);
+    b.freq_micro = ($urandom_range(1, 0) ? 1 : -1) * $urandom_range(100000, 50000);
+    b.carrier_before_filter = 1;
     return b;
   endfunction
 
@@ -301,6 +311,25 @@ class tb_late_estimates extends tb_late_tests;
       b.uw_rotation = (round / 2 + slot) % 4;
       quarter_of[b.id] = (k + round) % 4;
       offset_of[b.id] = round % 2 == 0 ? $urandom_range(104, 25) : $urandom_range(119, 105);
+      slot_of[b.id] = slot;
+      env.plan_burst(b, channel_of[slot]);
+      bursts[slot].push_back(b);
+    end
+  endfunction
+
+  // Each channel alternates a window at the preamble start, or up to 16 symbols into it, with
+  // one 50 to 100 symbols in
+  function void plan_short_offset();
+    tb_burst b;
+    int slot;
+    int round;
+    setup_channels();
+    for (int k = 0; k < count; k++) begin
+      slot = k % active;
+      round = k / active;
+      b = draw_short_offset(slot);
+      quarter_of[b.id] = (k + round) % 4;
+      offset_of[b.id] = (round + slot) % 2 == 0 ? $urandom_range(16, 0) : $urandom_range(100, 50);
       slot_of[b.id] = slot;
       env.plan_burst(b, channel_of[slot]);
       bursts[slot].push_back(b);
@@ -370,6 +399,45 @@ class tb_late_estimates extends tb_late_tests;
     end
     $display("LATE ESN0 SHORT 10.00 dB: %0d reports, mean %0.2f dB, from %0.2f to %0.2f dB, %0d outside 8.5 to 11.5 dB",
              reports, reports == 0 ? 0.0 : sum / reports, lowest, highest, misses);
+  endtask
+
+  // Short bursts at 10 dB with the carrier ahead of the receive filter. The strict scoreboard
+  // holds every report to the Es/N0 limit, and the readings are summed here by window kind.
+  task esn0_short_offset();
+    tb_burst b;
+    tb_report r;
+    string kinds[2] = '{"0 to 16", "50 to 100"};
+    real esn0;
+    real sum[2];
+    real lowest[2];
+    int reports[2];
+    int misses[2];
+    int late;
+    count = 192;
+    void'($value$plusargs("bursts=%d", count));
+    active = env.channels < 8 ? env.channels : 8;
+    plan_short_offset();
+    run_planned(0);
+    foreach (lowest[w]) lowest[w] = 1e9;
+    for (int s = 0; s < active; s++) begin
+      foreach (bursts[s][k]) begin
+        b = bursts[s][k];
+        r = outcomes.expect_of[b.id].received;
+        if (r == null) continue;
+        late = offset_of[b.id] >= 50;
+        esn0 = r.esn0_qdb() / 4.0;
+        sum[late] += esn0;
+        reports[late]++;
+        if (esn0 < lowest[late]) lowest[late] = esn0;
+        if (esn0 >= 8.5 && esn0 <= 11.5) continue;
+        misses[late]++;
+        $display("ESN0 SHORT OFFSET CASE %s: read %0.2f dB", stimulus(b), esn0);
+      end
+    end
+    for (int w = 0; w < 2; w++) begin
+      $display("ESN0 SHORT OFFSET 10.00 dB, windows %s symbols in: %0d reports, mean %0.2f dB, lowest %0.2f dB, %0d outside 8.5 to 11.5 dB",
+               kinds[w], reports[w], reports[w] == 0 ? 0.0 : sum[w] / reports[w], lowest[w], misses[w]);
+    end
   endtask
 
   // Noise-free bursts with windows opening 105 to 119 symbols into the preamble

@@ -104,7 +104,9 @@ Es/N0), the full `make top-late_4db` (`make test` runs 3 of its 8 rounds), the f
 of which `make test` runs 18), `make top-holdoff_spacing` (8 pairs per channel, 2 in `make test`),
 the full chain tests `make top-chain_runs`, `top-chain_runs_end`, `top-chain_carrier` and
 `top-chain_windows` (`make test` runs 1 or 2 of their 4 rounds), the full `make top-carrier_handover` (16 pairs,
-of which `make test` runs the 6 its case file marks) and `make per`. The netlist simulations (`make
+of which `make test` runs the 6 its case file marks), the full `make top-esn0_short_offset` (192
+bursts, 64 in `make test`), the full `make top-rotation_early_link` (64 cases, 8 in `make test`)
+and `make per`. The netlist simulations (`make
 gls`, `make gls-unit-<unit>`, `make gls-reset`) run on the netlist of `make synth` for the same
 build, outside CI. `make test` runs `per_short`, a 32-burst subset of the packet error rate
 comparison.
