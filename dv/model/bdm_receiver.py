@@ -100,7 +100,9 @@ ESN0_TAP_SHIFT_MIN = 5
 LOCK_ACTIVITY_GATE = 16
 LOCK_LEVEL_FRACTION = 5.0 / 8.0
 
-# Preamble reference for the UW rotation of a burst without the preamble estimate
+# Preamble reference for the UW rotation. An open reference that holds only the symbol that set
+# it is set again from this symbol on by one that lies 45 degrees or more away.
+REFERENCE_RESTART = 16
 REFERENCE_SHIFT_LIMIT = 3
 REFERENCE_AGE_STEP = 8
 REFERENCE_STALE = 9
@@ -572,13 +574,16 @@ class UwSearch:
 
 class PreambleReference:
     """Phase of the preamble carrier against the NCO after each symbol's loop update, kept beside
-    the loop for the UW rotation of a burst without the preamble estimate. Tracked symbol 0 sets
-    it from its own angle. A later symbol within 45 degrees of it pulls it towards that angle while
-    a score of misses, kept like the loop's data score from the second symbol taken, is 0, with a
-    weight that halves as symbols are taken, down to 1/8. The loop's own steps are taken off, so
-    the first UW chips that turn the NCO do not move it. A score of 8 closes it, and a count of
-    every eighth symbol after that marks it stale once the preamble it saw lies well before the
-    UW."""
+    the loop for the UW rotation of every burst. It reads the point one sample before tau, whose
+    rails a late coarse timing has not yet moved onto the first UW chip. Tracked symbol 0 sets it
+    from its own angle, and so does, from symbol 16 on, a symbol 45 degrees or more away from a
+    reference that still holds only the symbol that set it. A later symbol within 45 degrees
+    pulls it towards that angle while a score of misses, kept like the loop's data score from the
+    second symbol taken, is 0, with a weight that halves as symbols are taken, down to 1/8. The
+    loop's own steps are taken off, the whole step while it is open and half of it once it is
+    closed, because the UW angle walked back from the UW's middle to its start sees a step on the
+    first chips with a weight below one. A score of 8 closes it, and a count of every eighth
+    symbol after that marks it stale once the preamble it saw lies well before the UW."""
 
     def __init__(self):
         self.phase = 0.0
@@ -589,9 +594,13 @@ class PreambleReference:
 
     def add(self, point, k, step):
         angle = wrap(cmath.phase(point) / (2.0 * math.pi) - 0.125)
-        if k == 0:
+        opened = not self.closed
+        alone = opened and self.count == 1 and abs(wrap(angle - self.phase)) >= 0.125
+        if k == 0 or (k >= REFERENCE_RESTART and alone):
             self.phase = angle
             self.count = 1
+            self.score = 0
+            self.since = 0
         elif self.closed:
             if k % REFERENCE_AGE_STEP == 0:
                 self.since = min(DATA_SCORE_LIMIT, self.since + 1)
@@ -605,12 +614,14 @@ class PreambleReference:
             self.closed = self.score >= DATA_SCORE_SWITCH
             if self.count > 1 or accepted:
                 self.score = max(0, self.score - 1) if near else min(DATA_SCORE_LIMIT, self.score + 2)
-        self.phase = wrap(self.phase - step)
+        self.phase = wrap(self.phase - (step if opened else step / 2.0))
 
     def reseed(self, angle):
-        """Opens the reference again at a clean follow block's mean angle, at full weight, so
-        that a burst met past the last candidate gets its rotation against its own preamble and
-        not against the carrier that the link first tracked."""
+        """Opens the reference again at a given angle, at full weight. A clean follow block gives
+        its mean angle, so that a burst met past the last candidate gets its rotation against its
+        own preamble and not against the carrier that the link first tracked. The load of the
+        preamble estimate gives 45 degrees, so the reference opens at the phase the load has just
+        set and then follows the NCO's drift on the estimate's frequency error up to the UW."""
         self.phase = wrap(angle - 0.125)
         self.count = 2 ** REFERENCE_SHIFT_LIMIT
         self.score = 0
@@ -921,7 +932,9 @@ def follow(samples, detection, coarse, uw_select, max_depth):
             early_end = visit
         derotation = tracker.phase
         tracker.update(values)
-        reference.add(values[1], visit, tracker.phase - derotation)
+        reference.add(values[0], visit, tracker.phase - derotation)
+        if visit == LOAD_SYMBOL and tracker.loaded:
+            reference.reseed(0.125)
         # A clean follow block is the preamble the held search may meet a UW after
         if tracker.follow_seed is not None:
             reference.reseed(tracker.follow_seed)
@@ -971,12 +984,12 @@ def follow(samples, detection, coarse, uw_select, max_depth):
     # Without the preamble estimate the two UW halves give the frequency. The whole UW's angle
     # holds at its middle, so the phase walks 2e over the 32 symbols between the half centres and
     # on to the header. The last 1/32 of that walk comes from the next NCO step at the new frequency.
+    drift = wrap((theta - theta_half) / (2.0 * math.pi))
     if not tracker.loaded:
-        drift = wrap((theta - theta_half) / (2.0 * math.pi))
         tracker.phase += 2.0 * drift * 63.0 / 64.0
         tracker.freq += drift / 16.0
     reported = rotation
-    if not tracker.loaded and ROTATION_FROM_REFERENCE:
+    if ROTATION_FROM_REFERENCE:
         # The UW's angle against the reference, walked back from its middle to its start
         phase_ref, usable = references[visit]
         turn = rotation / 4.0 + theta / (2.0 * math.pi) - phase_ref - 2.0 * drift
