@@ -1051,6 +1051,30 @@ first round (``+rounds=1``, cases 0 to 7), and ``make top-rotation_early_link`` 
 tests dump B with every sample from the case's first one, so ``dv/model/per.py counts`` can run
 the floating-point receiver on the bursts of a run.
 
+On the current RTL the test fails on the two cases that come first, and it is listed in
+``dv/tests/known_issues.txt``. The block reads rotation 2 for 3 on case 0 and 0 for 3 on case 1,
+the quadrants in which the receiver finds the UW peak, because a burst with the preamble estimate
+loaded reports the peak's quadrant against the NCO. Every good burst decodes, every link is the one at
+``open_at`` and every other rotation is right. The floating-point receiver, which now takes the
+rotation of every burst against the preamble reference, reports the rotation sent on all 64
+bursts that the full run dumped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cases
+     - Another rotation
+     - Simulation CPU time
+   * - ``make run-top-rotation_early_link BUILD=small SEED=11 SHORT=1``
+     - 8
+     - cases 0 and 1
+     - 26 s
+   * - ``make run-top-rotation_early_link BUILD=small SEED=11``
+     - 64
+     - cases 0 and 1
+     - 238 s
+
 Case 9 at 6 dB is not a first detection with a coarse error on the block. The testbench's noise
 takes its peak test to 0.99, and the next link, 136 symbols later, decodes the burst.
 
