@@ -1074,6 +1074,10 @@ bursts that the full run dumped.
      - 64
      - cases 0 and 1
      - 238 s
+   * - ``make run-top-rotation_early_link BUILD=large SEED=11 SHORT=1``
+     - 8
+     - cases 0 and 1, read as in the small build
+     - 56 s
 
 Case 9 at 6 dB is not a first detection with a coarse error on the block. The testbench's noise
 takes its peak test to 0.99, and the next link, 136 symbols later, decodes the burst.
@@ -1271,6 +1275,9 @@ times were taken on the shared machine under a load of about twice its cores.
        +0.083 to +0.087). The means are 9.46 and 9.40 dB. The floating-point receiver reads the
        same four at 7.99 to 8.22 dB and three others at 8.44 to 8.46 dB
      - 242 s
+   * - ``make run-top-esn0_short_offset BUILD=large SEED=11 SHORT=1``
+     - the same 64 readings as in the small build
+     - 170 s
    * - ``make run-top-late_rotation BUILD=small SEED=11 SHORT=1``
      - 0 of 48. Before the preamble reference 6 of 48, five bursts sent with r = 0 reporting r = 1
        or 3 and one sent with r = 2 reporting 3, with windows 109 to 119 symbols in
