@@ -176,8 +176,8 @@ $(addprefix top-,$(TOP_TESTS) $(KNOWN_TESTS) $(LONG_TESTS)): top-%: $(OUT)/tb/ob
 	$(MAKE) --no-print-directory run-top-$*
 
 # The chain tests run one or two rounds per channel in make test and four by name (chain_coarse eight,
-# coarse_window every case of its file, carrier_handover the cases its file marks and then all,
-# weak_next one round of its four)
+# coarse_window and rotation_early_link every case of their files, carrier_handover the cases its
+# file marks and then all, weak_next one round of its four)
 SHORT_ARGS_chain_runs := +rounds=2
 SHORT_ARGS_chain_runs_end := +rounds=1
 SHORT_ARGS_chain_carrier := +rounds=1
@@ -185,6 +185,7 @@ SHORT_ARGS_chain_windows := +rounds=1
 SHORT_ARGS_chain_run_window := +rounds=1
 SHORT_ARGS_chain_coarse := +rounds=2
 SHORT_ARGS_coarse_window := +rounds=1
+SHORT_ARGS_rotation_early_link := +rounds=1
 SHORT_ARGS_carrier_handover := +short
 SHORT_ARGS_weak_next := +rounds=1
 
@@ -201,6 +202,7 @@ SHORT_ARGS_late_rotation := +bursts=48
 SHORT_ARGS_esn0_hdr_offset := +bursts=16
 SHORT_ARGS_late_rotation_noise := +bursts=64
 SHORT_ARGS_uw_block_miss := +rounds=1 +bursts=128
+SHORT_ARGS_esn0_short_offset := +bursts=64
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it. A test that reads its
 # cases takes them from dv/tests/cases/<test>.txt, and uw_block_miss its fixed late bursts from

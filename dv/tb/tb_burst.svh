@@ -81,6 +81,9 @@ class tb_burst;
   // A fixed case seeds the channel's noise from noise_seed alone, so that its generator script
   // reproduces the samples
   bit noise_from_seed = 0;
+  // A case file can also fix the noise generator's whole key, so that a model renders the same
+  // samples
+  longint unsigned fixed_noise_key = 0;
 
   // Transmitter output
   bit [31:0] header_word;
@@ -125,6 +128,7 @@ class tb_burst;
   endfunction
 
   function longint unsigned noise_key();
+    if (fixed_noise_key != 0) return fixed_noise_key;
     return noise_from_seed ? longint'(noise_seed) : longint'(noise_seed) ^ (longint'(id) << 32);
   endfunction
 
