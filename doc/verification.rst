@@ -1168,7 +1168,7 @@ The cases are read from ``dv/tests/cases/rotation_early_link.txt``, which
 ``dv/model/rotation_early_link.py`` writes (``--draws 256 --cases 64 --seed 11``). The script
 draws A, B and the window as ``coarse_window.py`` does for its 6 dB cases, but any coarse error up
 to 7 bins will do. It adds B's UW rotation, data and spare bits, and the seeds of the testbench's
-noise generator for A and B (``noise_key``). With these it renders the samples exactly as the
+noise generator for A and B (``fixed_noise_key``). With these it renders the samples exactly as the
 testbench sends them and runs the floating-point receiver on them. Cases on which the receiver
 finds the UW peak in another quadrant than the rotation sent come first, each line with a comment
 that gives the receiver's result, and the others follow in draw order. B is at rate 1/2 to 3/4,
