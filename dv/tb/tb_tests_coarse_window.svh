@@ -50,6 +50,17 @@ class tb_coarse_window extends tb_chain_tests;
 
   // Case file
 
+  static function int token_count(string text);
+    int count = 0;
+    bit inside_token = 0;
+    foreach (text[i]) begin
+      bit space = text[i] inside {" ", "\t", "\n", "\r"};
+      if (!space && !inside_token) count++;
+      inside_token = !space;
+    end
+    return count;
+  endfunction
+
   function void read_cases();
     string folder;
     string text;
@@ -81,10 +92,19 @@ class tb_coarse_window extends tb_chain_tests;
       rotation = 0;
       a_key = 0;
       b_key = 0;
-      fields = $sscanf(text, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %d %d %d %d %d %d %d %d %f %f %f %d %h %h %d %s",
-                       index, level, threshold, uw, open_at, a_lead, a_timing, a_amplitude, a_freq, a_phase, a_rate,
-                       a_rs, a_kprime, a_depth, a_spare, a_crc_bit, data, b_timing, b_amplitude, b_freq, b_phase,
-                       b_rate, b_rs, b_kprime, b_depth, x, error, share, rotation, a_key, b_key, b_spare, b_data);
+      // $sscanf gives -1 for a line that ends before its format, so the short lines without
+      // noise keys get their own format
+      if (token_count(text) == KeyedFields) begin
+        fields = $sscanf(text, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %d %d %d %d %d %d %d %d %f %f %f %d %h %h %d %s",
+                         index, level, threshold, uw, open_at, a_lead, a_timing, a_amplitude, a_freq, a_phase, a_rate,
+                         a_rs, a_kprime, a_depth, a_spare, a_crc_bit, data, b_timing, b_amplitude, b_freq, b_phase,
+                         b_rate, b_rs, b_kprime, b_depth, x, error, share, rotation, a_key, b_key, b_spare, b_data);
+      end else begin
+        fields = $sscanf(text, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %d %d %d %d %d %d %d %d %f %f %f",
+                         index, level, threshold, uw, open_at, a_lead, a_timing, a_amplitude, a_freq, a_phase, a_rate,
+                         a_rs, a_kprime, a_depth, a_spare, a_crc_bit, data, b_timing, b_amplitude, b_freq, b_phase,
+                         b_rate, b_rs, b_kprime, b_depth, x, error, share);
+      end
       if (!(fields inside {CaseFields, KeyedFields}) || index != cases) begin
         env.fail_now($sformatf("case file line unreadable: %s", text));
       end
