@@ -41,6 +41,8 @@ module sw_demod
     logic [NcoWidth-1:0] phase_tau;
     logic [NcoWidth-1:0] estimate_tau;
     logic signed [EsN0Width-1:0] esn0;
+    logic [OffsetIndexWidth-1:0] offset_index;
+    logic offset_negative;
     logic signed [PredictionWidth-1:0] prediction_i;
     logic signed [PredictionWidth-1:0] prediction_q;
   } entry_t;
@@ -67,6 +69,8 @@ module sw_demod
   logic [NcoWidth-1:0] phase_tau;
   logic [CordicPhaseWidth-1:0] phases[NumInterp];
   logic signed [EsN0Width-1:0] esn0;
+  logic [OffsetIndexWidth-1:0] offset_index;
+  logic offset_negative;
   logic signed [PredictionWidth-1:0] prediction_i;
   logic signed [PredictionWidth-1:0] prediction_q;
   entry_t entry_in;
@@ -321,7 +325,11 @@ module sw_demod
       .equalized_abs_i   (issue.ctx.carrier.equalized_abs),
       .equalized_square_i(issue.ctx.carrier.equalized_square),
       .isi_i             (issue.ctx.carrier.equalized_isi),
-      .esn0_o            (esn0)
+      .coarse_freq_i     (issue.ctx.carrier.coarse_freq),
+      .freq_i            (issue.ctx.carrier.freq),
+      .esn0_o            (esn0),
+      .offset_index_o    (offset_index),
+      .offset_negative_o (offset_negative)
   );
 
   sw_esn0_predict u_esn0_predict (
@@ -364,6 +372,8 @@ module sw_demod
     entry_in.phase_tau = phase_tau;
     entry_in.estimate_tau = estimate_tau;
     entry_in.esn0 = esn0;
+    entry_in.offset_index = offset_index;
+    entry_in.offset_negative = offset_negative;
     entry_in.prediction_i = prediction_i;
     entry_in.prediction_q = prediction_q;
   end
@@ -519,6 +529,9 @@ module sw_demod
       .uw_seen_i         (entry.ctx.carrier.uw_seen),
       .loaded_i          (entry.ctx.carrier.loaded),
       .activity_i        (entry.ctx.carrier.score.lock_activity),
+      .amplitude_i       (entry.ctx.carrier.amplitude),
+      .offset_index_i    (entry.offset_index),
+      .offset_negative_i (entry.offset_negative),
       .count_o           (moment_count),
       .abs_o             (moment_abs),
       .square_o          (moment_square),

@@ -3,7 +3,8 @@
 // equalized ones (a1^2 + 2 i2) / (2 a2 - a1^2) with i2 the mean of the squared ISI taken off.
 // The ratio goes to log2 through a leading-one detector and a 32-entry mantissa table, and the
 // difference is scaled by 4 x 10 log10(2) as 193/1024. The moments are taken from the issue
-// itself and held, and the stages after them run freely.
+// itself and held, and the stages after them run freely. The matched filter's loss at the
+// loop frequency, less what the equalizer takes back, is added to the log2 ratio.
 
 module sw_esn0
   import sw_pkg::*;
@@ -17,7 +18,11 @@ module sw_esn0
     input  logic        [   MomentAbsWidth-1:0] equalized_abs_i,
     input  logic        [MomentSquareWidth-1:0] equalized_square_i,
     input  logic        [MomentSquareWidth-1:0] isi_i,
-    output logic signed [        EsN0Width-1:0] esn0_o
+    input  logic signed [        FreqWidth-1:0] coarse_freq_i,
+    input  logic signed [        FreqWidth-1:0] freq_i,
+    output logic signed [        EsN0Width-1:0] esn0_o,
+    output logic        [ OffsetIndexWidth-1:0] offset_index_o,
+    output logic                                offset_negative_o
 );
 
   localparam int unsigned MeanWidth = RailSumWidth + 4;
@@ -25,6 +30,47 @@ module sw_esn0
   localparam int unsigned NoiseWidth = PowerWidth + 2;
   localparam int unsigned TableIndexWidth = 5;
   localparam int unsigned LogWidth = 14;
+  localparam int unsigned OffsetEntries = 2 ** OffsetIndexWidth;
+  localparam int unsigned LossWidth = 4;
+  localparam int unsigned TotalFreqWidth = FreqWidth + 1;
+  // |f| in 1/128 cycle per symbol is the total frequency's bits from here up
+  localparam int unsigned OffsetLsb = FreqWidth - 7;
+
+  // Written by gen_esn0_tables.py
+  localparam logic [LossWidth-1:0] LossTable[OffsetEntries] = '{
+      LossWidth'(0),
+      LossWidth'(0),
+      LossWidth'(0),
+      LossWidth'(0),
+      LossWidth'(0),
+      LossWidth'(1),
+      LossWidth'(1),
+      LossWidth'(1),
+      LossWidth'(1),
+      LossWidth'(2),
+      LossWidth'(2),
+      LossWidth'(2),
+      LossWidth'(2),
+      LossWidth'(3),
+      LossWidth'(3),
+      LossWidth'(4),
+      LossWidth'(4),
+      LossWidth'(5),
+      LossWidth'(5),
+      LossWidth'(6),
+      LossWidth'(6),
+      LossWidth'(7),
+      LossWidth'(7),
+      LossWidth'(8),
+      LossWidth'(8),
+      LossWidth'(9),
+      LossWidth'(10),
+      LossWidth'(10),
+      LossWidth'(11),
+      LossWidth'(12),
+      LossWidth'(13),
+      LossWidth'(14)
+  };
 
   // 64 log2(1 + (k + 0.5) / 32)
   localparam logic [5:0] LogMantissa[2**TableIndexWidth] = '{
@@ -82,6 +128,10 @@ module sw_esn0
   logic [TableIndexWidth-1:0] signal_index[2];
   logic [TableIndexWidth-1:0] noise_index[2];
   logic signed [LogWidth-1:0] ratio_log[2];
+  logic signed [FreqWidth-1:0] coarse_freq_held;
+  logic signed [FreqWidth-1:0] freq_held;
+  logic signed [TotalFreqWidth-1:0] total_freq;
+  logic [TotalFreqWidth-1:0] offset_magnitude;
 
   // a1 of both sets with four fraction bits, squared over two stages. The moments are registered
   // here on the issue, a cycle before the demodulator's own context register has them, so the
@@ -97,6 +147,27 @@ module sw_esn0
       isi_held <= isi_i;
       count_empty <= count_i == '0;
       plain_only <= count_i <= MomentCountWidth'(EqualizerDelay);
+      coarse_freq_held <= coarse_freq_i;
+      freq_held <= freq_i;
+    end
+  end
+
+  // Offset index, ready long before the ratios need it
+  always_ff @(posedge clk_i) begin
+    total_freq <= TotalFreqWidth'(coarse_freq_held) + TotalFreqWidth'(freq_held);
+  end
+
+  always_ff @(posedge clk_i) begin
+    offset_magnitude <= total_freq[TotalFreqWidth-1] ? TotalFreqWidth'(-total_freq) :
+        TotalFreqWidth'(total_freq);
+    offset_negative_o <= total_freq[TotalFreqWidth-1];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((offset_magnitude >> OffsetLsb) >= TotalFreqWidth'(OffsetEntries)) begin
+      offset_index_o <= OffsetIndexWidth'(OffsetEntries - 1);
+    end else begin
+      offset_index_o <= OffsetIndexWidth'(offset_magnitude >> OffsetLsb);
     end
   end
 
@@ -160,11 +231,12 @@ module sw_esn0
     end
   end
 
-  // log2 ratios in 1/64
+  // log2 ratios in 1/64 with the filter loss
   always_ff @(posedge clk_i) begin
     for (int set = 0; set < 2; set++) begin
       ratio_log[set] <= ((LogWidth'(signal_msb[1][set]) - LogWidth'(noise_msb[1][set])) <<< 6) +
-          LogWidth'(LogMantissa[signal_index[set]]) - LogWidth'(LogMantissa[noise_index[set]]);
+          LogWidth'(LogMantissa[signal_index[set]]) - LogWidth'(LogMantissa[noise_index[set]]) +
+          LogWidth'(LossTable[offset_index_o]);
       clean[2][set] <= clean[1][set];
     end
   end

@@ -5,6 +5,8 @@
 // (shift by the leading one of the count) and becomes a running average over 256 symbols. The
 // equalizer acts and learns only while the lock detector's decision activity stands at its gate,
 // because on a constant payload the regressors repeat the symbol itself and the taps would drift.
+// The taps start on the first symbol after the UW from the ISI weights that the loop frequency
+// predicts, scaled by the amplitude.
 
 module sw_esn0_moments
   import sw_pkg::*;
@@ -25,6 +27,9 @@ module sw_esn0_moments
     input  logic                         uw_seen_i,
     input  logic                         loaded_i,
     input  logic [LockActivityWidth-1:0] activity_i,
+    input  logic [       LevelWidth-1:0] amplitude_i,
+    input  logic [ OffsetIndexWidth-1:0] offset_index_i,
+    input  logic                         offset_negative_i,
     output logic [ MomentCountWidth-1:0] count_o,
     output logic [   MomentAbsWidth-1:0] abs_o,
     output logic [MomentSquareWidth-1:0] square_o,
@@ -55,6 +60,50 @@ module sw_esn0_moments
   // after the UW, because the entry gear and the first symbols of the recover gear, whose
   // integrator starts there, still turn the phase by a few degrees. The taps go on learning.
   localparam int unsigned LateMomentStart = EntryGearSymbols + 16;
+  localparam int unsigned OffsetEntries = 2 ** OffsetIndexWidth;
+  localparam int unsigned SeedTerms = 6;
+  localparam int unsigned SeedWidth = 8;
+  localparam int unsigned SeedFraction = 10;
+  localparam int unsigned SeedProductWidth = SeedWidth + LevelWidth;
+  localparam int unsigned SeedShift = SeedFraction + LevelWidth - RailSumWidth - TapFraction;
+
+  // ISI weights of the other rail's chips 0.5, 1.5, 2.5 and 3.5 symbols before the sample and
+  // of the own rail's symbols 1 and 2 away, in 2^-10 of the amplitude for a positive offset.
+  // Written by gen_esn0_tables.py.
+  localparam logic signed [SeedWidth-1:0] SeedTable[OffsetEntries][SeedTerms] = '{
+      '{SeedWidth'(2), SeedWidth'(-2), SeedWidth'(1), SeedWidth'(0), SeedWidth'(0), SeedWidth'(0)},
+      '{SeedWidth'(6), SeedWidth'(-5), SeedWidth'(3), SeedWidth'(-1), SeedWidth'(0), SeedWidth'(0)},
+      '{SeedWidth'(10), SeedWidth'(-8), SeedWidth'(4), SeedWidth'(-2), SeedWidth'(1), SeedWidth'(0)},
+      '{SeedWidth'(14), SeedWidth'(-11), SeedWidth'(6), SeedWidth'(-2), SeedWidth'(1), SeedWidth'(-1)},
+      '{SeedWidth'(17), SeedWidth'(-14), SeedWidth'(8), SeedWidth'(-3), SeedWidth'(2), SeedWidth'(-1)},
+      '{SeedWidth'(21), SeedWidth'(-17), SeedWidth'(10), SeedWidth'(-3), SeedWidth'(3), SeedWidth'(-1)},
+      '{SeedWidth'(25), SeedWidth'(-20), SeedWidth'(11), SeedWidth'(-4), SeedWidth'(4), SeedWidth'(-2)},
+      '{SeedWidth'(29), SeedWidth'(-23), SeedWidth'(13), SeedWidth'(-4), SeedWidth'(5), SeedWidth'(-2)},
+      '{SeedWidth'(33), SeedWidth'(-25), SeedWidth'(14), SeedWidth'(-5), SeedWidth'(6), SeedWidth'(-3)},
+      '{SeedWidth'(37), SeedWidth'(-28), SeedWidth'(16), SeedWidth'(-5), SeedWidth'(7), SeedWidth'(-3)},
+      '{SeedWidth'(41), SeedWidth'(-31), SeedWidth'(17), SeedWidth'(-6), SeedWidth'(9), SeedWidth'(-4)},
+      '{SeedWidth'(45), SeedWidth'(-34), SeedWidth'(19), SeedWidth'(-6), SeedWidth'(11), SeedWidth'(-5)},
+      '{SeedWidth'(48), SeedWidth'(-36), SeedWidth'(20), SeedWidth'(-7), SeedWidth'(12), SeedWidth'(-6)},
+      '{SeedWidth'(52), SeedWidth'(-39), SeedWidth'(21), SeedWidth'(-7), SeedWidth'(14), SeedWidth'(-6)},
+      '{SeedWidth'(56), SeedWidth'(-41), SeedWidth'(22), SeedWidth'(-8), SeedWidth'(16), SeedWidth'(-7)},
+      '{SeedWidth'(60), SeedWidth'(-43), SeedWidth'(22), SeedWidth'(-8), SeedWidth'(18), SeedWidth'(-7)},
+      '{SeedWidth'(63), SeedWidth'(-45), SeedWidth'(23), SeedWidth'(-8), SeedWidth'(20), SeedWidth'(-8)},
+      '{SeedWidth'(67), SeedWidth'(-47), SeedWidth'(24), SeedWidth'(-8), SeedWidth'(22), SeedWidth'(-8)},
+      '{SeedWidth'(71), SeedWidth'(-49), SeedWidth'(24), SeedWidth'(-8), SeedWidth'(24), SeedWidth'(-9)},
+      '{SeedWidth'(74), SeedWidth'(-51), SeedWidth'(24), SeedWidth'(-8), SeedWidth'(26), SeedWidth'(-9)},
+      '{SeedWidth'(78), SeedWidth'(-53), SeedWidth'(24), SeedWidth'(-8), SeedWidth'(28), SeedWidth'(-9)},
+      '{SeedWidth'(82), SeedWidth'(-54), SeedWidth'(24), SeedWidth'(-8), SeedWidth'(30), SeedWidth'(-9)},
+      '{SeedWidth'(85), SeedWidth'(-55), SeedWidth'(23), SeedWidth'(-8), SeedWidth'(32), SeedWidth'(-9)},
+      '{SeedWidth'(89), SeedWidth'(-56), SeedWidth'(23), SeedWidth'(-8), SeedWidth'(33), SeedWidth'(-9)},
+      '{SeedWidth'(92), SeedWidth'(-57), SeedWidth'(22), SeedWidth'(-7), SeedWidth'(35), SeedWidth'(-8)},
+      '{SeedWidth'(96), SeedWidth'(-57), SeedWidth'(21), SeedWidth'(-7), SeedWidth'(37), SeedWidth'(-8)},
+      '{SeedWidth'(99), SeedWidth'(-58), SeedWidth'(20), SeedWidth'(-6), SeedWidth'(39), SeedWidth'(-7)},
+      '{SeedWidth'(102), SeedWidth'(-58), SeedWidth'(19), SeedWidth'(-6), SeedWidth'(40), SeedWidth'(-6)},
+      '{SeedWidth'(106), SeedWidth'(-58), SeedWidth'(18), SeedWidth'(-5), SeedWidth'(42), SeedWidth'(-5)},
+      '{SeedWidth'(109), SeedWidth'(-58), SeedWidth'(17), SeedWidth'(-4), SeedWidth'(43), SeedWidth'(-4)},
+      '{SeedWidth'(112), SeedWidth'(-57), SeedWidth'(16), SeedWidth'(-4), SeedWidth'(44), SeedWidth'(-2)},
+      '{SeedWidth'(116), SeedWidth'(-57), SeedWidth'(14), SeedWidth'(-3), SeedWidth'(45), SeedWidth'(-1)}
+  };
 
   logic [3:0] valid;
   logic valid_square;
@@ -96,6 +145,10 @@ module sw_esn0_moments
   logic signed [ProductWidth-1:0] isi_i_rail;
   logic signed [ProductWidth-1:0] isi_q_rail;
   logic signed [InterpWidth:0] rail_level;
+  logic signed [SeedWidth-1:0] seed_term[SeedTerms];
+  logic [LevelWidth-1:0] seed_amplitude;
+  logic signed [SeedProductWidth-1:0] seed_product[SeedTerms];
+  tap_t seed_taps[EqualizerTaps];
 
   localparam logic signed [PredictionWidth+1:0] Largest = 2 ** (InterpWidth - 1) - 1;
 
@@ -168,6 +221,46 @@ module sw_esn0_moments
       end
       count[0] <= (previous == CountMax) ? CountMax : previous + 1'b1;
     end
+  end
+
+  // Tap seeds. The cross weights change sign with the offset, the own ones do not.
+  always_ff @(posedge clk_i) begin
+    if (measure.valid) begin
+      for (int term = 0; term < SeedTerms; term++) begin
+        if (term < CrossTaps / 2 && offset_negative_i) begin
+          seed_term[term] <= -SeedTable[offset_index_i][term];
+        end else begin
+          seed_term[term] <= SeedTable[offset_index_i][term];
+        end
+      end
+      seed_amplitude <= amplitude_i;
+    end
+  end
+
+  for (genvar term = 0; term < SeedTerms; term++) begin : g_seed
+    sw_multiplier #(
+        .AWidth (SeedWidth),
+        .BWidth (LevelWidth),
+        .BSigned(1'b0)
+    ) u_seed (
+        .clk_i    (clk_i),
+        .a_i      (seed_term[term]),
+        .b_i      (seed_amplitude),
+        .product_o(seed_product[term])
+    );
+  end
+
+  // Taps 3 to 0 and 4 to 7 mirror each other with opposite signs, 9 and 10 share a weight, as do
+  // 8 and 11
+  always_comb begin
+    for (int term = 0; term < CrossTaps / 2; term++) begin
+      seed_taps[CrossTaps/2-1-term] = TapWidth'(seed_product[term] >>> SeedShift);
+      seed_taps[CrossTaps/2+term] = -TapWidth'(seed_product[term] >>> SeedShift);
+    end
+    seed_taps[CrossTaps+1] = TapWidth'(seed_product[4] >>> SeedShift);
+    seed_taps[CrossTaps+2] = TapWidth'(seed_product[4] >>> SeedShift);
+    seed_taps[CrossTaps] = TapWidth'(seed_product[5] >>> SeedShift);
+    seed_taps[CrossTaps+3] = TapWidth'(seed_product[5] >>> SeedShift);
   end
 
   // Equalized decisions, which the regressors of later samples use
@@ -274,6 +367,8 @@ module sw_esn0_moments
         if (signs_i[tap]) step = -step;
         if (!uw_found_i) begin
           taps_o[tap] <= '0;
+        end else if (!uw_seen_i) begin
+          taps_o[tap] <= seed_taps[tap];
         end else if (learn[1]) begin
           taps_o[tap] <= taps_i[tap] + TapWidth'(((LmsStepWidth + TapFraction)'(step) <<< TapFraction) >>>
                                                 tap_shift);

@@ -43,10 +43,14 @@ package sw_demod_pkg;
   localparam int unsigned EqualizerTaps = CrossTaps + 4;
   localparam int unsigned TapFraction = 8;
   localparam int unsigned TapWidth = InterpWidth - 2 + TapFraction;
-  localparam int unsigned TapShiftMin = 5;
+  localparam int unsigned TapShiftMin = 8;
   localparam int unsigned PredictionWidth = TapWidth + 4 - TapFraction;
 
   typedef logic signed [TapWidth-1:0] tap_t;
+
+  // The taps' seeds and the filter loss are looked up by |f| in 1/128 cycle per symbol, the
+  // last entry covering 31/128 and above
+  localparam int unsigned OffsetIndexWidth = 5;
 
   // Loop schedule in tracked symbols. The first symbol sets the NCO quadrant, the phase gear
   // runs without integrator, then the pull-in and settle gears run until the freeze.
