@@ -17,7 +17,8 @@ rotation reference and the equalized Es/N0 moments added those from 51 to 54. Th
 preamble estimate for detections left more than 2.5 bins off added 55, the work on bursts
 behind a payload that is a carrier to its end added 57, a review of the carrier follow added 58
 to 62, the work on windows that open on a run inside a failed payload added 63, and the work on
-early UW misses of real bursts added 64. Each row gives the
+early UW misses of real bursts added 64, the work on weak next bursts 65 and the work on the
+Es/N0 of short reports at offsets 66. Each row gives the
 failing case, its severity, the fix that the specification and RTL now carry, and the test or
 run that covers it. Where that test is not yet in the suite, the row says so.
 
@@ -564,16 +565,15 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        low (60 of 60 outside the limit at 20 dB, 35 of 100 at 10 dB, in the floating-point
        receiver).
      - Medium
-     - None in this release. Taps seeded from the frequency and the amplitude cut the 20 dB misses
-       to 8 of 40 in the receiver but were not timed (README, Known issues).
-     - ``esn0_hdr_offset`` at 14 to 20 dB, 94 of 96 readings outside the limit by name and 16 of
-       16 in ``make test`` (seed 11).
+     - The taps are seeded at the UW from the loop frequency and the amplitude (row 66).
+     - ``esn0_hdr_offset`` at 14 to 20 dB (row 66).
    * - 54
      - A payload of 0xFF bytes at 20 dB and 0.125 to 0.18 of the symbol rate closes the activity
        gate after the header, the taps freeze with about 58 updates, and the reading is low (19 of
        30 outside the limit at 0.15 in the floating-point receiver).
      - Medium
-     - None in this release.
+     - The taps start from their seed (row 66) instead of zero. The frozen taps were not measured
+       again.
      - Floating-point receiver runs only. No test of the suite draws the case.
    * - 55
      - A detection whose FFT window holds 7.5 or more symbols of a preamble beside another burst's
@@ -745,3 +745,23 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        1/16 of the nominal level, so next bursts up to 18 dB weaker still give clean blocks.
      - ``weak_next``, and ``dv/model/payload_runs.py`` in all three cases, whose lost bursts are
        the same before and after.
+   * - 66
+     - With the carrier ahead of the matched filter, reports read over few symbols start the
+       equalizer from zero taps and keep most of the offset's ISI, and every reading sits below
+       the Es/N0 sent by the filter's loss. ``esn0_hdr_offset`` read 16 of 16 ``hdr_fail``
+       reports at 14 to 20 dB and 0.125 to 0.18 of the symbol rate outside the limit (3.2 dB low
+       on average), ``esn0_offset`` 5 of 40 at 0.20 to 0.24, and ``uw_block_miss`` 2 of 128 short
+       late bursts at 8.25 dB for 10 dB (``make test``, seed 11).
+     - High
+     - On the first symbol after the UW the taps are loaded from a 32-entry table of the ISI
+       weights against \|f\|, scaled by the amplitude, and learn from there with steps of
+       2\ :sup:`-8` and 2\ :sup:`-9`. A second table on the same index adds the filter loss
+       that the taps cannot take back to the reading. Both come from
+       ``rtl/demod/gen_esn0_tables.py`` (Demodulator, Amplitude, lock and Es/N0). A correction of
+       the plain moments by a table of the predicted ISI power was tried in the receiver and
+       dropped, because over 46 symbols the ISI power of the actual data scatters and the noise
+       moment went negative.
+     - ``esn0_hdr_offset`` (2 of 16 outside in ``make test``), ``esn0_offset`` (1 of 40),
+       ``uw_block_miss`` (1 of 128) and ``chain_windows``, which passes, all small build at seed
+       11 on 30f5db3, and the unit test's Es/N0 sweep in both builds. The ``hdr_fail`` readings
+       over 46 symbols still scatter by about 0.8 dB (README, Known issues).

@@ -36,7 +36,8 @@ whether it runs alone or interleaved with others. The unit test checks exactly t
    * - ``sw_lock_detector``
      - Level and surplus averages after the UW
    * - ``sw_esn0_moments``, ``sw_esn0``
-     - Moment averages, and their conversion to 0.25 dB steps
+     - Moment averages and equalizer taps with their seeds, and the conversion to 0.25 dB steps
+       with the filter loss
    * - ``sw_soft_quantizer``
      - Amplitude estimate and 4-bit decisions
    * - ``sw_multiplier`` (common)
@@ -664,12 +665,40 @@ decision of its last chip is known. Chips before the sample enter with the sign 
 decision and the others with their plain decision. The front end sums the signed taps from the context on
 the issue (``sw_esn0_predict``) and the record carries the two sums to the back end, which adds
 the Q rail's last chip (the I decision of the present symbol), takes the sums off the delayed
-samples and updates the moments and the taps. The taps learn by LMS with the error
-e = y - sign(y) a1/2 of both rails, by 2\ :sup:`-s` (e\ :sub:`I` d\ :sub:`I` + e\ :sub:`Q`
-d\ :sub:`Q`) for the regressors d, where s is one more than the leading one of the sample count,
-at least 5 and at most 9. The ISI taken off counts as signal, because the offset only moved it out
-of the decision sample. This keeps the matched filter's loss for random data at about 0.2 dB at
-0.125 and 0.6 dB at 0.24 of the symbol rate, against 0.4 and 1.4 dB for the peak alone.
+samples and updates the moments and the taps.
+
+The taps do not start from zero, because the ISI weights are known functions of the offset. On
+the first symbol with ``uw_found`` set the back end loads them from a 32-entry table indexed by
+\|f\| in 1/128 cycle per symbol, where f is the total frequency (``coarse_freq`` + ``freq``) in
+that symbol's context and the last entry covers 31/128 and above. An entry holds six weights in
+2\ :sup:`-10` of the amplitude, those of the other rail's chips 0.5, 1.5, 2.5 and 3.5 symbols
+before the sample and those of the own rail's symbols 1 and 2 away, and six multipliers scale
+them by the amplitude. The chips after the sample take the weights of the chips before it with
+the opposite sign, the cross weights change sign with f, and the own weights do not. At
+f = +0.1, for example, the taps of the chips 0.5 symbol before and after the sample start at
++0.047 and -0.047 of the amplitude and those of the own neighbours at +0.012. The table is
+written by ``rtl/demod/gen_esn0_tables.py`` from the pulse at the decision sample,
+q(t) = exp(-j 2 pi f t) (g exp(j 2 pi f t) * g)(t) for the unit-energy root raised cosine g, at
+the centre of each bin. The chip m + 0.5 symbols before the sample weighs -Im q(m + 0.5), the
+symbol d away Re q(d), each over the preamble's level 2 sum Re q(k).
+
+From there the taps learn by LMS with the error e = y - sign(y) a1/2 of both rails, by
+2\ :sup:`-s` (e\ :sub:`I` d\ :sub:`I` + e\ :sub:`Q` d\ :sub:`Q`) for the regressors d, where s is
+one more than the leading one of the sample count, at least 8 and at most 9. Larger first steps
+would throw the seeded taps about on the noise of the first few samples. The ISI taken off counts
+as signal, because the offset only moved it out of the decision sample.
+
+What the taps cannot take back is the part of the burst's energy that the offset moves out of the
+matched filter's band, 0.12 dB at 0.1, 0.25 dB at 0.15, 0.43 dB at 0.2 and 0.61 dB at 0.24 of the
+symbol rate (-10 log10 of q(0)\ :sup:`2` plus twice the squares of -Im q(m + 0.5) and Re q(d)
+over the six taps). The Interface's
+Es/N0 is that of the burst as sent, so ``sw_esn0`` adds this loss back. A second 32-entry table
+on the same index, written by the same script, gives it in 1/64 of log2, and it is added to the
+log2 ratio before the scaling to 0.25 dB, with f from the context of the symbol whose record
+carries the reading. The 40 dB ceiling and the 0 without moments take nothing. A burst whose
+carrier offset lies after the filter, as some tests send it, has no such ISI. The seeded taps then
+add some, but the plain set reads higher and is taken, and the loss adds at most 0.12 dB up to
+0.1 of the symbol rate.
 
 On a payload of constant bytes the regressors repeat the symbol itself, and the taps would drift
 along it. The equalizer therefore acts and learns only while the lock detector's decision
@@ -681,9 +710,11 @@ reading is taken. Without ISI the taps only add noise (about 0.4 dB on the 46 sy
 at 10 dB in the floating-point receiver), the plain set usually wins, and the readings are those
 of the plain moments. The equalizer costs 391 bits of context per channel (the taps, the four
 delayed samples and seven decisions, and the equalized moments), which is nine more
-``fakeregfile_32x46`` macros in the context store of either build, two sums of 16 bits in each
-entry of the record FIFO, two more multipliers in the back end (six in all) and one more in
-``sw_esn0``, besides the two adder trees of the front end.
+``fakeregfile_32x46`` macros in the context store of either build, two sums of 16 bits and the
+6-bit offset index and sign in each entry of the record FIFO, eight more multipliers in the back
+end (twelve in all, six of them the 8 by 19-bit seed products) and one more in ``sw_esn0``,
+besides the two adder trees of the front end. The seeds add no context, because they are loaded
+into the taps.
 
 A ``hdr_fail`` report is taken on the symbol after the header, so its moments cover the 46 header
 symbols and nothing else. The UW cannot be added, because its symbols carry the residual angle that
@@ -691,8 +722,11 @@ frame sync only measures at the end of the UW. Over 92 rail samples the noise mo
 sqrt(2/92), about 15 % or 0.6 dB, and an ideal decision-directed estimate has a standard deviation
 of about 0.7 dB. The start-up steps by the leading one of the count rather than by 1/n, which leaves
 about 41 effective symbols of the 46. At 6 dB, decision errors also raise the reading by about
-0.45 dB. A reading 1.5 dB off is therefore only about two standard deviations out, and a few percent
-of these reports miss the tolerance (see the README's known issues).
+0.45 dB. A reading 1.5 dB off is therefore only about two standard deviations out. With the
+seeded taps the equalized set has no start-up of its own to add, and ``esn0_hdr_offset`` (14 to
+20 dB, 0.125 to 0.18 of the symbol rate) reads 0.40 dB low on average and 7 of its 96
+``hdr_fail`` reports outside the tolerance (``make top-esn0_hdr_offset BUILD=small SEED=11``, on
+30f5db3). Those misses remain (README, Known issues).
 
 The Es/N0 sweep of the unit test runs 128 bursts of 400 data symbols at 0.125 of the symbol rate,
 half of them at each sign, with the other settings of the second set. It is started with::
@@ -700,7 +734,9 @@ half of them at each sign, with the other settings of the second set. It is star
   make unit-demod BUILD=small SEED=11 \
     SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+11 +seed=11 +esn0_sweep"
 
-The table gives the reading at the last symbol minus the true Es/N0.
+The table gives the reading at the last symbol minus the true Es/N0, in the small build on
+30f5db3. The large build's sweep reads -0.16, -0.20, -0.30 and -0.95 dB on average, with no
+burst outside.
 
 .. list-table::
    :header-rows: 1
@@ -713,32 +749,32 @@ The table gives the reading at the last symbol minus the true Es/N0.
      - Outside the tolerance
    * - 12 dB
      - 32
-     - -0.55 dB
-     - 0.28 dB
-     - -1.25 to 0 dB
+     - -0.20 dB
+     - 0.27 dB
+     - -1.0 to +0.25 dB
      - 0
    * - 16 dB
      - 32
-     - -0.60 dB
-     - 0.22 dB
-     - -1.0 to -0.25 dB
+     - -0.16 dB
+     - 0.24 dB
+     - -0.5 to +0.5 dB
      - 0
    * - 20 dB
      - 32
-     - -0.85 dB
-     - 0.24 dB
-     - -1.25 to -0.5 dB
+     - -0.32 dB
+     - 0.27 dB
+     - -0.75 to 0 dB
      - 0
    * - 24 dB
      - 32
-     - -1.45 dB
-     - 0.41 dB
-     - -2.5 to -0.75 dB
+     - -0.77 dB
+     - 0.39 dB
+     - -1.75 to -0.25 dB
      - 0 below 18 dB
 
 The tolerance is 1.5 dB up to 20 dB and a reading of at least 18 dB above, and every burst meets
-it, so the sweep passes. The readings sit below the true Es/N0 by the filter's loss and by what
-the equalizer leaves, which grows with the Es/N0.
+it, so the sweep passes. The readings sit below the true Es/N0 by what the equalizer leaves,
+which grows with the Es/N0.
 The sweep's bursts are detected 8 to 24 symbols into the preamble and get the load, so the late
 restart below leaves them alone.
 
@@ -751,12 +787,13 @@ Es/N0 after a late detection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A burst without the load restarts both sets of moments 48 symbols after the UW, the equalized
-set on the sample taken then, while its taps go on learning. Its header starts with
-the error of the UW frequency estimate, the entry gear pulls that in without an integrator, and
-the recover gear's integrator starts at symbol 32 with a gain of 2\ :sup:`-1`. Over those 48
-symbols the phase moves by a few degrees, and the other rail's half-symbol sample leaks into the
-decision through it. At high Es/N0 that leak is larger than the noise. From symbol 48 the
-averages start again as plain means, so the restart costs nothing but symbols.
+set on the sample taken then, while its taps, seeded at the UW as for any burst, go on learning.
+Its header starts with the error of the UW frequency estimate, the entry gear pulls that in
+without an integrator, and the recover gear's integrator starts at symbol 32 with a gain of
+2\ :sup:`-1`. Over those 48 symbols the phase moves by a few degrees, and the other rail's
+half-symbol sample leaks into the decision through it. At high Es/N0 that leak is larger than the
+noise. From symbol 48 the averages start again as plain means, so the restart costs nothing but
+symbols.
 ``carrier.moment_count`` still counts from the UW, because it also selects the loop gears.
 
 The shortest burst (rate 7/8, I = 1, k' = 1) has only about 125 symbols after the UW, all of them

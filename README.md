@@ -132,7 +132,7 @@ average over 64 preamble symbols.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 55 pass, among them `carrier_handover`, `chain_run_window` and `coarse_window`; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `chain_windows`, `esn0_offset`, `late_esn0_short`, `esn0_hdr_offset`, `late_rotation_noise`); every unit bench passes | `make test BUILD=small SEED=11`, in `.ci/run` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 57 pass, among them `carrier_handover`, `chain_run_window`, `chain_windows` and `coarse_window`; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `esn0_offset`, `late_esn0_short`, `esn0_hdr_offset`, `late_rotation_noise`, `uw_block_miss`); every unit bench passes | `make test BUILD=small SEED=11`, in `.ci/run` |
 | TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.387/64 symbol at 6 dB (limit 2.27/64), 0.981/64 at 10 dB (limit 1.43/64) | `make top-toa_rms BUILD=small SEED=11` |
 | TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.958/64 symbol at 6 dB (limit 2.27/64), 1.303/64 at 10 dB (limit 1.43/64); above 0.125 of the symbol rate about 1.65/64 at 10 dB (octants 1.42 to 1.86), beyond the limit; the run fails because 1 of the 64 bursts at 6 dB (burst 62) ends `rs_fail`, as it did on the revisions before, where the receiver failed it too. The comparison with the receiver burst for burst was not rerun | `make top-toa_offset BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
@@ -197,20 +197,14 @@ and check, as the rows above show (Synthesis and timing, Layout).
   whose FFT window ends fewer than 7.5 symbols into the next preamble passes, and that burst is
   lost too.
 - A `hdr_fail` report's Es/N0 comes from the 46 header symbols alone and can miss the 1.5 dB
-  tolerance. It reads 12.00 dB for 10 dB at 0.125 of the symbol rate in `holdoff_hdr_fail`, 8.00 dB
-  for 6 dB in `holdoff_6db`, 12.00 dB for 10 dB in `holdoff_payload`, 11.75 dB for 10 dB in
-  `chain_runs` and 18.25 dB for 20 dB in `chain_windows` (seed 11). These five tests fail on it
-  alone, with every good burst decoded. The full runs outside `make test` fail the same way and
-  only so: `chain_runs` on 1 report, `chain_carrier` on 1 (11.75 dB for 10 dB, both builds) and
-  `chain_sweep` on 15 of its `hdr_fail` reports, with every good burst decoded, on 9c79543. A floating-point decision-directed estimate on the same
-  decision samples of those bursts read 11.64, 7.20, 12.38, 12.03 and 18.39 dB on the revision
-  before the six-block preamble estimate, when the last two readings were 11.75 and 18.25 dB, so
-  the samples themselves give these readings, and over the 24 `hdr_fail` reports at 6 and 10 dB in
-  `holdoff_6db` and `holdoff_hdr_fail` the reading has a standard deviation of 0.9 dB
-  (Demodulator, Amplitude, lock and Es/N0). Meeting the tolerance needs more symbols, for
-  example a data-aided estimate over the UW from frame sync. `holdoff_payload` passed before its
-  `hdr_fail` runs were checked against the chain rule, which changed the bursts its random draws
-  give.
+  tolerance, because a decision-directed estimate over so few symbols scatters by about 0.8 dB
+  (Demodulator, Amplitude, lock and Es/N0). It reads 12.25 dB for 10 dB at 0.125 of the symbol
+  rate in `holdoff_hdr_fail`, 8.25 dB for 6 dB in `holdoff_6db`, and 12.00 dB for 10 dB in
+  `holdoff_payload` and in `chain_runs` (seed 11, on 30f5db3). These four tests fail on it alone,
+  with every good burst decoded. The full runs outside `make test` failed the same way and only so
+  on 9c79543: `chain_runs` on 1 report, `chain_carrier` on 1 (11.75 dB for 10 dB, both builds) and
+  `chain_sweep` on 15 of its `hdr_fail` reports. Meeting the tolerance needs more symbols, for
+  example a data-aided estimate over the UW from frame sync.
 - A payload of 0x00 bytes is a constant carrier, and the carrier loop's transition detector gets no
   phase error from it, so the phase walks on the residual frequency. In the floating-point
   receiver about 1 % of such payloads at 6 dB and 11 to 15 % at 4 dB slip a quadrant and end
@@ -266,35 +260,26 @@ and check, as the rows above show (Synthesis and timing, Layout).
   steps. Neither is in this release. In the block, `late_rotation_noise` (rate 1/2 at 4.5 to 7 dB)
   reports another rotation on 6 of its 192 bursts, all with windows 113 to 119 symbols in (full
   run on dcf906c, seed 11), and on 2 of 64 in `make test`.
-- The Es/N0 estimate misses its tolerance at offsets of 0.2 of the symbol rate and more applied
-  ahead of the matched filter, as on air. The equalized moments take the offset's ISI off with
-  decisions, and there the eye is nearly closed, so wrong decisions among the later chips leave
-  part of it (Demodulator, Amplitude, lock and Es/N0). The full `esn0_offset` run reads 13 of its
-  96 bursts outside the limit on dcf906c, all at 0.20 to 0.24 of the symbol rate and every one of
-  them low, the worst 15.75 dB for 20 dB at -0.24, 16.25 dB for 19.25 dB at +0.239, 16.50 dB for a
-  noise-free burst at +0.24 and 8.25 dB for 10 dB at -0.24 (twice), with every payload decoded
-  (seed 11). Up to 0.15 of the
-  symbol rate every reading is within the limit, and the demodulator unit test's `+esn0_sweep` at
-  0.125 passes from 12 to 24 dB.
-- The equalizer's taps start from zero on every burst and learn only while the decision activity
-  stands at its gate, so the equalized moments read low where the taps have had few updates. With
-  the carrier ahead of the matched filter at 0.125 to 0.18 of the symbol rate, in the
-  floating-point receiver, a `hdr_fail` report (46 header symbols) is outside the limit in 60 of 60
-  bursts at 20 dB (mean 3.45 dB low), 30 of 60 at 14 dB and 35 of 100 at 10 dB, where the estimate
-  of the previous release missed 13 of 60 at 10 dB, and noise-free at 0.18 it reads about 17.3 dB.
-  A payload of 0xFF bytes at 20 dB, whose taps freeze once the constant run closes the gate, is
-  outside in 5 of 40 bursts at 0.125, 19 of 30 at 0.15 and 19 of 20 at 0.18. In the block,
-  `esn0_hdr_offset` reads 94 of its 96 `hdr_fail` reports at 14 to 20 dB outside the limit, 3.40 dB
-  low on average and 13.50 dB for 19.75 dB at -0.176 at worst (full run on dcf906c, seed 11), and 16
-  of 16 in `make test`. No test of the suite draws the constant payload. Seeding the taps from the frequency and the amplitude cut the `hdr_fail`
-  misses at 0.125 and 20 dB to 8 of 40 in the receiver, but it was built too late to be timed and
-  is not in this release.
-- A short burst detected late reads low when its moments run in the recover gear's phase wander,
-  which the equalizer's taps cannot follow over a few tens of symbols: `late_esn0_short` reads
-  8.25 dB for 10 dB on one burst of 64 in `make test` (seed 11), while its full run reads all 192
-  bursts within the limit, from 8.50 to 11.50 dB. The late bursts of `uw_block_miss` (k' = 1, with the
-  carrier ahead of the filter) read 8.25 dB for 10 dB on 2 of 128 in `make test` and 8.00 to 8.25 dB
-  on 8 of 512 in its full run, with every burst decoded.
+- With the carrier ahead of the matched filter, the equalizer's taps start from the ISI weights
+  that the loop frequency predicts and the reading adds back the filter's loss (Demodulator,
+  Amplitude, lock and Es/N0), but some readings still miss the tolerance. At 0.24 of the symbol
+  rate and 20 dB the eye is nearly closed, and wrong decisions among the later chips and the ISI
+  beyond the twelve taps stay in the noise moment. The full `esn0_offset` run reads 4 of its 96
+  bursts outside the limit, all at 0.24 and every one of them low: 17.50 and 18.00 dB for 20 dB,
+  17.25 dB for 19.25 dB and 17.50 dB for a noise-free burst, with every payload decoded (seed 11,
+  on 30f5db3). The short run in `make test` reads 1 of 40 outside. The full `esn0_hdr_offset` run
+  reads 7 of its 96 `hdr_fail` reports at 14 to 20 dB and 0.125 to 0.18 outside the limit, 0.40 dB
+  low on average, the worst 13.50 dB for 15.75 dB at -0.174 and one high at 19.25 dB for 17.00 dB,
+  and the short run 2 of 16. The demodulator unit test's `+esn0_sweep` at 0.125 passes from 12 to
+  24 dB in both builds. No test of the suite draws a constant payload at these offsets, whose taps
+  freeze where the activity gate closes.
+- A short burst detected late can read outside the limit when its moments run in the recover gear's
+  phase wander, which the equalizer's taps cannot follow over a few tens of symbols.
+  `late_esn0_short` (carrier after the filter) reads 8.25 dB for 10 dB on one burst of 64 in
+  `make test`, and its full run reads 1 of 192 outside, 11.75 dB for 10 dB at +0.065 with the
+  window 60 symbols in, the others from 8.75 to 11.50 dB (seed 11, on 30f5db3). The late bursts of
+  `uw_block_miss` (k' = 1, carrier ahead of the filter) read 8.25 dB for 10 dB on 1 of 128 in
+  `make test`, with every burst decoded.
 - With the carrier ahead of the matched filter `make top-toa_offset` measures a TOA RMS error
   within the limit over the whole acquisition range (1.257/64 symbol at 10 dB against 1.43/64,
   1.915/64 at 6 dB against 2.27/64), but not at every offset. Above 0.125 of the symbol rate it is
