@@ -277,9 +277,11 @@ and check, as the rows above show (Synthesis and timing, Layout).
   phase wander, which the equalizer's taps cannot follow over a few tens of symbols.
   `late_esn0_short` (carrier after the filter) reads 8.25 dB for 10 dB on one burst of 64 in
   `make test`, and its full run reads 1 of 192 outside, 11.75 dB for 10 dB at +0.065 with the
-  window 60 symbols in, the others from 8.75 to 11.50 dB (seed 11, on 30f5db3). The late bursts of
+  window 60 symbols in, the others from 8.75 to 11.50 dB (seed 11, on 30f5db3). A carrier after
+  the filter loses nothing in it, so the filter loss that the reading adds back (0.05 dB there)
+  only raises it, and it took that burst from 11.50 dB on the revision before to 11.75 dB. The late bursts of
   `uw_block_miss` (k' = 1, carrier ahead of the filter) read 8.25 dB for 10 dB on 1 of 128 in
-  `make test`, with every burst decoded.
+  `make test` and 8.00 to 8.25 dB on 5 of 512 in its full run, with every burst decoded.
 - With the carrier ahead of the matched filter `make top-toa_offset` measures a TOA RMS error
   within the limit over the whole acquisition range (1.257/64 symbol at 10 dB against 1.43/64,
   1.915/64 at 6 dB against 2.27/64), but not at every offset. Above 0.125 of the symbol rate it is
