@@ -68,7 +68,8 @@ def main():
                      int(round(loss / (10.0 * np.log10(2.0)) * 2 ** LOSS_FRACTION))))
     if args.table == "seed":
         print("  localparam logic signed [SeedWidth-1:0] SeedTable[OffsetEntries][SeedTerms] = '{")
-        print(",\n".join("      '{" + ", ".join(literal("SeedWidth", w) for w in taps) + "}" for taps, _ in rows))
+        print(",\n".join("      '{" + ", ".join(literal("SeedWidth", w) for w in taps[:3]) + ",\n        "
+                         + ", ".join(literal("SeedWidth", w) for w in taps[3:]) + "}" for taps, _ in rows))
     else:
         print("  localparam logic [LossWidth-1:0] LossTable[OffsetEntries] = '{")
         print(",\n".join(f"      {literal('LossWidth', loss)}" for _, loss in rows))
