@@ -97,7 +97,27 @@ LOCK_ACTIVITY_RISE = 2
 ESN0_DELAY = 4
 ESN0_AVERAGE = 256
 ESN0_LATE_START = 48
-ESN0_TAP_SHIFT_MIN = 5
+ESN0_TAP_SHIFT_MIN = 8
+# Seeds and filter loss are looked up by the loop frequency in 1/128 cycle per symbol
+ESN0_FREQ_STEPS = 128
+ESN0_FREQ_INDEX_MAX = 31
+# Seed rows (w0.5, w1.5, w2.5, w3.5, v1, v2) in 1/1024 of the amplitude: the other rail's chips
+# 0.5 to 3.5 symbols away and the own rail's symbols 1 and 2 away
+ESN0_SEED_UNIT = 1024.0
+ESN0_SEEDS = (
+    (2, -2, 1, 0, 0, 0), (6, -5, 3, -1, 0, 0), (10, -8, 4, -2, 1, 0), (14, -11, 6, -2, 1, -1),
+    (17, -14, 8, -3, 2, -1), (21, -17, 10, -3, 3, -1), (25, -20, 11, -4, 4, -2), (29, -23, 13, -4, 5, -2),
+    (33, -25, 14, -5, 6, -3), (37, -28, 16, -5, 7, -3), (41, -31, 17, -6, 9, -4), (45, -34, 19, -6, 11, -5),
+    (48, -36, 20, -7, 12, -6), (52, -39, 21, -7, 14, -6), (56, -41, 22, -8, 16, -7), (60, -43, 22, -8, 18, -7),
+    (63, -45, 23, -8, 20, -8), (67, -47, 24, -8, 22, -8), (71, -49, 24, -8, 24, -9), (74, -51, 24, -8, 26, -9),
+    (78, -53, 24, -8, 28, -9), (82, -54, 24, -8, 30, -9), (85, -55, 23, -8, 32, -9), (89, -56, 23, -8, 33, -9),
+    (92, -57, 22, -7, 35, -8), (96, -57, 21, -7, 37, -8), (99, -58, 20, -6, 39, -7), (102, -58, 19, -6, 40, -6),
+    (106, -58, 18, -5, 42, -5), (109, -57, 17, -4, 43, -4), (112, -57, 16, -4, 44, -2), (116, -57, 14, -3, 45, -1),
+)
+# Matched filter loss that the taps cannot take back, in 1/64 of log2
+ESN0_LOSS_UNIT = 64.0
+ESN0_FILTER_LOSS = (0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 2, 3, 3, 4,
+                    4, 5, 5, 6, 6, 7, 7, 8, 8, 9, 10, 10, 11, 12, 13, 14)
 LOCK_ACTIVITY_GATE = 16
 LOCK_LEVEL_FRACTION = 5.0 / 8.0
 
@@ -731,25 +751,42 @@ class LockDetector:
         return self.level >= LOCK_LEVEL_FRACTION * self.amplitude and self.surplus >= 0.0
 
 
+def esn0_freq_index(freq):
+    """Row of the seed and loss tables for a loop frequency in cycles per symbol"""
+    return min(int(math.floor(abs(freq) * ESN0_FREQ_STEPS)), ESN0_FREQ_INDEX_MAX)
+
+
 class EsN0Estimator:
     """Decision-directed Es/N0 from two sets of moments. The plain set averages the decision
     samples as they come. The equalized set averages samples four symbols old, after an LMS
     equalizer has taken off the other rail's chips 0.5 to 3.5 symbols either side and the own
     rail's neighbours 1 and 2 symbols either side, and keeps the power of the ISI taken off, which
-    counts as signal. The equalizer acts and learns only while the lock detector's decision
+    counts as signal. The taps start from the offset's ISI weights at the loop frequency, scaled
+    by the amplitude. The equalizer acts and learns only while the lock detector's decision
     activity stands at its gate. The moments average by the leading one of their count up to 256
-    and restart 48 symbols after the UW for a burst without the preamble estimate."""
+    and restart 48 symbols after the UW for a burst without the preamble estimate. The reading
+    gets the matched filter's loss at the loop frequency added back."""
 
     CROSS = (-4, -3, -2, -1, 0, 1, 2, 3)
     OWN = (-2, -1, 1, 2)
 
-    def __init__(self):
+    def __init__(self, freq=0.0, amplitude=0.0):
         self.samples = []
         self.signs = []
-        self.taps = [0.0] * (len(self.CROSS) + len(self.OWN))
+        self.taps = self.seeds(freq, amplitude)
         self.plain = [0.0, 0.0]
         self.equalized = [0.0, 0.0, 0.0]
         self.count = 0
+
+    @classmethod
+    def seeds(cls, freq, amplitude):
+        """Taps for the loop frequency and the amplitude at the UW. The other rail's chips before
+        the sample weigh +w and those after it -w for a positive frequency."""
+        row = ESN0_SEEDS[esn0_freq_index(freq)]
+        w05, w15, w25, w35, v1, v2 = (value * amplitude / ESN0_SEED_UNIT for value in row)
+        sign = 1.0 if freq >= 0.0 else -1.0
+        cross = [sign * w35, sign * w25, sign * w15, sign * w05, -sign * w05, -sign * w15, -sign * w25, -sign * w35]
+        return cross + [v2, v1, v1, v2]
 
     @staticmethod
     def _shift(position):
@@ -799,21 +836,25 @@ class EsN0Estimator:
             self.taps = [w + tap_step * (error_i * d_i + error_q * d_q)
                          for w, d_i, d_q in zip(self.taps, regressor_i, regressor_q)]
 
-    def value(self):
-        """Es/N0 in dB, the larger of the two sets' readings, 0 without moments and 40 for a
-        noise moment of zero."""
+    def value(self, freq=0.0):
+        """Es/N0 in dB, the larger of the two sets' readings plus the filter loss at the loop
+        frequency, 0 without moments and 40 for a noise moment of zero."""
         if self.count == 0:
             return 0.0
         readings = [self._reading(self.plain[0] ** 2, self.plain[1], self.plain[0])]
         if self.count > ESN0_DELAY:
             readings.append(self._reading(self.equalized[0] ** 2 + 2.0 * self.equalized[2],
                                           self.equalized[1], self.equalized[0]))
-        return max(readings)
+        ratios = [reading for reading in readings if reading is not None]
+        if len(ratios) < len(readings) and (not ratios or max(ratios) <= 40.0):
+            return 40.0
+        return max(ratios) + ESN0_FILTER_LOSS[esn0_freq_index(freq)] / ESN0_LOSS_UNIT * 10.0 * math.log10(2.0)
 
     @staticmethod
     def _reading(signal, square, level):
+        """A set's ratio in dB, None for a noise moment of zero or less, which reads 40 dB"""
         noise = 2.0 * square - level ** 2
-        return 10.0 * math.log10(signal / noise) if noise > 0.0 else 40.0
+        return 10.0 * math.log10(signal / noise) if noise > 0.0 else None
 
 
 # Decoding
@@ -1015,7 +1056,7 @@ def follow(samples, detection, coarse, uw_select, max_depth):
 
     # Header
     lock = LockDetector(tracker.amplitude)
-    esn0 = EsN0Estimator()
+    esn0 = EsN0Estimator(tracker.coarse + tracker.freq, tracker.amplitude)
     soft = []
     for _ in range(model.HEADER_SYMBOLS):
         if not tracker.fits():
@@ -1030,7 +1071,7 @@ def follow(samples, detection, coarse, uw_select, max_depth):
     bits = model.viterbi(np.array(soft, dtype=float), 0, 46)
     word, crc = header_fields(bits)
     report["header"] = word
-    report["esn0"] = esn0.value()
+    report["esn0"] = esn0.value(tracker.coarse + tracker.freq)
     if not header_valid(word, crc, max_depth):
         return dict(report, status="hdr_fail"), tracker.base, False, None
 
@@ -1050,7 +1091,7 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         if not tracker.fits():
             return dict(report, status="truncated"), max(last + 1, tracker.base), True, None
         values = tracker.record()
-        report["esn0"] = esn0.value()
+        report["esn0"] = esn0.value(tracker.coarse + tracker.freq)
         active = lock.activity >= LOCK_ACTIVITY_GATE
         esn0.update(values, tracker.loaded, active)
         tracker.update(values, active)

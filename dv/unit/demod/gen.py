@@ -237,15 +237,22 @@ def make_channel(rng, config):
 
 def header_reading(y, config, t0):
     """The reference receiver's Es/N0 estimate over the header symbols, on samples taken at the
-    true instants and derotated by the true carrier."""
-    estimator = bdm_receiver.EsN0Estimator()
+    true instants and derotated by the true carrier. Its taps are seeded from the true frequency
+    and the level of the 64 preamble symbols before the UW."""
     rotate = lambda t: np.exp(-2j * np.pi * (config['freq'] * t / SPS + config['phase']))
-    for k in range(DATA_START, DATA_START + HEADER_SYMBOLS):
+
+    def sample(k):
         instant = t0 + SPS * k
-        i_value = (lagrange(y, instant) * rotate(instant)).real
-        q_value = (lagrange(y, instant + 2) * rotate(instant + 2)).imag
+        return ((lagrange(y, instant) * rotate(instant)).real,
+                (lagrange(y, instant + 2) * rotate(instant + 2)).imag)
+
+    preamble = [sample(k) for k in range(PREAMBLE - 64, PREAMBLE)]
+    amplitude = np.mean([abs(i_value) + abs(q_value) for i_value, q_value in preamble])
+    estimator = bdm_receiver.EsN0Estimator(config['freq'], amplitude)
+    for k in range(DATA_START, DATA_START + HEADER_SYMBOLS):
+        i_value, q_value = sample(k)
         estimator.update([0.0, complex(i_value, 0.0), 0.0, complex(0.0, q_value)], True, True)
-    return estimator.value()
+    return estimator.value(config['freq'])
 
 
 def draw_config(rng, data_symbols, freq, esn0, detect_symbols, residual=0.0023, kick=None):
