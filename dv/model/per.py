@@ -74,30 +74,31 @@ def header_kept(burst, word):
 
 
 def model_outcome(burst):
-    """Outcome, TOA error in 1/64 symbol and whether the header was kept, for the floating-point
-    receiver. A stretch may hold failed bursts ahead of the dumped one, whose reports are passed
-    over."""
+    """Outcome, TOA error in 1/64 symbol, whether the header was kept and the report, for the
+    floating-point receiver. A stretch may hold failed bursts ahead of the dumped one, whose
+    reports are passed over."""
     samples = read_samples(burst["samples"])
     reports = bdm_receiver.receive_all(samples, burst["threshold"], burst["acq_bins"], burst["uw"],
                                        burst.get("max_depth", 8), burst.get("window"), burst.get("group_start", 0))
     errors = [16.0 * burst["first_index"] + report["toa"] - burst["toa_true"] for report in reports]
     matched = [(report, error) for report, error in zip(reports, errors) if abs(error) <= TOA_WINDOW]
     if not matched:
-        return NO_REPORT, None, False
+        return NO_REPORT, None, False, None
     report, error = matched[0]
     kept = report["status"] != "hdr_fail" and header_kept(burst, report["header"])
     if report["status"] != "ok":
-        return bdm_receiver.STATUS_NAMES.index(report["status"]), error, kept
-    return (0 if report["bytes"] == burst["data"] else BAD_PAYLOAD), error, kept
+        return bdm_receiver.STATUS_NAMES.index(report["status"]), error, kept, report
+    return (0 if report["bytes"] == burst["data"] else BAD_PAYLOAD), error, kept, report
 
 
 def run_model(bursts, processes):
     with Pool(processes) as pool:
         results = pool.map(model_outcome, bursts, chunksize=4)
-    for burst, (outcome, error, kept) in zip(bursts, results):
+    for burst, (outcome, error, kept, report) in zip(bursts, results):
         burst["model"] = outcome
         burst["model_toa"] = error
         burst["model_header"] = kept
+        burst["model_report"] = report
 
 
 def crossing(points):
@@ -231,9 +232,59 @@ def late_headers(bursts):
               f"{sum(not b[key] for b in early)} of {len(early)} in on-time windows")
 
 
+def esn0_within(burst, reading):
+    level = burst["esn0_qdb"] / 4.0
+    if burst["noise_free"] or level > 20.0:
+        return reading >= 18.0
+    return abs(reading - level) <= 1.5
+
+
+def window_kind(burst):
+    if "window" not in burst or burst["window"][1] is None:
+        return "free-running"
+    return "late" if window_offset(burst) > LAST_ON_TIME else "on time"
+
+
+def compare_esn0(bursts):
+    """The receiver's Es/N0 reading of every report above 4 dB against the Interface's limit, by
+    kind of window. A truncated report's reading is free. The error statistics cover the bursts
+    sent at 20 dB or less, whose limit is a tolerance."""
+    reports = {}
+    errors = {}
+    outside = {}
+    misses = []
+    for burst in bursts:
+        report = burst["model_report"]
+        if report is None or report["status"] == "truncated":
+            continue
+        if not burst["noise_free"] and burst["esn0_qdb"] <= 16:
+            continue
+        kind = window_kind(burst)
+        reports[kind] = reports.get(kind, 0) + 1
+        if not burst["noise_free"] and burst["esn0_qdb"] <= 80:
+            errors.setdefault(kind, []).append(report["esn0"] - burst["esn0_qdb"] / 4.0)
+        if not esn0_within(burst, report["esn0"]):
+            outside[kind] = outside.get(kind, 0) + 1
+            misses.append(burst)
+    rows = []
+    for kind in sorted(reports):
+        spread = np.array(errors.get(kind, [np.nan]))
+        rows.append((kind, reports[kind], outside.get(kind, 0), f"{spread.mean():+.2f}", f"{spread.min():+.2f}",
+                     f"{spread.max():+.2f}"))
+    print(table(rows, ("Window", "Reports", "Outside", "Mean error dB", "Lowest", "Highest")))
+    for burst in misses:
+        kind = window_kind(burst)
+        place = f"{window_offset(burst):.0f} symbols into the preamble" if kind != "free-running" else kind
+        level = "noise-free" if burst["noise_free"] else f"{burst['esn0_qdb'] / 4:.2f} dB"
+        report = burst["model_report"]
+        print(f"  burst {burst['id']} ch {burst['channel']} rate {burst['rate']} k' {burst['kprime']} {level} "
+              f"f {burst['freq_micro']} ppm, window {place}: {report['status']}, read {report['esn0']:.2f} dB")
+    return bool(reports) and not misses
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=["per", "counts"])
+    parser.add_argument("mode", choices=["per", "counts", "esn0"])
     parser.add_argument("runs", nargs="+", help="test directories holding per_bursts.txt and per_results.txt")
     parser.add_argument("--out", help="file for the PER tables")
     parser.add_argument("--noisy-only", action="store_true", help="counts: only bursts with noise below 10 dB")
@@ -248,9 +299,12 @@ def main():
     run_model(bursts, args.processes)
     if args.mode == "per":
         passed = compare_per(bursts, args.out)
+    elif args.mode == "esn0":
+        passed = compare_esn0(bursts)
     else:
         passed = compare_counts(bursts, " ".join(args.runs))
-    print(f"{'PASS' if passed else 'FAIL'} model comparison {args.mode}")
+    verdict = "receiver Es/N0 within the limit" if args.mode == "esn0" else f"model comparison {args.mode}"
+    print(f"{'PASS' if passed else 'FAIL'} {verdict}")
     return 0 if passed else 1
 
 
