@@ -1421,6 +1421,51 @@ to 3.0 dB low beyond it, where four of the seven miss.
 The TOA of every ``esn0_offset`` report is within its limit. Its RMS error is measured by
 ``toa_offset`` below.
 
+The floating-point receiver reads Es/N0 as the Demodulator page gives it, with the equalizer's
+taps seeded from the loop frequency and the amplitude and the filter loss added to the reading.
+``dv/model/per.py esn0`` runs it on the bursts that a test dumped and holds each report above
+4 dB to the limit of the Interface page, for example::
+
+  make run-top-late_esn0_short BUILD=small SEED=11 SHORT=1
+  python3 dv/model/per.py esn0 build/small/tests/late_esn0_short
+
+The receiver's readings are not rounded, while the block reports 0.25 dB steps, so a reading of
+8.43 dB counts as outside here and may be reported as 8.50 dB. The table gives the receiver of
+this revision on the samples of each run with ``SEED=11``. A test's samples do not depend on the
+RTL. The error is the reading minus the Es/N0 sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Reports outside the limit
+     - Error, mean and range
+   * - ``make top-late_esn0 BUILD=small SEED=11``
+     - 0 of 48
+     - -0.09 dB, -1.14 to +1.10 dB
+   * - ``make run-top-late_esn0_short BUILD=small SEED=11 SHORT=1``
+     - 1 of 64, burst 55 (8.30 dB)
+     - -0.23 dB, -1.70 to +0.80 dB
+   * - ``make top-late_esn0_short BUILD=small SEED=11``
+     - 1 of 192, burst 96 (11.79 dB, window 60 symbols in, +0.065 of the symbol rate)
+     - -0.12 dB, -1.32 to +1.79 dB
+   * - ``make run-top-esn0_short_offset BUILD=small SEED=11 SHORT=1``
+     - 1 of 64, burst 60 (8.17 dB)
+     - -0.17 dB on time and -0.26 dB late, -1.83 to +1.11 dB
+   * - ``make top-esn0_short_offset BUILD=small SEED=11``
+     - 2 of 192, burst 60 (8.28 dB) and burst 100 (8.43 dB, window 10 symbols in, +0.052 of the
+       symbol rate)
+     - -0.19 dB on time and -0.33 dB late, -1.72 to +1.09 dB
+
+``esn0_offset``, ``esn0_hdr_offset``, ``esn0_10`` and ``esn0_6`` do not dump their samples, so
+``per.py`` cannot run on their bursts from this revision. On their samples with ``SEED=11``,
+written out by a change to the bench that is not part of this revision, the receiver reads
+Es/N0 outside the limit on 3 of the 96 reports of the full ``esn0_offset`` (17.41 to 18.04 dB
+at 19.25 and 20 dB and 0.24 of the symbol rate, 1 of the 40 of the short form), on 7 of the 96
+``hdr_fail`` reports of the full ``esn0_hdr_offset`` (six 1.53 to 2.47 dB low and 19.41 dB for
+17.00 dB, 1 of the 16 of the short form) and on none of the 8 reports of ``esn0_10`` and
+``esn0_6``.
+
 TOA spread with the carrier ahead of the filter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2250,12 +2295,14 @@ It takes a stretch of 12-bit samples and goes through the same steps as the bloc
   transition detector (with the wider frequency gain and longer recover gear for a burst without
   the load), the track gear and the early-late timing loop,
 - the lock detector, whose surplus moves only while the decision activity of the earlier symbols
-  is at its gate, the header with its CRC and field checks, 4-bit soft decisions, the depunctured soft
-  Viterbi decoder (vectorized over the 64 states) and ``reedsolo``.
+  is at its gate, the Es/N0 estimator with its plain and equalized moments, the header with its
+  CRC and field checks, 4-bit soft decisions, the depunctured soft Viterbi decoder (vectorized
+  over the 64 states) and ``reedsolo``.
 
 Everything is computed in double precision. We keep the block's normalization of the loop errors
 by the leading one of the amplitude (with the CORDIC gain), because it sets the loop gains, but
-not its word widths, CORDIC iterations or tables. The Es/N0 estimator is not modelled. Where the
+not its word widths, CORDIC iterations or log and reciprocal tables. The Es/N0 estimator's seed
+and loss tables are the block's own, and its seeds are not rounded to the taps' LSB. Where the
 design pages leave a detail open we chose as follows, so a mismatch with the block should be
 looked for here first:
 
@@ -2268,6 +2315,9 @@ looked for here first:
   that sample, as the block takes them. Otherwise the groups start at the first dumped sample.
 - After ``hdr_fail`` or a truncation in the header, search resumes at the sample where the next
   symbol would have been fetched, as after a UW miss.
+- A set of Es/N0 moments whose noise moment is zero or less reads 40 dB, which the other set's
+  reading replaces only when it is higher, and the filter loss is added only to a reading that
+  comes from a ratio.
 
 On noise-free preambles at zero and 0.05 cycle per symbol the model loads a frequency within
 5e-6 cycle per symbol of the truth for every starting phase. With block A on symbols 0 to 31, as
