@@ -164,7 +164,8 @@ def follow_expected(y, config):
     """Total loop frequency of the floating-point receiver on the same samples, in 2^-24 cycle per
     symbol, after the load and after every block from the early follow start on, keyed by the
     record's symbol count, with the preamble reference seed that the receiver takes on that
-    symbol (its block angle in 2^-24 cycle, or None after a block that is not clean) and the
+    symbol (its block angle in 2^-24 cycle, 1/8 cycle after the load, or None after a block that
+    is not clean) and the
     receiver's NCO phase after that symbol in 2^-24 cycle. Frame sync
     has seen a data block from the channel's data_block symbol on. Also the smallest margin of a
     follow test, and the symbol count of the last point before symbol 305 where the receiver
@@ -183,6 +184,9 @@ def follow_expected(y, config):
         early = early or (tracker.following and k < bdm_receiver.FOLLOW_START)
         seed = tracker.follow_seed
         tracker.follow_seed = None
+        # The load of the preamble estimate opens the reference at the NCO's preamble point
+        if k == bdm_receiver.LOAD_SYMBOL and tracker.loaded:
+            seed = 0.125
         if k + 1 == FOLLOW_CHECK_FIRST or bdm_receiver.FOLLOW_START_EARLY < k and \
                 (k - bdm_receiver.FOLLOW_START) % bdm_receiver.FOLLOW_BLOCK_SYMBOLS == 0:
             seed_units = None if seed is None else int(round(seed * 2 ** 24)) % 2 ** 24
@@ -237,15 +241,22 @@ def make_channel(rng, config):
 
 def header_reading(y, config, t0):
     """The reference receiver's Es/N0 estimate over the header symbols, on samples taken at the
-    true instants and derotated by the true carrier."""
-    estimator = bdm_receiver.EsN0Estimator()
+    true instants and derotated by the true carrier. Its taps are seeded from the true frequency
+    and the level of the 64 preamble symbols before the UW."""
     rotate = lambda t: np.exp(-2j * np.pi * (config['freq'] * t / SPS + config['phase']))
-    for k in range(DATA_START, DATA_START + HEADER_SYMBOLS):
+
+    def sample(k):
         instant = t0 + SPS * k
-        i_value = (lagrange(y, instant) * rotate(instant)).real
-        q_value = (lagrange(y, instant + 2) * rotate(instant + 2)).imag
+        return ((lagrange(y, instant) * rotate(instant)).real,
+                (lagrange(y, instant + 2) * rotate(instant + 2)).imag)
+
+    preamble = [sample(k) for k in range(PREAMBLE - 64, PREAMBLE)]
+    amplitude = np.mean([abs(i_value) + abs(q_value) for i_value, q_value in preamble])
+    estimator = bdm_receiver.EsN0Estimator(config['freq'], amplitude)
+    for k in range(DATA_START, DATA_START + HEADER_SYMBOLS):
+        i_value, q_value = sample(k)
         estimator.update([0.0, complex(i_value, 0.0), 0.0, complex(0.0, q_value)], True, True)
-    return estimator.value()
+    return estimator.value(config['freq'])
 
 
 def draw_config(rng, data_symbols, freq, esn0, detect_symbols, residual=0.0023, kick=None):
