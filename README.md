@@ -120,7 +120,10 @@ its register accesses through them over DPI-C.
 
 ## Measured results
 
-All figures are for seed 11. The released RTL is that of this revision. Revision 9c79543 is the
+All figures are for seed 11. The released RTL is that of this revision. Revision 88d3688 is the
+one before the third non-data block of the second early UW miss, the level restart of the carrier
+follow, the UW rotation reference for every burst, the seeded Es/N0 taps with the filter loss and
+the registered candidate of the UW peak fit, so rows taken on it say so. Revision 9c79543 is the
 one before the early start of the carrier follow and the signed compare of the early load limit
 (the early frequency on symbol 49 is now taken only from 2 bins off, as the demodulator notes give
 it), so rows taken on it say so. Revision ecf3108 is the
@@ -135,17 +138,17 @@ average over 64 preamble symbols.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 57 pass, among them `carrier_handover`, `chain_run_window`, `chain_windows` and `coarse_window`; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `esn0_offset`, `late_esn0_short`, `esn0_hdr_offset`, `late_rotation_noise`, `uw_block_miss`); every unit bench passes | `make test BUILD=small SEED=11`, in `.ci/run` |
-| TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.387/64 symbol at 6 dB (limit 2.27/64), 0.981/64 at 10 dB (limit 1.43/64) | `make top-toa_rms BUILD=small SEED=11` |
-| TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.958/64 symbol at 6 dB (limit 2.27/64), 1.303/64 at 10 dB (limit 1.43/64); above 0.125 of the symbol rate about 1.65/64 at 10 dB (octants 1.42 to 1.86), beyond the limit; the run fails because 1 of the 64 bursts at 6 dB (burst 62) ends `rs_fail`, as it did on the revisions before, where the receiver failed it too. The comparison with the receiver burst for burst was not rerun | `make top-toa_offset BUILD=small SEED=11` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 60 pass, among them `carrier_handover`, `chain_run_window`, `chain_windows`, `coarse_window`, `late_rotation_noise`, `rotation_early_link` and `weak_next`; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `esn0_offset`, `late_esn0_short`, `esn0_hdr_offset`, `uw_block_miss`, `esn0_short_offset`); every unit bench passes; 16 min 41 s with `JOBS=6`, on 1f9f97b, whose RTL and tests are those of this revision | `make test BUILD=small SEED=11`, in `.ci/run` |
+| TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.387/64 symbol at 6 dB (limit 2.27/64), 0.981/64 at 10 dB (limit 1.43/64); on 88d3688 | `make top-toa_rms BUILD=small SEED=11` |
+| TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.958/64 symbol at 6 dB (limit 2.27/64), 1.303/64 at 10 dB (limit 1.43/64); above 0.125 of the symbol rate about 1.65/64 at 10 dB (octants 1.42 to 1.86), beyond the limit; the run fails because 1 of the 64 bursts at 6 dB (burst 62) ends `rs_fail`, as it did on the revisions before, where the receiver failed it too. The comparison with the receiver burst for burst was not rerun; on 88d3688 | `make top-toa_offset BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
-| Scheduled windows opening 0 to 119 symbols into the preamble, both edges of the range, clean, 10 dB and 6 dB, 112 bursts | every burst `ok` with every byte right, TOA RMS 0.95/64 symbol at 10 dB, no 6 dB failure in the block or the model | `make top-late_window BUILD=small SEED=11` |
-| Late against on-time windows at 4 dB, lost headers compared with a 95 % Newcombe interval | 0 of 128 late and 0 of 128 on time (interval -2.9 % to +2.9 %), passes; one burst 119 symbols in ends `truncated` with its header kept. The model comparison of the same bursts was not rerun | `make top-late_4db BUILD=small SEED=11` |
-| Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 24 reports, worst latency 1,003 cycles, TOA RMS 0.781/64 symbol at 12 dB (limit 1.136/64), small build | `make top-full_load BUILD=small SEED=11` |
-| Full load, every channel at 512 ksym/s, minimum guard | passes: no sample dropped, 96 reports, worst latency 1,164 cycles, TOA RMS 0.970/64 symbol at 12 dB (limit 1.136/64), large build | `make top-full_load BUILD=large SEED=11` |
-| Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build | `make top-latency_worst BUILD=large SEED=11` |
-| PER 1 % crossing, 200 bursts at each point, two or three points per inner rate around the crossing | within 0.5 dB at every inner rate, block against receiver on the same bursts: 1/2: 3.62 dB against 3.71, 2/3: 4.28 against 4.52, 3/4: 4.65 against 4.59, 5/6: 5.60 against 5.61, 7/8: 6.21 against 6.08. On 7a70d8a rate 1/2 had missed by 0.03 dB (3.48 against 4.01), on 3, 2 and 0 block failures at 3, 4 and 5 dB; now 4, 2 and 0, against 5, 2 and 0 in the receiver | `make per-bracket BUILD=small SEED=11` and `make run-per-0_20 BUILD=small SEED=11 PER_BURSTS=200`, then `per.py per` on the 11 folders |
+| Scheduled windows opening 0 to 119 symbols into the preamble, both edges of the range, clean, 10 dB and 6 dB, 112 bursts | every burst `ok` with every byte right, TOA RMS 0.987/64 symbol at 10 dB, no 6 dB failure in the block or the model | `make top-late_window BUILD=small SEED=11` |
+| Late against on-time windows at 4 dB, lost headers compared with a 95 % Newcombe interval | 0 of 128 late and 0 of 128 on time (interval -2.9 % to +2.9 %), passes; one burst 119 symbols in ends `truncated` with its header kept. The model comparison of the same bursts was not rerun; on 88d3688 | `make top-late_4db BUILD=small SEED=11` |
+| Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 24 reports, worst latency 1,003 cycles, TOA RMS 0.781/64 symbol at 12 dB (limit 1.136/64), small build; on 88d3688 | `make top-full_load BUILD=small SEED=11` |
+| Full load, every channel at 512 ksym/s, minimum guard | passes: no sample dropped, 96 reports, worst latency 1,164 cycles, TOA RMS 0.970/64 symbol at 12 dB (limit 1.136/64), large build; on 88d3688 | `make top-full_load BUILD=large SEED=11` |
+| Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build; on 88d3688 | `make top-latency_worst BUILD=large SEED=11` |
+| PER 1 % crossing, 200 bursts at each point, two or three points per inner rate around the crossing | within 0.5 dB at every inner rate, block against receiver on the same bursts: 1/2: 3.62 dB against 3.71, 2/3: 4.28 against 4.52, 3/4: 4.65 against 4.59, 5/6: 5.60 against 5.61, 7/8: 6.21 against 6.08. On 7a70d8a rate 1/2 had missed by 0.03 dB (3.48 against 4.01), on 3, 2 and 0 block failures at 3, 4 and 5 dB; now 4, 2 and 0, against 5, 2 and 0 in the receiver; on 88d3688 | `make per-bracket BUILD=small SEED=11` and `make run-per-0_20 BUILD=small SEED=11 PER_BURSTS=200`, then `per.py per` on the 11 folders |
 | PER 1 % crossing, block against the floating-point receiver on the same bursts, 40 bursts per point | within 0.19 dB at every inner rate (1/2: 2.16 dB both, 2/3: 4.07 against 3.88, 3/4: 4.87 against 4.91, 5/6: 6.44 against 6.40, 7/8: 6.88 against 6.85), target 0.5 dB, on an earlier revision, before the early UW miss and the lock activity gate | `make per BUILD=small SEED=11 PER_BURSTS=40` |
 | Early UW miss at the lowest PER point, rate 1/2 at 2 dB, 200 bursts | no UW miss on any channel (`CH_UW_MISS` 0), so no search ended early; 33 of 200 failed, 32 in the receiver, model comparison passes; on 7a70d8a | `make run-per-0_8 BUILD=small SEED=11 PER_BURSTS=200` |
 | Early UW miss on real bursts in the floating-point receiver | none of 6,000 searches at 2 dB (three seeds) and none at the lowest point of each other inner rate (1,000 each) ended early; the two searches it ended were links on a failed burst's payload | `dv/model/early_end.py` (Verification, Early UW miss on real bursts) |
@@ -154,7 +157,7 @@ average over 64 preamble symbols.
 | Hold-off spacing in full, 64 pairs (noise-free, thresholds 0 and 1, good bursts 272 to 313 symbols after a failed one, thresholds 2N and 3N) | passes, every good burst `ok`; 341 s; on 9c79543 | `make top-holdoff_spacing BUILD=small SEED=11` |
 | Full chain tests, small build (32 pairs each, 16 in `carrier_handover`), noise-free and at 10 dB | every good burst decodes in `chain_runs`, `chain_runs_end`, `chain_carrier`, `chain_windows`, `chain_run_window` and `carrier_handover`, rotation right in `carrier_handover`; `chain_runs` and `chain_carrier` fail on one `hdr_fail` Es/N0 reading each (Known issues); in the large build `carrier_handover` passes and `chain_carrier` decodes every good burst with the same Es/N0 reading; on 9c79543 | `make top-chain_runs BUILD=small SEED=11` and likewise |
 | Line and branch coverage, unit and top-level tests merged | 99.6 % lines, 98.9 % branches, every test-plan cover point seen, small build, from the data of `make test`; the demodulator is lowest with 98.9 % and 96.4 % | `make coverage BUILD=small SEED=11`, in `.ci/run` |
-| Line and branch coverage, large build | 99.5 % lines, 98.8 % branches, every unit above 98.9 % of lines and the demodulator lowest with 96.4 % of branches, every test-plan cover point seen, with the short form of each test; the target fails only because `unit-demod` fails in the large build (Known issues). The 10 listed known-issue tests are not part of the figure | `make coverage BUILD=large SEED=11 SHORT=1` |
+| Line and branch coverage, large build | 99.5 % lines, 98.8 % branches, every unit above 98.9 % of lines and the demodulator lowest with 96.4 % of branches, every test-plan cover point seen, with the short form of each test; the target fails only because `unit-demod` fails in the large build (Known issues). The 10 listed known-issue tests are not part of the figure; on 88d3688 | `make coverage BUILD=large SEED=11 SHORT=1` |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, M27 among them by the header Es/N0 check of `unit-demod`, and 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants`, in `.ci/run` |
 | CI on a clean clone with an empty `HOME` | pass in 25 min 5 s with the lanes side by side (`make test` 1,262 s, the mutants 1,494 s at the lowest priority), on a machine shared with a coverage run of the large build and a packet error rate run | `.ci/run` on e0ab8f6, whose RTL and tests are those of this revision |
@@ -300,11 +303,13 @@ and check, as the rows above show (Synthesis and timing, Layout).
   next step. The full run also fails because burst 62 (6 dB, +0.219 of the symbol rate) ends
   `rs_fail` where the testbench's reference model expects `ok`, and the floating-point receiver
   fails it too. The short run in `make test` passes.
-- `make unit-demod BUILD=large SEED=11` fails on 2 of the 32 channels of its early-start follow set
-  (`follow_early_`), whose loop frequency at symbols 98 to 146 is 0.058 and 0.064 bin from the
-  floating-point receiver's against the bench's 0.05, with seed phases 1.4 to 1.6 degrees apart
-  against 1. The two part in the pull-in gear from symbol 17, before the follow acts, and the cause
-  has not been traced. `make test` runs the small build, where the bench passes.
+- `make unit-demod BUILD=large SEED=11` fails on one or two of the 32 channels of its early-start
+  follow set (`follow_early_`), whose loop frequency at symbols 98 to 146 is 0.058 and 0.064 bin
+  from the floating-point receiver's against the bench's 0.05, with seed phases 1.4 to 1.6 degrees
+  apart against 1. It failed on channels 6 and 25 on 88d3688 and 53eda93 and on channel 25 alone on
+  5905557, two of the revisions merged into this one, and has not been run on this revision. The
+  channels part in the pull-in gear from symbol 17, before the follow acts, and the cause has not
+  been traced. `make test` runs the small build, where the bench passes.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
