@@ -1405,9 +1405,10 @@ form given in the Makefile (``SHORT_ARGS_<test>``), and ``make top-<test>`` the 
      - the rotation of every report that matches a burst, whatever its status, equal to the r
        sent. Below 10 dB no other field is checked, as in ``late_window``
 
-``esn0_offset``, ``late_esn0_short``, ``esn0_short_offset``, ``esn0_hdr_offset`` and
-``late_rotation_noise`` fail in ``make test`` and are in the known-issues list, and the full
-``late_esn0_short`` passes.
+``esn0_offset``, ``late_esn0_short``, ``esn0_short_offset`` and ``esn0_hdr_offset`` fail in
+``make test`` and are in the known-issues list. ``late_rotation_noise`` passes since the rotation
+reference reads the point a sample before tau, starts again from symbol 16 and serves every burst
+(Frame sync, Reported rotation).
 ``late_rotation`` passes since frame sync reports the rotation against the preamble reference
 (Frame sync, Reported rotation). The table gives the runs with ``SEED=11``. Every payload of every
 run decoded with every byte right (a ``hdr_fail`` report carries none), and every TOA and
@@ -1467,26 +1468,30 @@ times were taken on the shared machine under a load of about twice its cores.
        build
      - not run
    * - ``make run-top-esn0_hdr_offset BUILD=small SEED=11 SHORT=1``
-     - 16 of 16, all low by 1.75 to 5.00 dB and by 3.23 dB on average, for example 15.00 dB for
-       20 dB at +0.163 of the symbol rate
+     - 2 of 16 on 1f9f97b, with the seeded taps and the filter loss. Before them 16 of 16, all low
+       by 1.75 to 5.00 dB and by 3.23 dB on average, for example 15.00 dB for 20 dB at +0.163 of
+       the symbol rate
      - 36 s
    * - ``make top-esn0_hdr_offset BUILD=small SEED=11``
-     - 94 of 96, with every reading low and 3.40 dB low on average, the worst 13.50 dB for
+     - 7 of 96 on 5905557, with the seeded taps and the filter loss, 0.40 dB low on average. Before
+       them 94 of 96, with every reading low and 3.40 dB low on average, the worst 13.50 dB for
        19.75 dB at -0.176
      - 188 s
    * - ``make run-top-esn0_hdr_offset BUILD=large SEED=11 SHORT=1``
      - the same 16 readings as in the small build
      - 67 s
    * - ``make run-top-late_rotation_noise BUILD=small SEED=11 SHORT=1``
-     - 2 of 64, both with the window 119 symbols in: r = 3 read as 2 at 4.50 dB and r = 0 read as
+     - 0 of 64 on 1f9f97b. Before the change of the rotation reference 2 of 64, both with the
+       window 119 symbols in: r = 3 read as 2 at 4.50 dB and r = 0 read as
        1 at 6.00 dB
      - 102 s
    * - ``make top-late_rotation_noise BUILD=small SEED=11``
-     - 6 of 192, all among the 96 windows opening 105 to 119 symbols in (113 to 119), none among
+     - not run since the change of the rotation reference. Before it 6 of 192, all among the 96 windows opening 105 to 119 symbols in (113 to 119), none among
        the 96 opening 25 to 104 symbols in
      - 293 s
    * - ``make run-top-late_rotation_noise BUILD=large SEED=11 SHORT=1``
-     - the same 2 of 64 bursts as in the small build
+     - not run since the change of the rotation reference. Before it the same 2 of 64 bursts as in
+       the small build
      - 211 s
 
 The readings of the rounds of the full ``esn0_offset`` run are below in dB, by offset as a fraction
