@@ -977,11 +977,15 @@ carry the noise of the taps' first updates. One reading over the header scatters
 too much for a tight limit on each burst. The generator therefore also runs the floating-point
 receiver's Es/N0 estimator over the header, on samples taken at the true instants and derotated by
 the true carrier, and the mean of the block's reading minus that reference must be within 0.5 dB.
-The bursts also get the checks of the first set. At seed 11 the small build reads 0.27 dB below the
-reference on average (the large build 0.29 dB), and with the plain set's mean broken (mutant M27)
-the small build reads 0.88 dB below.
-Over seeds 1 to 6 the design reads 0.18 to 0.34 dB below and that mutant 0.80 to 0.99 dB below, so
-the limit sits about four standard deviations of the mean from either. At seed 5 one burst of
+The bursts also get the checks of the first set. At seed 11 the small build reads 0.21 dB below the
+reference on average. With the seeded taps the equalized set reads nearly as well as the plain one
+at these offsets, so a broken mean of the plain set (mutant M27) moves the average only to 0.33 dB
+below, inside the limit. Every set therefore also checks the readings that the records carry on
+moment counts 2 to 4, which come from the plain set alone over one to three symbols: at 6 dB and
+above, and noise-free, none may be below 0 dB. They scatter widely but stay far above that, and
+with M27 they read -80 to -95 dB. Before the seeded taps the small build read 0.27 dB below the
+reference and the mutant 0.88 dB below, and over seeds 1 to 6 the design read 0.18 to 0.34 dB below
+and the mutant 0.80 to 0.99 dB below, on the revisions before this one. At seed 5 one burst of
 these sets (10 dB) fails the phase check at the hold.
 
 The follow sets run last. Each channel tracks a constant carrier from 8 to 24 symbols into it, and

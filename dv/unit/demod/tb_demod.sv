@@ -86,6 +86,8 @@ module tb_demod #(
     bit esn0_seen;
     int header_esn0;
     bit header_seen;
+    int early_esn0;
+    bit early_seen;
     int soft_sum;
     int soft_count;
     bit finished;
@@ -452,6 +454,13 @@ module tb_demod #(
         result[channel].pull_count++;
       end
       // A record carries the reading over the moments before its own symbol
+      // The plain moments alone over the first symbols after the UW
+      if (record.ctx.carrier.moment_count >= 2 && record.ctx.carrier.moment_count <= EqualizerDelay) begin
+        if (!result[channel].early_seen || int'(record.esn0) < result[channel].early_esn0) begin
+          result[channel].early_esn0 = int'(record.esn0);
+        end
+        result[channel].early_seen = 1'b1;
+      end
       if (int'(record.ctx.carrier.moment_count) == HeaderSymbols + 1) begin
         result[channel].header_esn0 = int'(record.esn0);
         result[channel].header_seen = 1'b1;
@@ -1111,6 +1120,13 @@ module tb_demod #(
     end
     if (result[channel].freq_error > FreqTolerance || result[channel].freq_error < -FreqTolerance) begin
       fail($sformatf("channel %0d frequency off by %0d", channel, result[channel].freq_error));
+    end
+    // Over one to three symbols the plain estimate scatters widely, but at 6 dB and above the
+    // rails' magnitudes keep it far above 0 dB
+    if (result[channel].early_seen && (cfg[channel].esn0 < 0 || cfg[channel].esn0 >= 24) &&
+        result[channel].early_esn0 < 0) begin
+      fail($sformatf("channel %0d Es/N0 %0d/4 dB over the first symbols after the UW", channel,
+                     result[channel].early_esn0));
     end
     if (!result[channel].esn0_seen) begin
       fail($sformatf("channel %0d no Es/N0", channel));
