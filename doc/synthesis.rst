@@ -149,16 +149,13 @@ the formatter would then share one access per cycle instead of one read and one 
 Results
 -------
 
-Both synthesis runs below were made on the RTL of revision dd14893. The released RTL differs from
-it in the carrier loop's saturating add (Layout) and has not been synthesized whole. dd14893 has
-the carrier follow and a loop context of 1,370 bits, which still takes 30 context macros.
-The follow state reuses fields of the preamble estimate that are idle past the load, so the
-context grew only by the symbol count, now 16 bits wide instead of 8. The layout and netlist runs
-further down name their own revisions.
+Both synthesis runs below were made on revision 74febd5, whose RTL is the released RTL. Its
+loop context has 1,371 bits, the early load's flag to frame sync included, and still takes 30
+context macros. The layout and netlist runs further down name their own revisions.
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
-separate modules and with the ports' driving cell and load. The run took 27 min 12 s with
-``NUM_CORES=4`` and 3.06 GB, most of it in ABC. Area is the sum of cell and macro areas. Slack is
+separate modules and with the ports' driving cell and load. The run took 24 min with
+``NUM_CORES=3`` and 3.09 GB, most of it in ABC, beside the small build's run. Area is the sum of cell and macro areas. Slack is
 the worst setup slack at the slow corner over the paths that end in the unit, and depth counts the
 cells between the launching register or port and the capturing one. The control row adds the
 control unit's blocks and the top level's glue.
@@ -174,71 +171,67 @@ control unit's blocks and the top level's glue.
      - Depth
      - Worst path
    * - ``sw_ingest``
-     - 66,137
-     - 25,819
+     - 66,129
+     - 25,822
      - 34
      - 156
      - 16
      - ``s_axis_tvalid_i`` to a 48-bit sample counter
    * - ``sw_acq``
-     - 84,747
-     - 17,282
+     - 84,909
+     - 17,297
      - 25
-     - 255
+     - 264
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 144,987
-     - 19,519
+     - 153,698
+     - 20,607
      - 0
-     - 169
-     - 30
-     - The record FIFO head to a squared difference of the Es/N0 moments
-   * - ``sw_frame_sync``
-     - 112,491
-     - 19,344
-     - 12
-     - 102
+     - 140
      - 33
-     - A pipeline register (``early``) to the first stage of an in-phase product of the UW peak fit
+     - The record FIFO head to an equalized sample of the Es/N0 moments
+   * - ``sw_frame_sync``
+     - 112,320
+     - 19,333
+     - 12
+     - 140
+     - 31
+     - The UW peak fit's registered candidate to the first stage of an in-phase product
    * - ``sw_viterbi``
-     - 84,841
-     - 23,311
+     - 85,649
+     - 23,399
      - 44
-     - 357
-     - 30
+     - 353
+     - 31
      - Channel write pointer to the scheduler's grant register
    * - ``sw_rs_decoder``
-     - 68,677
-     - 30,311
+     - 68,592
+     - 30,309
      - 76
      - 313
      - 5
      - Write-back read address to the payload slot macros
    * - ``sw_control`` and top level
-     - 84,962
-     - 12,656
+     - 84,173
+     - 12,609
      - 12
-     - 321
+     - 319
      - 20
      - Acquisition's state write channel to the window-set macro
    * - Whole block
-     - 646,842
-     - 148,241
+     - 655,470
+     - 149,376
      - 203
-     - 102
+     - 140
      -
      -
 
-Every path meets 575 MHz at the slow corner. The worst, with 102 ps, is the frame sync's UW peak
-fit, and the demodulator's worst now runs from the record FIFO head into the Es/N0 moments with
-169 ps. The synthesis before this one, on RTL that already had the carrier follow, missed 575 MHz
-by 6 ps in the large build, on the path from ``flush`` into the first stage of the Farrow filter's
-square. We fixed it by taking the Farrow filter's mu from a register that is set as the symbol is
-captured, with the reset for a fresh burst already applied, so the flush test no longer sits in
-front of the square's multiplier. On revision 3140c93, before the lag step of the preamble estimate
-had its own register, the worst path ran from the record FIFO head into that estimate's lag sum
-with only 9 ps. Hold slack with ideal clocks is -52 ps at worst, left to the hold repair after
+Every path meets 575 MHz at the slow corner. The worst, with 140 ps, are the frame sync's UW peak
+fit, from the candidate that the unit now registers itself, and the demodulator's record FIFO head
+into the Es/N0 moments, whose seeded taps added six small multipliers. The previous synthesis, on
+dd14893, had 646,842 cells with 102 ps, its worst path in the peak fit from the frame sync's
+``early`` register. Hold slack with ideal clocks is -52 ps at worst, left to the hold repair after
 clock tree synthesis. Before buffering the worst setup slack was -703 ps, on high-fanout nets that
 placement will buffer.
 
@@ -253,7 +246,7 @@ Es/N0 moments with their equalizer (21,849 cells). The carrier loop, which carri
 The small build has the same structure with 8 channels and depth 4. Fewer arrays pass 4,096 bits
 at 8 channels, so the control unit has no macro and the other units have fewer. ``make synth
 BUILD=small``, with the ports' driving cell and load, gives the figures below. The run took
-21 min 36 s in Yosys and ABC with ``NUM_CORES=4`` and 2.44 GB.
+19 min 31 s with ``NUM_CORES=3`` and 2.47 GB.
 
 .. list-table::
    :header-rows: 1
@@ -266,8 +259,8 @@ BUILD=small``, with the ports' driving cell and load, gives the figures below. T
      - Depth
      - Worst path
    * - ``sw_ingest``
-     - 20,687
-     - 9,671
+     - 20,700
+     - 9,673
      - 31
      - 322
      - 13
@@ -280,54 +273,53 @@ BUILD=small``, with the ports' driving cell and load, gives the figures below. T
      - 29
      - FFT stage 0 twiddle address to the first stage of the twiddle multiply
    * - ``sw_demod``
-     - 144,763
-     - 19,556
+     - 153,294
+     - 20,660
      - 0
-     - 216
-     - 31
-     - The record FIFO head to an equalized sample of the Es/N0 moments
+     - 159
+     - 33
+     - The record FIFO head to the ISI term of the Es/N0 moments
    * - ``sw_frame_sync``
-     - 109,093
-     - 16,082
+     - 109,126
+     - 16,072
      - 20
-     - 124
-     - 30
-     - A pipeline register (``early``) to the first stage of an in-phase product of the UW peak fit
+     - 82
+     - 33
+     - The UW peak fit's registered candidate to the first stage of a quadrature product
    * - ``sw_viterbi``
-     - 33,256
-     - 7,895
+     - 33,975
+     - 7,967
      - 15
-     - 585
-     - 22
+     - 582
+     - 21
      - ACS logic to a path metric register
    * - ``sw_rs_decoder``
-     - 51,997
-     - 10,581
+     - 51,985
+     - 10,566
      - 17
-     - 695
+     - 752
      - 17
      - Syndrome input FIFO to the syndrome macros
    * - ``sw_control`` and top level
-     - 61,522
-     - 8,656
+     - 61,500
+     - 8,649
      - 0
-     - 604
-     - 25
-     - A window slot's valid bit to the window-set read data
+     - 556
+     - 23
+     - Acquisition's state write channel to the window-set read data
    * - Whole block
-     - 504,611
-     - 86,163
+     - 513,873
+     - 87,309
      - 91
-     - 124
+     - 82
      -
      -
 
-Every path of the small build meets 575 MHz at the slow corner, the worst with 124 ps in the frame
-sync's UW peak fit, as in the large build. The demodulator's worst path has 216 ps. No path fails
-even before buffering. Hold slack with ideal clocks is -52 ps at worst, as for the large build.
-Before the lag step of the preamble estimate got its own register, the same build missed setup by
-26 ps on the path from the record FIFO head into the estimate's lag sum, and it was fixed in the
-RTL.
+Every path of the small build meets 575 MHz at the slow corner, the worst with 82 ps in the frame
+sync's UW peak fit, from the registered candidate into the first stage of a quadrature product. On
+dd14893 the same build had 124 ps there, from the ``early`` register, and a layout of the fit alone
+misses setup (Layout). The demodulator's worst path has 159 ps. Hold slack with ideal clocks is
+-52 ps at worst, as for the large build.
 
 Netlist simulation
 ------------------
@@ -584,14 +576,14 @@ stopped before routing.
    * - ``sw_esn0``
      - It held the demodulator's worst path when it was chosen, from ``flush`` into the first
        stage of the Es/N0 square (40 ps, ``make synth BUILD=large SYN_TOP=sw_demod`` on an earlier
-       revision). The demodulator itself has 144,987 cells in the large build of the released RTL.
+       revision). The demodulator itself has 153,698 cells in the large build of the released RTL.
    * - ``sw_ingest``, small build
      - It is the smallest unit of the small build with RAM macros (20,687 cells in the synthesis
        above, with one ``fakeram7_2048x39`` for the sample rings and 30 ``fakeregfile_32x46`` for
        the loop context), so it exercises macro placement, halos and the macro power grid.
    * - ``sw_esn0_moments``, large build
      - It holds the demodulator's worst path, from the record FIFO head into the Es/N0 moments
-       (158 ps when it was chosen, 169 ps in the synthesis above), and it contains the LMS
+       (158 ps when it was chosen, 140 ps in the synthesis above), and it contains the LMS
        equalizer's multipliers.
    * - ``sw_rs_bm`` and ``sw_rs_chien``, large build
      - The Berlekamp-Massey and Chien-Forney units of the RS decoder, built of GF(2^8) multipliers
@@ -1184,7 +1176,8 @@ an in-phase product of the fit. The candidate's phase, half and sign are now reg
 the unit, and the worst path runs from the ``symbol_history`` input port, 522 ps after the
 reference flop's clock, through the select into the same multiplier stage, which alone takes
 about 720 ps. In the whole block that input is the frame sync's ``early`` register, and the
-whole-block synthesis times the path with +102 ps before placement. Registering the selected
+whole-block synthesis of the released RTL times the UW peak fit with +140 ps (large) and +82 ps
+(small) before placement. Registering the selected
 operands would take a cycle that the visit's schedule does not have before the decision at
 t = 9, and a multiplier split into three partial products would shorten the first stage at the
 cost of the second in every multiplier of the design. The miss stays among the known issues.

@@ -161,8 +161,8 @@ average over 64 preamble symbols.
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal` |
 | Mutants, 30 deliberate one-line faults | 29 killed, M27 among them by the header Es/N0 check of `unit-demod`, and 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants`, in `.ci/run` |
 | CI on a clean clone with an empty `HOME` | pass in 25 min 5 s with the lanes side by side (`make test` 1,262 s, the mutants 1,494 s at the lowest priority), on a machine shared with a coverage run of the large build and a packet error rate run | `.ci/run` on e0ab8f6, whose RTL and tests are those of this revision |
-| Large build before placement | 646,842 cells, 148,241 um2, 203 macros; every path meets 575 MHz at the slow corner, the worst with +102 ps (frame sync, UW peak fit); 27 min, 3.1 GB; on dd14893 | `make synth BUILD=large` |
-| Small build before placement | 504,611 cells, 86,163 um2, 91 macros; every path meets 575 MHz at the slow corner, the worst with +124 ps (frame sync, UW peak fit); 22 min, 2.4 GB; on dd14893 | `make synth BUILD=small` |
+| Large build before placement | 655,470 cells, 149,376 um2, 203 macros; every path meets 575 MHz at the slow corner, the worst with +140 ps (frame sync, UW peak fit, and demodulator, record FIFO head into the Es/N0 moments); 24 min, 3.1 GB; on 74febd5, whose RTL is that of this revision | `make synth BUILD=large` |
+| Small build before placement | 513,873 cells, 87,309 um2, 91 macros; every path meets 575 MHz at the slow corner, the worst with +82 ps (frame sync, UW peak fit); 20 min, 2.5 GB; on 74febd5, whose RTL is that of this revision | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
 | Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
@@ -330,8 +330,9 @@ and check, as the rows above show (Synthesis and timing, Layout).
   a picosecond short. `sw_uw_peak` misses setup at WC by 68 ps on its second attempt (-102 ps on the first),
   from its `symbol_history` input port, with the block constraints' input delay, through the
   operand select into the first stage of a product of the UW peak fit, which alone takes about
-  720 ps. In the whole block that input is a register of frame sync, and synthesis times the path
-  with +102 ps before placement, so how much is left after a layout of frame sync is not known. A layout of `sw_acq_step` alone, at 25 %
+  720 ps. In the whole block that input is a register of frame sync, and synthesis times the fit
+  with +140 ps (large) and +82 ps (small) before placement, so how much is left after a layout of
+  frame sync is not known. A layout of `sw_acq_step` alone, at 25 %
   utilization so that its 4,341 port bits fit the die's edge, stopped in clock tree synthesis on
   its third attempt: hold repair reached its buffer limit (4,525 buffers) with -41 ps left at BC
   on the write data of its state RAM macros, with hold repaired to zero, after placement with no
