@@ -634,11 +634,15 @@ module sw_carrier_loop
   // preamble estimate hands 45 degrees, the preamble point of the NCO it sets. The angle is zero
   // without a seed, because the block angle register otherwise holds another channel's.
   always_ff @(posedge clk_i) begin
+    logic follow_seed;
+    logic load_seed;
     if (valid[2]) begin
-      seed_valid_o <= (follow_end && follow_clean) || (gear[2] == GearLoad && block_clean);
-      seed_angle_o <= (follow_end && follow_clean) ?
+      follow_seed = follow_end && follow_clean;
+      load_seed = (gear[2] == GearLoad) && block_clean;
+      seed_valid_o <= follow_seed || load_seed;
+      seed_angle_o <= follow_seed ?
           ReferenceWidth'((AngleWidth'(follow_angle) + SeedRound) >> SeedShift) :
-          (gear[2] == GearLoad && block_clean) ? LoadSeed : '0;
+          load_seed ? LoadSeed : '0;
     end
   end
 
