@@ -196,6 +196,7 @@ SHORT_ARGS_late_4db := +rounds=3
 SHORT_ARGS_chain_sweep := +short
 SHORT_ARGS_holdoff_spacing := +pairs=2
 SHORT_ARGS_constant_payload := +short
+SHORT_ARGS_constant_edge := +bursts=16
 SHORT_ARGS_esn0_offset := +rounds=1 +drawn=4
 SHORT_ARGS_late_esn0_short := +bursts=64
 SHORT_ARGS_late_rotation := +bursts=48
@@ -280,7 +281,7 @@ model-compare:
 # The chain tests dump their good bursts for model-compare like the hold-off tests, and
 # constant_payload dumps every burst
 MODEL_ALL_TESTS += chain_runs chain_runs_end chain_carrier chain_windows chain_run_window chain_coarse \
-  constant_payload carrier_handover weak_next
+  constant_payload constant_edge carrier_handover weak_next
 
 # Coverage
 

@@ -86,7 +86,7 @@ class tb_tests;
       "uw_block_miss": tb_uw_block_miss::start(env, name);
       "carrier_handover": tb_carrier_handover::start(env, name);
       "weak_next": tb_weak_next::start(env, name);
-      "constant_payload": tb_constant_tests::start(env);
+      "constant_payload", "constant_edge": tb_constant_tests::start(env, name);
       "esn0_offset": tb_esn0_offset::start(env);
       "esn0_hdr_offset": tb_esn0_hdr_offset::start(env);
       "late_esn0_short", "late_rotation", "late_rotation_noise", "esn0_short_offset": tb_late_estimates::start(env, name);

@@ -7,7 +7,18 @@ class tb_constant_tests;
   localparam int RunMargin = 8;
   localparam int FullRuns = 24;
 
+  // The edge plan sends rate 1/2 carriers at 6 dB 0.2 to 0.25 of the symbol rate off, with the
+  // acquisition range at 0.25, where the loop leaves its largest residual frequency
+  localparam int EdgeAcqBins = 32;
+  localparam int EdgeBursts = 64;
+  localparam int EdgeFreqLowMicro = 200000;
+  localparam int EdgeKprimeLow = 16;
+  localparam int EdgeKprimeHigh = 48;
+  localparam int EdgeDepthMax = 2;
+
   tb_env env;
+  string name;
+  int acq_bins;
   tb_tests_load load;
   tb_chain_scoreboard board;
   int dump_file;
@@ -25,8 +36,10 @@ class tb_constant_tests;
   longint stream_base[32];
   longint search_start[int];
 
-  function new(tb_env env);
+  function new(tb_env env, string name);
     this.env = env;
+    this.name = name;
+    acq_bins = name == "constant_edge" ? EdgeAcqBins : AcqBins;
     load = new(env);
     board = new();
     env.scoreboard = board;
@@ -36,8 +49,8 @@ class tb_constant_tests;
     short_form = $test$plusargs("short");
   endfunction
 
-  static task start(tb_env env);
-    tb_constant_tests test = new(env);
+  static task start(tb_env env, string name);
+    tb_constant_tests test = new(env, name);
     test.run();
   endtask
 
@@ -47,6 +60,7 @@ class tb_constant_tests;
   // at 0 Hz, 1 and 2 at the upper and lower edge of the acquisition range.
   function tb_burst draw(int mode, int side, int code, int interleave, int data_bytes);
     tb_burst b = env.new_burst(0);
+    b.freq_limit_micro = acq_bins * 1000000 / 128;
     if (!b.randomize() with {
           rate == (mode == 5 ? 0 : mode);
           rs_code == code;
@@ -154,6 +168,24 @@ class tb_constant_tests;
     add_run(200, 8'h00, 3, 0, 0, 1);
   endfunction
 
+  // Every byte 0x00 or 0xFF in turn, k' and I small to keep the run short, because a slip comes
+  // in the first hundred or so payload symbols. The full plan has EdgeBursts, +bursts=<n> fewer.
+  function void plan_edge();
+    int count = EdgeBursts;
+    tb_burst b;
+    void'($value$plusargs("bursts=%d", count));
+    for (int k = 0; k < count; k++) begin
+      b = draw(5, 0, k / 2 % 2, $urandom_range(EdgeDepthMax < env.max_depth ? EdgeDepthMax : env.max_depth, 1),
+               $urandom_range(EdgeKprimeHigh, EdgeKprimeLow));
+      b.freq_micro = $urandom_range(b.freq_limit_micro, EdgeFreqLowMicro);
+      if (k % 4 >= 2) b.freq_micro = -b.freq_micro;
+      foreach (b.data[c]) foreach (b.data[c][j]) b.data[c][j] = k % 2 ? 8'hFF : 8'h00;
+      label_of[b.id] = $sformatf("every byte 0x%02h, %s, %0.4f of the symbol rate", k % 2 ? 8'hFF : 8'h00,
+                                 setting(b), b.freq_micro * 1e-6);
+      place(b);
+    end
+  endfunction
+
   // Channels
 
   // One amplitude range per channel keeps its threshold meaningful. Only a channel's first burst
@@ -161,7 +193,7 @@ class tb_constant_tests;
   function void setup_channel(int s, int position);
     int rates[4] = '{64000, 512000, 128000, 256000};
     int level = $urandom_range(850, 160);
-    env.set_channel(s, rates[position%4], $urandom_range(3, 0), AcqBins);
+    env.set_channel(s, rates[position%4], $urandom_range(3, 0), acq_bins);
     bursts[s].shuffle();
     foreach (bursts[s][k]) begin
       bursts[s][k].channel = 5'(s);
@@ -239,7 +271,8 @@ class tb_constant_tests;
   task run();
     int total = 0;
     longint deadline;
-    if (short_form) plan_short();
+    if (name == "constant_edge") plan_edge();
+    else if (short_form) plan_short();
     else plan_full();
     deal();
     env.driver.min_gap = 9 * used.size();
