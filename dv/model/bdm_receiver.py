@@ -119,6 +119,9 @@ ESN0_LOSS_UNIT = 64.0
 ESN0_FILTER_LOSS = (0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 2, 3, 3, 4,
                     4, 5, 5, 6, 6, 7, 7, 8, 8, 9, 10, 10, 11, 12, 13, 14)
 LOCK_ACTIVITY_GATE = 16
+# A recover gear symbol whose context activity is below this takes the track gear, so that a
+# constant stretch keeps its phase. Measurements switch it off with 0.
+CONSTANT_ACTIVITY = 30
 LOCK_LEVEL_FRACTION = 5.0 / 8.0
 
 # Preamble reference for the UW rotation. An open reference that holds only the symbol that set
@@ -301,7 +304,7 @@ class Tracker:
             values.append(value * cmath.exp(-2j * math.pi * angle))
         return values
 
-    def update(self, values, timing_active=True):
+    def update(self, values, timing_active=True, activity=LOCK_ACTIVITY_LIMIT):
         i_tau, q_tau = values[1].real, values[1].imag
         i_half, q_half = values[3].real, values[3].imag
         k = self.count
@@ -322,7 +325,7 @@ class Tracker:
             self.preamble_estimate(k, values[1], correction)
             self.follow_carrier(k, values[1])
         else:
-            self.carrier_after_uw(values)
+            self.carrier_after_uw(values, activity)
 
         # Timing runs only after the UW, otherwise the step is exactly one symbol. After it the
         # loop holds on the lock surplus gate, and tau moves at the integrator alone.
@@ -373,7 +376,7 @@ class Tracker:
             self.freq += scaled * 2.0 ** (freq_gain - 24)
         self.phase += scaled * 2.0 ** (phase_gain - 24)
 
-    def carrier_after_uw(self, values):
+    def carrier_after_uw(self, values, activity):
         i_tau, q_tau = values[1].real, values[1].imag
         q_half = values[3].imag
         a = math.copysign(1.0, i_tau)
@@ -381,7 +384,10 @@ class Tracker:
         previous_a, previous_b, previous_i_half = self.previous
         self.previous = (a, b, values[3].real)
         j = self.after_uw
-        if j >= (RECOVER_END if self.loaded else RECOVER_END_UNLOADED):
+        # On a constant stretch the transition detector sees only noise flips, whose terms push
+        # the phase away from the point, and the plain detector holds it there
+        constant = j >= ENTRY_SYMBOLS and activity < CONSTANT_ACTIVITY
+        if j >= (RECOVER_END if self.loaded else RECOVER_END_UNLOADED) or constant:
             self.carrier_step(a * q_tau - b * values[3].real, "track")
             return
 
@@ -1077,7 +1083,7 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         values = tracker.record()
         active = lock.activity >= LOCK_ACTIVITY_GATE
         esn0.update(values, tracker.loaded, active)
-        tracker.update(values, active)
+        tracker.update(values, active, lock.activity)
         if not lock.update(values):
             return dict(report, status="truncated"), tracker.base, False, None
         soft += [soft_decision(values[1].real, tracker.amplitude), soft_decision(values[3].imag, tracker.amplitude)]
@@ -1107,7 +1113,7 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         report["esn0"] = esn0.value(tracker.coarse + tracker.freq)
         active = lock.activity >= LOCK_ACTIVITY_GATE
         esn0.update(values, tracker.loaded, active)
-        tracker.update(values, active)
+        tracker.update(values, active, lock.activity)
         if not lock.update(values):
             return dict(report, status="truncated"), max(last + 1, tracker.base), True, None
         soft += [soft_decision(values[1].real, tracker.amplitude), soft_decision(values[3].imag, tracker.amplitude)]

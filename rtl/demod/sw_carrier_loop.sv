@@ -19,23 +19,24 @@ module sw_carrier_loop
 
     sw_demod_measure_if.sink measure,
 
-    input  logic        [        NcoWidth-1:0] phase_tau_i,
-    input  logic signed [       FreqWidth-1:0] freq_i,
-    input  logic        [      LevelWidth-1:0] amplitude_i,
-    input  logic        [SymbolCountWidth-1:0] symbol_count_i,
-    input  logic        [MomentCountWidth-1:0] track_count_i,
-    input  logic        [FreezeCountWidth-1:0] since_detect_i,
-    input  logic                               uw_found_i,
-    input  logic                               uw_seen_i,
-    input  logic                               data_block_seen_i,
-    input  logic        [  DataScoreWidth-1:0] data_score_i,
-    input  logic                               data_seen_i,
-    output logic        [  DataScoreWidth-1:0] data_score_o,
-    output logic                               data_seen_o,
-    input  logic                               loaded_i,
-    output logic                               loaded_o,
-    output logic        [        NcoWidth-1:0] phase_o,
-    output logic signed [       FreqWidth-1:0] freq_o,
+    input  logic        [         NcoWidth-1:0] phase_tau_i,
+    input  logic signed [        FreqWidth-1:0] freq_i,
+    input  logic        [       LevelWidth-1:0] amplitude_i,
+    input  logic        [ SymbolCountWidth-1:0] symbol_count_i,
+    input  logic        [ MomentCountWidth-1:0] track_count_i,
+    input  logic        [ FreezeCountWidth-1:0] since_detect_i,
+    input  logic                                uw_found_i,
+    input  logic                                uw_seen_i,
+    input  logic                                data_block_seen_i,
+    input  logic        [LockActivityWidth-1:0] activity_i,
+    input  logic        [   DataScoreWidth-1:0] data_score_i,
+    input  logic                                data_seen_i,
+    output logic        [   DataScoreWidth-1:0] data_score_o,
+    output logic                                data_seen_o,
+    input  logic                                loaded_i,
+    output logic                                loaded_o,
+    output logic        [         NcoWidth-1:0] phase_o,
+    output logic signed [        FreqWidth-1:0] freq_o,
 
     input  logic signed    [    AngleWidth-1:0] block_angle_i,
     input  logic signed    [   InterpWidth-1:0] block_level_i,
@@ -181,6 +182,11 @@ module sw_carrier_loop
       if (track_count_i < MomentCountWidth'(EntryGearSymbols)) begin
         return GearEntry;
       end
+      // A constant stretch gives the transition detector only noise flips, whose terms push the
+      // phase away from the point, so the plain detector holds it there at the settled gains
+      if (activity_i < LockActivityWidth'(ConstantActivity)) begin
+        return GearTrack;
+      end
       if (loaded_i) begin
         return (track_count_i < MomentCountWidth'(TrackGearSymbols)) ? GearRecover : GearTrack;
       end
@@ -217,8 +223,7 @@ module sw_carrier_loop
       q_term = tau.i[InterpWidth-1] ? -ErrorWidth'(tau.q) : ErrorWidth'(tau.q);
     end
     if (uw_seen_i && (previous_sign_i_i != tau.i[InterpWidth-1])) begin
-      i_term = previous_sign_q_i ? -ErrorWidth'(previous_half_i_i) :
-          ErrorWidth'(previous_half_i_i);
+      i_term = previous_sign_q_i ? -ErrorWidth'(previous_half_i_i) : ErrorWidth'(previous_half_i_i);
     end
     return q_term - i_term;
   endfunction
@@ -290,7 +295,7 @@ module sw_carrier_loop
 
   // Phase step of the gear
   function automatic logic signed [NcoWidth-1:0] phase_step(input gear_e mode,
-                                                           input logic [1:0] turns);
+                                                            input logic [1:0] turns);
     unique case (mode)
       GearInit: return {turns, (NcoWidth - 2)'(0)};
       GearPhase: return gain(norm_error, PhaseGearKp);
@@ -407,8 +412,8 @@ module sw_carrier_loop
   // The estimate's phase runs at the early frequency from symbol 33, so a long block's phase
   // against the coarse NCO is its angle plus the early frequency times its centre's distance
   // from symbol 33 (7.5 symbols for the first and 16 more for each next one)
-  function automatic logic signed [LagWidth-1:0] early_turns(input logic [SymbolCountWidth-1:0] count,
-                                                             input logic signed [FreqWidth-1:0] freq);
+  function automatic logic signed [LagWidth-1:0] early_turns(
+      input logic [SymbolCountWidth-1:0] count, input logic signed [FreqWidth-1:0] freq);
     if (count == SymbolCountWidth'(EarlyLoadSymbol)) begin
       return (LagWidth'(freq) <<< 3) - (LagWidth'(freq) >>> 1);
     end else if (count > SymbolCountWidth'(EarlyLoadSymbol)) begin
@@ -461,7 +466,7 @@ module sw_carrier_loop
     if (valid[1]) begin
       step = (LagWidth'(angle_step) <<< AngleShift) + early_step;
       block_lag <= step;
-      lag_step  <= lag_weighted(symbol_count_i, step);
+      lag_step <= lag_weighted(symbol_count_i, step);
       mid_angle <= last_angle_i + (angle_step >>> 1);
       turn_base <= turn_offset + lag_scaled - early_turn;
       last_angle_o <= block_end ? block_angle_i : last_angle_i;
@@ -638,7 +643,7 @@ module sw_carrier_loop
     logic load_seed;
     if (valid[2]) begin
       follow_seed = follow_end && follow_clean;
-      load_seed = (gear[2] == GearLoad) && block_clean;
+      load_seed   = (gear[2] == GearLoad) && block_clean;
       seed_valid_o <= follow_seed || load_seed;
       seed_angle_o <= follow_seed ?
           ReferenceWidth'((AngleWidth'(follow_angle) + SeedRound) >> SeedShift) :
@@ -684,8 +689,7 @@ module sw_carrier_loop
 
   always_ff @(posedge clk_i) begin
     if (valid[0]) begin
-      block_clean <= !block_level_i[InterpWidth-1] &&
-          (LevelWidth'(block_level_i) >= clean_level);
+      block_clean <= !block_level_i[InterpWidth-1] && (LevelWidth'(block_level_i) >= clean_level);
     end
   end
 

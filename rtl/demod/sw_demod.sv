@@ -445,6 +445,7 @@ module sw_demod
       .uw_found_i       (entry.uw_found),
       .uw_seen_i        (entry.ctx.carrier.uw_seen),
       .data_block_seen_i(entry.ctx.fsync.blocks.data_seen != '0),
+      .activity_i       (entry.ctx.carrier.score.lock_activity),
       .data_score_i     (entry.ctx.carrier.score.preamble.data_score),
       .data_seen_i      (entry.ctx.carrier.score.preamble.data_seen),
       .data_score_o     (data_score),

@@ -74,6 +74,8 @@ package sw_demod_pkg;
   localparam int unsigned LockActivityWidth = DataScoreWidth + 1;
   localparam int unsigned LockActivityRise = 2;
   localparam int unsigned LockActivityGate = 16;
+  // The carrier loop takes a symbol of the recover gear in the track gear below this activity
+  localparam int unsigned ConstantActivity = 30;
 
   // Data evidence before the UW
   typedef struct packed {
