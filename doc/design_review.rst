@@ -19,7 +19,8 @@ behind a payload that is a carrier to its end added 57, a review of the carrier 
 to 62, the work on windows that open on a run inside a failed payload added 63, and the work on
 early UW misses of real bursts added 64, the work on weaker bursts behind a held search 65, the
 work on the UW rotation of noisy late bursts and of links tracked from early in the preamble 66,
-and the work on the Es/N0 of short reports at offsets 67. Each row gives the
+the work on the Es/N0 of short reports at offsets 67, and the work on constant payloads that
+slip a quadrant 68. Each row gives the
 failing case, its severity, the fix that the specification and RTL now carry, and the test or
 run that covers it. Where that test is not yet in the suite, the row says so.
 
@@ -786,3 +787,21 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        ``uw_block_miss`` (1 of 128) and ``chain_windows``, which passes, all small build at seed
        11 on 30f5db3, and the unit test's Es/N0 sweep in both builds. The ``hdr_fail`` readings
        over 46 symbols still scatter by about 0.8 dB (README, Known issues).
+   * - 68
+     - A payload of 0x00 or 0xFF bytes is a constant carrier that starts inside the recover gear,
+       where the transition detector sees only noise flips. Their terms push the phase away from
+       the point, the integrator winds up with them, and at 4 dB the phase passes 45 degrees
+       before the activity gate closes. With the carrier ahead of the filter up to 0.25 of the
+       symbol rate the floating-point receiver slipped 73 and 64 of 500 payloads of 0x00 and of
+       0xFF bytes at 4 dB and 17 and 11 at 6 dB, and the block lost 3 of the 64 bursts of
+       ``constant_edge`` (seed 11, on 415596a).
+     - High
+     - A recover gear symbol whose context activity is below 30 takes the track gear, the plain
+       detector with the settled gains, which holds a constant carrier at its own point. The
+       activity is the lock detector's, so no context bit is added (Demodulator, After the UW).
+     - ``constant_edge`` (rate 1/2 at 6 dB, 0.2 to 0.25 of the symbol rate off, acquisition range
+       0.25), which fails on 415596a and whose short form passes on 88d2402, its full run failing
+       on one burst that the receiver also loses, ``constant_payload``, and
+       ``dv/model/constant_slip.py``, which slips 6 and 22 of 500 at 4 dB and 0 and 1 at 6 dB
+       after the change (Demodulator, After the UW). Slips that start before the activity falls
+       remain (README, Known issues).

@@ -325,6 +325,10 @@ random, and so are the symbol rate, UW select and ``ACQ_RANGE`` of every channel
      - bursts whose every data byte is 0x00 or 0xFF, and random payloads with a run of 64 or 200
        such bytes, back to back on every channel (eight in ``make test``, see Constant payloads)
      - ``CH_OK`` equal to the channel's bursts, ``CH_DROPPED`` 0
+   * - ``constant_edge``
+     - 64 rate 1/2 bursts at 6 dB whose every data byte is 0x00 or 0xFF, 0.2 to 0.25 of the
+       symbol rate off with the acquisition range at 0.25 (16 in ``make test``)
+     - as ``constant_payload``
 
 The tests that repeat a burst with silence in place of the samples before it read the detection
 point back from ``CH_DETECT`` while the samples arrive. After a hold-off or a failed peak test the
@@ -1344,6 +1348,25 @@ receiver's over the whole burst. It is the burst that needs the timing loop's ro
 (Demodulator page, Timing). With truncating shifts emulated in the receiver it fails on every
 codeword, and so do 9 of the 12 rate 1/2 payloads of 0xFF bytes with k' of 223 or 239 in the dump
 of the full large run, all of which decode with rounding.
+
+``constant_edge`` sends such payloads where the carrier loop is most likely to slip. The carrier
+lies 0.2 to 0.25 of the symbol rate off, either way, with the acquisition range at 0.25, where the
+preamble estimate leaves the largest residual frequency. Every burst is rate 1/2 at 6 dB, every
+data byte is 0x00 or 0xFF in turn, both RS codes alternate, and k' lies between 16 and 48 with I
+of 1 or 2, because a slip comes within the first hundred or so payload symbols and a longer burst
+only costs time. ``make top-constant_edge`` sends 64 bursts and ``make test`` 16
+(``+bursts=16``). The channels, levels, checks and dump are those of ``constant_payload``.
+
+On the RTL before the carrier loop's constant-stretch rule (415596a, with the test of 0f504c3)
+``make run-top-constant_edge BUILD=small SEED=11 SHORT=1`` fails with 2 of its 16 bursts
+``rs_fail`` (bursts 8 and 12, 0x00 at 0.21 and 0.23 of the symbol rate), both decoded by the
+floating-point receiver with the rule, and ``make top-constant_edge BUILD=small SEED=11`` fails
+with 3 of 64 (bursts 14, 19 and 58). On 88d2402 the short form passes, every burst ``ok``, and
+the full run still fails on burst 19 alone (0xFF, RS(255,239), k' = 35, -0.2498 of the symbol
+rate). The receiver fails the same burst and decodes the other 63, so ``per.py counts`` on the
+dump passes. On that burst the phase is already about 20 degrees off when the run starts, and the
+decision flips keep the activity at 30 or 31 until the walk has passed 45 degrees (README, Known
+issues).
 
 Report estimates
 ~~~~~~~~~~~~~~~~

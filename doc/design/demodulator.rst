@@ -155,7 +155,8 @@ settled.
      - 2\ :sup:`6`
      - none
    * - Recover
-     - symbols 32 to 95 after the UW, or 32 to 191 without the load, transition detector
+     - symbols 32 to 95 after the UW, or 32 to 191 without the load, transition detector, except
+       a symbol whose context activity is below 30, which takes the track gear (After the UW)
      - 2\ :sup:`6`
      - 2\ :sup:`-2`, or 2\ :sup:`-1` without the load
    * - Track
@@ -465,6 +466,80 @@ left. A burst without the load needs more than that, and its gears are described
 detection. In the unit test at 6 dB a kick of 40 degrees at the UW is down to a mean of 3.5 to 6.6
 degrees over data symbols 64 to 191.
 
+A payload of 0x00 or 0xFF bytes is a constant carrier, and it starts 46 symbols after the UW,
+inside the recover gear. There the transition detector sees no real transitions, only decisions
+that noise flips. A flip on the Q rail adds a Q(tau) term and a flip on the I rail subtracts an
+I(tau+2) term, and on a constant carrier both samples sit on the constant point, so each term is
+about as large as the rail amplitude and always has the same sign. A phase error shrinks one rail,
+which then flips more often, and its terms turn the phase further the same way. The detector
+therefore pushes the phase away from the point, and the recover gear's integrator winds up with
+it. At 4 dB the walk passes 45 degrees before the lock detector's activity gate closes, because the
+flips keep the activity up, and the plain detector of the track gear then pulls the carrier to the
+next point.
+
+We therefore run a recover gear symbol in the track gear when the decision activity in its context
+(Amplitude, lock and Es/N0) is below 30 (``ConstantActivity``). The plain detector works on a
+constant carrier, because both of its samples then lie on the point, and the track gear's gains
+are those of a settled loop. The activity restarts full at 31 and random data keeps it near there,
+so the switch comes a few symbols into a constant stretch, while the phase is still close to its
+point. The plain detector pulls to the nearest of the four points, so a stretch that starts at 45
+degrees stays there. Random data takes the activity below 30 on about one symbol in eleven
+noise-free, and those symbols get the track gear too, which near lock only slows the recover gear
+a little. The entry gear is left as it is, since the header always fills it. The switch needs no
+context bits of its own, because the activity is already stored for the lock detector.
+
+The slips come from the measurement in ``dv/model/constant_slip.py``. It sends 500 bursts at each
+point with every inner rate, both RS codes, I from 1 to 4 and k' over the whole range, the carrier
+ahead of the matched filter anywhere up to 0.25 of the symbol rate with the acquisition range at
+0.25, and counts the bursts whose NCO ends a quarter cycle or more from the sent carrier, against
+its phase on the first symbol after the UW. A run is a stretch of 32 to 200 bytes of 0x00 or 0xFF
+inside random data. Random payloads give the reference. The rows below are the slipped bursts of
+500, from ``dv/model/constant_slip.py`` with its defaults (seed 11) after the switch and with
+``--constant-activity 0`` before it, on b6c7509.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Payload
+     - 4 dB, before
+     - 4 dB, after
+     - 6 dB, before
+     - 6 dB, after
+     - 10 dB, before and after
+   * - every byte 0x00
+     - 73
+     - 6
+     - 17
+     - 0
+     - 0
+   * - every byte 0xFF
+     - 64
+     - 22
+     - 11
+     - 1
+     - 0
+   * - a run of 0x00 or 0xFF
+     - 8
+     - 8
+     - 0
+     - 0
+     - 0
+   * - random
+     - 2
+     - 3
+     - 0
+     - 0
+     - 0
+
+Every burst that slipped was lost. The bursts that slipped before the switch had a median residual
+frequency of 3.4e-4 cycle per symbol at their first payload symbol, against 2.0e-4 for all, and
+their phase was already about 0.12 cycle (43 degrees) off where the activity gate closed, so the
+walk came from the detector and its integrator, not from a coasting NCO. The other losses come
+from noise and, at the higher inner rates, from the offset's ISI, which costs random payloads
+more than constant ones (at 6 dB 186 random and 50 of 0x00 lost before, 189 and 18 after). Payloads
+of 0xFF still slip 22 times at 4 dB, mostly at inner rates that lose the burst anyway, and
+within the constant stretch. Why they slip more often than those of 0x00 has not been traced.
+
 Late detection
 --------------
 
@@ -585,7 +660,8 @@ frame sync turned the NCO.
 
 Random data adds 1 to the activity per symbol on average, so it stays full. A constant run at
 4 dB loses about 0.6 per symbol and closes the gate some 28 symbols into the run, and the surplus
-then holds until data comes back, as does the timing loop (Timing). We read the gate from the
+then holds until data comes back, as does the timing loop (Timing). The carrier loop reads the
+same activity at 30 (After the UW). We read the gate from the
 earlier symbols only. A first version moved the surplus on the symbols whose own Q decision had
 changed, and that selection is correlated with the surplus terms, so a carrier parked 90 degrees
 off read as locked at 4 dB. With the activity gate a 90-degree carrier step in random data
@@ -952,11 +1028,11 @@ last symbol and meet the limits below apart from the decision errors and the tim
 
 The decision errors up to the end of the run are printed against a reference that reads a value
 less than 1/8 of the rail amplitude below zero as bit 0, as the testbench reads a soft decision of
-0, but they are not limited. The carrier loop's entry and recover gears use the transition
-detector, which reads zero on a constant run, so the carrier coasts there at the frequency it had
-at the UW. On channel 6 of the 0xFF set (seed 11, 6.5 dB) the preamble estimate is 4.8e-4 cycle
-per symbol off, the phase walks by about 30 degrees before the track gear pulls it back, and the
-burst has 95 decision errors against 52 for the reference. The timing loop holds on the run, so
+0, but they are not limited. A run takes the track gear a few symbols in (After the UW). On
+channel 6 of the 0xFF set (seed 11, 6.5 dB) the preamble estimate is 4.8e-4 cycle per symbol off,
+and the burst has 57 decision errors against 52 for the reference. Before the switch, when the
+recover gear ran its transition detector on the run, the phase walked by about 30 degrees before
+the track gear pulled it back, and the burst had 95. The timing loop holds on the run, so
 timing is not measured on these sets. The testbench prints the timing error at the last symbol of
 each run instead. In the small build it is within 0.16 sample after the 8,166 constant symbols of
 the 0x00 set and within 0.15 sample after the 7,136 of the 0xFF set, and in the large build within
