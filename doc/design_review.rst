@@ -471,8 +471,10 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        and about 1 % at 6 dB. The carrier loop's transition detector gets no error from a constant
        carrier, so the phase walks on the residual frequency and slips a quadrant.
      - Medium
-     - None. The Interface page states it under Tracking.
-     - The floating-point receiver. ``constant_payload`` at 6 dB passes at seed 11.
+     - None at first, and the Interface page stated it under Tracking. Row 68 later gave such
+       stretches the track gear.
+     - The floating-point receiver. ``constant_payload`` at 6 dB passes at seed 11, and
+       ``constant_edge`` (row 68).
    * - 46
      - A payload of 0xFF bytes is not a carrier to its end, because the RS parity of 0xFF bytes is
        not constant.

@@ -433,9 +433,12 @@ symbol. Its last sample is the sample nearest the Q-rail instant of that symbol.
 
 Lock is judged only while the payload is modulated, so a long run of 0x00 or 0xFF bytes, which
 codes to a constant carrier, does not truncate a burst, and neither does a payload that is a
-carrier to its end. The carrier loop gets no phase error from such a stretch, though, so at low
-Es/N0 a long one can slip a quadrant and the burst then ends ``rs_fail``. In the floating-point
-receiver that happened to about 1 % of payloads of 0x00 bytes at 6 dB and about 10 % at 4 dB.
+carrier to its end. A few symbols into such a stretch the carrier loop changes to a detector that
+works on a constant carrier. A stretch that starts with the phase already far off can still slip
+a quadrant, and the burst then ends ``rs_fail``. In the floating-point receiver, with the carrier
+ahead of the matched filter up to 0.25 of the symbol rate, that happened to 6 of 500 payloads of
+0x00 bytes and 22 of 500 of 0xFF bytes at 4 dB and to 0 and 1 of 500 at 6 dB
+(``dv/model/constant_slip.py``, seed 11, on b6c7509).
 
 Windows
 ~~~~~~~
