@@ -203,6 +203,8 @@ SHORT_ARGS_esn0_hdr_offset := +bursts=16
 SHORT_ARGS_late_rotation_noise := +bursts=64
 SHORT_ARGS_uw_block_miss := +rounds=1 +bursts=128
 SHORT_ARGS_esn0_short_offset := +bursts=64
+SHORT_ARGS_esn0_hdr_fail := +bursts=32
+SHORT_ARGS_rotation_late_6db := +bursts=48
 
 # Runs a test on the binary as it is, so that parallel runs never rebuild it. A test that reads its
 # cases takes them from dv/tests/cases/<test>.txt, and uw_block_miss its fixed late bursts from

@@ -1348,10 +1348,10 @@ of the full large run, all of which decode with rounding.
 Report estimates
 ~~~~~~~~~~~~~~~~
 
-Six tests hold the Es/N0 and the UW rotation of the report to the Interface page where the other
+Eight tests hold the Es/N0 and the UW rotation of the report to the Interface page where the other
 tests seldom go: far from zero offset with the carrier ahead of the matched filter, and after a
-detection late in the preamble. In the first four every report also gets every check of the
-common table, so every payload must decode with every byte right. ``make test`` runs the short
+detection late in the preamble. In the first four and the last two every report also gets every
+check of the common table, so every payload must decode with every byte right. ``make test`` runs the short
 form given in the Makefile (``SHORT_ARGS_<test>``), and ``make top-<test>`` the full one.
 
 .. list-table::
@@ -1404,6 +1404,28 @@ form given in the Makefile (``SHORT_ARGS_<test>``), and ``make top-<test>`` the 
        192 bursts by name, 64 in ``make test`` (``+bursts=``)
      - the rotation of every report that matches a burst, whatever its status, equal to the r
        sent. Below 10 dB no other field is checked, as in ``late_window``
+   * - ``esn0_hdr_fail``
+     - the header's CRC byte broken, random inner rate and RS code, k' from 1 to 20, I = 1, at 6,
+       10, 14 and 20 dB and noise-free, with the carrier ahead of the matched filter at up to 0.18
+       of the symbol rate with both signs, ``ACQ_RANGE`` at 32 bins, amplitudes of 160 to 600 LSB,
+       on eight channels at 64, 512, 128 and 256 ksym/s. Each burst follows 200 to 300 symbols of
+       its own noise alone in a scheduled window of 32 symbols, which opens at most 16 symbols into
+       the preamble or 30 to 100 symbols in. 128 bursts by name, 32 in ``make test``
+       (``+bursts=``)
+     - every check of the common table on the ``hdr_fail`` report except the latency, at every
+       level. The log gives each reading against the Es/N0 sent, and the count outside the limit
+       and the mean and deviation of the error by level and kind of window
+   * - ``rotation_late_6db``
+     - rate 1/2, random RS code, k' from 1 to 16, I = 1, 6 dB and one burst in four at 5 dB,
+       offsets up to the edge of ``ACQ_RANGE`` (16 bins on four channels, 32 on the other four)
+       with one in eight on the edge, amplitudes of 160 to 600 LSB, channels as in
+       ``late_esn0_short``. Each channel alternates a window opening 25 to 104 symbols into the
+       preamble with one opening 105 to 119 symbols in and turns the rotation every second burst,
+       so both kinds of window see every rotation. 256 bursts by name, 48 in ``make test``
+       (``+bursts=``)
+     - every check of the common table at both levels, so every burst must end ``ok`` with its
+       payload and carry the rotation sent. The log counts the rotations read by kind of window
+       and rotation sent, and the test writes ``rotations.txt`` for ``per.py rotation``
 
 ``esn0_offset``, ``late_esn0_short``, ``esn0_short_offset`` and ``esn0_hdr_offset`` fail in
 ``make test`` and are in the known-issues list. ``late_rotation_noise`` passes since the rotation

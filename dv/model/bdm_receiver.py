@@ -937,10 +937,12 @@ def receive(samples, threshold, acq_bins, uw_select, max_depth=8, window=None, g
             return track(samples, detection, coarse, uw_select, max_depth)
 
 
-def receive_all(samples, threshold, acq_bins, uw_select, max_depth=8, window=None, group_start=0, misses=None):
+def receive_all(samples, threshold, acq_bins, uw_select, max_depth=8, window=None, group_start=0, misses=None,
+                ends=None):
     """Every report of a stretch of one channel's samples, in order, with search resumed after
     each burst as the block does. Arguments as for receive. A list given as misses collects
-    every UW miss as (D, symbol at which the search ended, whether it ended early)."""
+    every UW miss as (D, symbol at which the search ended, whether it ended early), and one given
+    as ends the sample at which the search stopped, whose phase is that of the groups of four."""
     samples = np.concatenate([np.asarray(samples, dtype=complex), np.zeros(SEARCH_SAMPLES + 4 * (HOLD_SYMBOLS + 32))])
     power = samples.real ** 2 + samples.imag ** 2
     detector = EnergyDetector(power, threshold, group_start % 4)
@@ -949,6 +951,8 @@ def receive_all(samples, threshold, acq_bins, uw_select, max_depth=8, window=Non
     while True:
         detection = detector.next_detection(opening, close)
         if detection is None or detection + TRACK_START + SEARCH_SAMPLES > len(samples):
+            if ends is not None:
+                ends.append(detector.position if detection is None else detection)
             return reports
         detector.run_through(detection + TRACK_START)
         coarse, passed = acquire(samples, detection, acq_bins)

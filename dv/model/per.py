@@ -45,13 +45,23 @@ def read_run(directory):
             # A close below the open stands for a free-running window
             opening, close = (int(value) - burst["first_index"] for value in fields[18:20])
             burst["window"] = (opening, close if close >= opening else None)
-            burst["group_start"] = int(fields[20]) - burst["first_index"]
+            # A search start of -1 leaves the phase of the groups to the burst before
+            burst["group_start"] = None if int(fields[20]) < 0 else int(fields[20]) - burst["first_index"]
         if len(fields) >= 22:
             burst["max_depth"] = int(fields[21])
+        if len(fields) >= 23:
+            burst["rotation"] = int(fields[22])
         burst["data"] = list(bytes.fromhex(lines[index + 1].strip()))
         burst["samples"] = lines[index + 2].strip()
         burst["run"] = directory
         bursts[burst["id"]] = burst
+    rotations = os.path.join(directory, "rotations.txt")
+    if os.path.exists(rotations):
+        with open(rotations) as handle:
+            for line in handle:
+                fields = line.split()
+                if fields:
+                    bursts[int(fields[0])]["rtl_rotation"] = int(fields[2])
     with open(os.path.join(directory, "per_results.txt")) as handle:
         for line in handle:
             fields = line.split()
@@ -73,13 +83,13 @@ def header_kept(burst, word):
             and (word >> 20) & 0xFF == burst["kprime"] and ((word >> 17) & 7) + 1 == burst["depth"])
 
 
-def model_outcome(burst):
+def model_outcome(burst, group_start=0, ends=None):
     """Outcome, TOA error in 1/64 symbol, whether the header was kept and the report, for the
     floating-point receiver. A stretch may hold failed bursts ahead of the dumped one, whose
     reports are passed over."""
     samples = read_samples(burst["samples"])
     reports = bdm_receiver.receive_all(samples, burst["threshold"], burst["acq_bins"], burst["uw"],
-                                       burst.get("max_depth", 8), burst.get("window"), burst.get("group_start", 0))
+                                       burst.get("max_depth", 8), burst.get("window"), group_start, ends=ends)
     errors = [16.0 * burst["first_index"] + report["toa"] - burst["toa_true"] for report in reports]
     matched = [(report, error) for report, error in zip(reports, errors) if abs(error) <= TOA_WINDOW]
     if not matched:
@@ -91,10 +101,36 @@ def model_outcome(burst):
     return (0 if report["bytes"] == burst["data"] else BAD_PAYLOAD), error, kept, report
 
 
+def model_chain(chain):
+    """Outcomes of consecutive bursts of one channel. A burst whose group phase the bench left
+    open starts its groups where the receiver's search of the stretch before it stopped."""
+    results = []
+    stop = 0
+    for burst in chain:
+        start = burst.get("group_start", 0)
+        if start is None:
+            start = stop - burst["first_index"]
+        ends = []
+        results.append(model_outcome(burst, start, ends))
+        stop = burst["first_index"] + ends[0]
+    return results
+
+
 def run_model(bursts, processes):
+    chains = []
+    for burst in sorted(bursts, key=lambda b: (b["run"], b["channel"], b["first_index"])):
+        previous = chains[-1][-1] if chains else None
+        if (burst.get("group_start", 0) is None and previous is not None and previous["run"] == burst["run"]
+                and previous["channel"] == burst["channel"]):
+            chains[-1].append(burst)
+        else:
+            chains.append([burst])
     with Pool(processes) as pool:
-        results = pool.map(model_outcome, bursts, chunksize=4)
-    for burst, (outcome, error, kept, report) in zip(bursts, results):
+        outcomes = pool.map(model_chain, chains, chunksize=1 if len(chains) < 4 * processes else 4)
+    results = {(b["run"], b["id"]): result for chain, chain_results in zip(chains, outcomes)
+               for b, result in zip(chain, chain_results)}
+    for burst in bursts:
+        outcome, error, kept, report = results[(burst["run"], burst["id"])]
         burst["model"] = outcome
         burst["model_toa"] = error
         burst["model_header"] = kept
@@ -282,9 +318,45 @@ def compare_esn0(bursts):
     return bool(reports) and not misses
 
 
+def rotation_span(burst):
+    """Windows that load the preamble estimate, that miss it, and that meet the first UW chips in
+    the tracked symbols"""
+    kind = window_kind(burst)
+    if kind != "late":
+        return kind
+    return "25 to 104 symbols" if window_offset(burst) < 105 else "105 to 119 symbols"
+
+
+def compare_rotation(bursts):
+    """The rotation that the receiver and the block report against the one sent, by kind of
+    window, on the bursts whose dump names the rotation sent."""
+    sent = [b for b in bursts if "rotation" in b]
+    rows = []
+    for kind in sorted({rotation_span(b) for b in sent}):
+        group = [b for b in sent if rotation_span(b) == kind]
+        model_reports = [b for b in group if b["model_report"] is not None]
+        model_wrong = sum(b["model_report"]["rotation"] != b["rotation"] for b in model_reports)
+        block_reports = [b for b in group if b.get("rtl_rotation", -1) >= 0]
+        block_wrong = sum(b["rtl_rotation"] != b["rotation"] for b in block_reports)
+        rows.append((kind, len(group), len(model_reports), model_wrong, len(block_reports), block_wrong))
+    print(table(rows, ("Window", "Bursts", "Model reports", "Model another r", "Block reports", "Block another r")))
+    wrong = False
+    for burst in sent:
+        report = burst["model_report"]
+        model_read = None if report is None else report["rotation"]
+        block_read = burst.get("rtl_rotation")
+        if model_read == burst["rotation"] and block_read in (None, -1, burst["rotation"]):
+            continue
+        wrong |= model_read != burst["rotation"]
+        print(f"  burst {burst['id']} ch {burst['channel']} {burst['esn0_qdb'] / 4:.2f} dB f {burst['freq_micro']} ppm "
+              f"window {window_offset(burst):.0f} symbols in: sent r = {burst['rotation']}, model "
+              f"{'no report' if model_read is None else model_read}, block {block_read}")
+    return bool(sent) and not wrong
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=["per", "counts", "esn0"])
+    parser.add_argument("mode", choices=["per", "counts", "esn0", "rotation"])
     parser.add_argument("runs", nargs="+", help="test directories holding per_bursts.txt and per_results.txt")
     parser.add_argument("--out", help="file for the PER tables")
     parser.add_argument("--noisy-only", action="store_true", help="counts: only bursts with noise below 10 dB")
@@ -301,9 +373,12 @@ def main():
         passed = compare_per(bursts, args.out)
     elif args.mode == "esn0":
         passed = compare_esn0(bursts)
+    elif args.mode == "rotation":
+        passed = compare_rotation(bursts)
     else:
         passed = compare_counts(bursts, " ".join(args.runs))
-    verdict = "receiver Es/N0 within the limit" if args.mode == "esn0" else f"model comparison {args.mode}"
+    verdicts = {"esn0": "receiver Es/N0 within the limit", "rotation": "receiver rotation as sent"}
+    verdict = verdicts.get(args.mode, f"model comparison {args.mode}")
     print(f"{'PASS' if passed else 'FAIL'} {verdict}")
     return 0 if passed else 1
 

@@ -14,6 +14,7 @@
 `include "tb_tests_estimates.svh"
 `include "tb_tests_toa.svh"
 `include "tb_tests_uw_block_miss.svh"
+`include "tb_tests_report_limits.svh"
 
 class tb_tests;
 
@@ -90,6 +91,7 @@ class tb_tests;
       "esn0_offset": tb_esn0_offset::start(env);
       "esn0_hdr_offset": tb_esn0_hdr_offset::start(env);
       "late_esn0_short", "late_rotation", "late_rotation_noise", "esn0_short_offset": tb_late_estimates::start(env, name);
+      "esn0_hdr_fail", "rotation_late_6db": tb_report_limits::start(env, name);
       "per", "per_short", "sweep": begin
         tb_per_tests extra = new(env);
         extra.run(name);

@@ -131,13 +131,18 @@ class tb_late_tests;
     return b;
   endfunction
 
+  // Fields that a test adds to the end of a burst's line
+  virtual function string dump_extra(tb_burst b);
+    return "";
+  endfunction
+
   virtual function void dump(tb_burst b, const ref bit [31:0] words[$]);
     string line;
-    $fdisplay(dump_file, "burst %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0.4f %0d %0d %0d",
+    $fdisplay(dump_file, "burst %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0.4f %0d %0d %0d%s",
               b.id, b.channel, b.rate, b.rs_code, b.kprime, b.depth, b.noise_free, b.esn0_qdb, b.amplitude,
               thresholds[slot_of[b.id]], env.acq_bins[b.channel], b.uw_select, b.freq_micro, b.timing_step,
               b.lead_symbols, b.first_index, b.toa_true, window_open[b.id],
-              window_open[b.id] + 4 * WindowSymbols, search_start[b.id]);
+              window_open[b.id] + 4 * WindowSymbols, search_start[b.id], dump_extra(b));
     line = "";
     foreach (b.data[c]) foreach (b.data[c][j]) line = {line, $sformatf("%02h", b.data[c][j])};
     $fdisplay(dump_file, "%s", line);
@@ -196,6 +201,11 @@ class tb_late_tests;
     if (b.timing_step > 4095) b.timing_step = 4095;
   endfunction
 
+  // After a normal end the groups of four restart at the sample after the burst
+  virtual function longint search_resume(tb_burst b, longint resume);
+    return b.last_sample_index + 1;
+  endfunction
+
   // Renders every burst, then arms each channel's first two windows before any sample goes out
   task send_all();
     bit [31:0] words[8][$];
@@ -214,7 +224,7 @@ class tb_late_tests;
         env.dump_codewords(bursts[s][k]);
         tb_channel::render(bursts[s][k], next_index, segment);
         search_start[bursts[s][k].id] = resume;
-        resume = bursts[s][k].last_sample_index + 1;
+        resume = search_resume(bursts[s][k], resume);
         next_index += segment.size();
         foreach (segment[n]) words[s].push_back(segment[n]);
         env.driver.watch[channel_of[s]].push_back(bursts[s][k]);
@@ -260,13 +270,13 @@ class tb_late_tests;
     $fclose(dump_file);
   endtask
 
-  // One line per failed burst, with its stimulus
+  // One line per burst that did not end as the test wanted, with its stimulus
   task print_cases();
     outcome_e outcome;
     for (int s = 0; s < active; s++) begin
       foreach (bursts[s][k]) begin
         outcome = outcomes.outcome_of[bursts[s][k].id];
-        if (outcome == OutcomeOk) continue;
+        if (outcome == outcomes.wanted_outcome) continue;
         $display("LATE CASE burst %0d ch %0d window %0d symbols (open at %0d) f %0d ppm timing %0d/1024 quarter %0d %s rate %0d: %s",
                  bursts[s][k].id, bursts[s][k].channel, offset_of[bursts[s][k].id], window_open[bursts[s][k].id],
                  bursts[s][k].freq_micro, bursts[s][k].timing_step, quarter_of[bursts[s][k].id],

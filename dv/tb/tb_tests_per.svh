@@ -21,6 +21,7 @@ class tb_outcome_scoreboard extends tb_scoreboard;
   int failures;
   int spurious;
   int strict_level = -1;
+  outcome_e wanted_outcome = OutcomeOk;
   int failures_by_level[int];
   int bursts_by_level[int];
 
@@ -46,8 +47,8 @@ class tb_outcome_scoreboard extends tb_scoreboard;
     end
     $fdisplay(result_file, "%0d %0d %0.3f %0d", b.id, outcome, toa_error, header);
 
-    // Clean and 10 dB bursts must always decode
-    if (outcome != OutcomeOk && (b.noise_free || int'(b.esn0_qdb) >= strict_level) && strict_level >= 0) begin
+    // Clean and 10 dB bursts must always decode, or fail their header where the test broke it
+    if (outcome != wanted_outcome && (b.noise_free || int'(b.esn0_qdb) >= strict_level) && strict_level >= 0) begin
       tb_log::error($sformatf("burst %0d ended as %s: %s", b.id, outcome.name(), b.describe()),
                     $sformatf("outcome burst %0d", b.id));
     end
