@@ -1407,18 +1407,18 @@ form given in the Makefile (``SHORT_ARGS_<test>``), and ``make top-<test>`` the 
    * - ``esn0_hdr_fail``
      - the header's CRC byte broken, random inner rate and RS code, k' from 1 to 20, I = 1, at 6,
        10, 14 and 20 dB and noise-free, with the carrier ahead of the matched filter at up to 0.18
-       of the symbol rate with both signs, ``ACQ_RANGE`` at 32 bins, amplitudes of 160 to 600 LSB,
+       of the symbol rate with both signs, ``ACQ_RANGE`` at 32 bins, amplitudes of 160 to 607 LSB,
        on eight channels at 64, 512, 128 and 256 ksym/s. Each burst follows 200 to 300 symbols of
        its own noise alone in a scheduled window of 32 symbols, which opens at most 16 symbols into
        the preamble or 30 to 100 symbols in. 128 bursts by name, 32 in ``make test``
        (``+bursts=``)
      - every check of the common table on the ``hdr_fail`` report except the latency, at every
-       level. The log gives each reading against the Es/N0 sent, and the count outside the limit
+       level, and the rotation (always 0 here). The log gives each reading against the Es/N0 sent, and the count outside the limit
        and the mean and deviation of the error by level and kind of window
    * - ``rotation_late_6db``
      - rate 1/2, random RS code, k' from 1 to 16, I = 1, 6 dB and one burst in four at 5 dB,
        offsets up to the edge of ``ACQ_RANGE`` (16 bins on four channels, 32 on the other four)
-       with one in eight on the edge, amplitudes of 160 to 600 LSB, channels as in
+       with one in eight on the edge, amplitudes of 160 to 607 LSB, channels as in
        ``late_esn0_short``. Each channel alternates a window opening 25 to 104 symbols into the
        preamble with one opening 105 to 119 symbols in and turns the rotation every second burst,
        so both kinds of window see every rotation. 256 bursts by name, 48 in ``make test``
@@ -1432,10 +1432,12 @@ form given in the Makefile (``SHORT_ARGS_<test>``), and ``make top-<test>`` the 
 reference reads the point a sample before tau, starts again from symbol 16 and serves every burst
 (Frame sync, Reported rotation).
 ``late_rotation`` passes since frame sync reports the rotation against the preamble reference
-(Frame sync, Reported rotation). The table gives the runs with ``SEED=11``. Every payload of every
-run decoded with every byte right (a ``hdr_fail`` report carries none), and every TOA and
-frequency that a test checks was within its limit, so the errors are the readings listed. The CPU
-times were taken on the shared machine under a load of about twice its cores.
+(Frame sync, Reported rotation). The table gives the runs with ``SEED=11``, and for the last two
+tests also the full runs with ``SEED=12`` and ``SEED=13``. Every payload of every run decoded with
+every byte right (a ``hdr_fail`` report carries none) except the one ``hdr_fail`` named below, and
+every TOA and frequency that a test checks was within its limit, so the errors are the readings
+and rotations listed. The CPU times were taken on the shared machine under a load of about twice
+its cores, and three times for the last two tests.
 
 .. list-table::
    :header-rows: 1
@@ -1515,6 +1517,67 @@ times were taken on the shared machine under a load of about twice its cores.
      - not run since the change of the rotation reference. Before it the same 2 of 64 bursts as in
        the small build
      - 211 s
+   * - ``make run-top-esn0_hdr_fail BUILD=small SEED=11 SHORT=1``
+     - 2 of 32, both at 20 dB in late windows: 17.50 dB (37 symbols in, -0.067 of the symbol rate)
+       and 18.25 dB (81 symbols in, +0.033). The error is -0.23 dB on average with a deviation of
+       1.00 dB
+     - 68 s
+   * - ``make top-esn0_hdr_fail BUILD=small SEED=11``
+     - 7 of 128. Four at 20 dB read 1.75 to 2.50 dB low (three in late windows) and three at 6 dB
+       read 1.75 to 2.25 dB high. Burst 105 (6 dB, window 94 symbols in, +0.176 of the symbol
+       rate) also reports r = 3 for 0. The error is -0.25 dB on average with a deviation of 0.91 dB
+     - 263 s
+   * - ``make top-esn0_hdr_fail BUILD=small SEED=12``
+     - 12 of 128, at every level and in both kinds of window, from 2.50 dB low (11.50 dB for 14 dB)
+       to 1.75 dB high. Burst 55 (6 dB, window 34 symbols in, -0.143 of the symbol rate) also
+       reports r = 3 for 0. The error is -0.26 dB on average with a deviation of 0.95 dB
+     - 265 s
+   * - ``make top-esn0_hdr_fail BUILD=small SEED=13``
+     - 5 of 128, three at 20 dB 1.75 to 2.50 dB low and two at 6 dB (7.75 and 4.25 dB). The error
+       is -0.16 dB on average with a deviation of 0.87 dB
+     - 278 s
+   * - ``make run-top-rotation_late_6db BUILD=small SEED=11 SHORT=1``
+     - 0 of 48
+     - 90 s
+   * - ``make top-rotation_late_6db BUILD=small SEED=11``
+     - 3 of 256, each a report of another rotation with the window 110 to 116 symbols in (3 of the
+       128 windows opening 105 to 119 symbols in), every burst ``ok`` with its payload
+     - 470 s
+   * - ``make top-rotation_late_6db BUILD=small SEED=12``
+     - 10 of 256. Another rotation on 8 of the 128 windows opening 105 to 119 symbols in, and two
+       readings high by 1.75 dB (7.75 dB for 6 dB, 6.75 dB for 5 dB)
+     - 504 s
+   * - ``make top-rotation_late_6db BUILD=small SEED=13``
+     - 9 of 256. Another rotation on 4 of the 128 windows opening 105 to 119 symbols in, four
+       readings high by 1.75 dB, and burst 47 (5 dB, window 105 symbols in) ending ``hdr_fail``
+       because its header decoded with bit errors, which the floating-point receiver also gives
+     - 516 s
+
+``esn0_hdr_fail`` fails in ``make test`` and is in the known-issues list. ``rotation_late_6db``
+passes in ``make test`` and fails in every full run above, so its share of wrong rotations is
+measured only by name. These eight runs were taken on the RTL of 415596a. Over the three seeds the
+block reported another rotation on 15 of the 384 windows opening 105 to 119 symbols in (8 of about
+286 at 6 dB and 7 of about 99 at 5 dB) and on none of the 384 opening 25 to 104 symbols in.
+
+Both tests dump their bursts, so the floating-point receiver runs on the same samples. A
+``hdr_fail`` burst leaves the groups of four of the energy detector at the phase of its cursor,
+which the bench does not know, so ``esn0_hdr_fail`` dumps a search start of -1 after the first
+burst of each channel and ``per.py`` runs a channel's bursts in order, each from the phase at which
+the receiver's search of the burst before stopped. ``per.py rotation`` compares the rotation
+reported with the one sent, by kind of window, and reads the block's rotations from the
+``rotations.txt`` of ``rotation_late_6db``::
+
+  cd dv/model
+  python3 per.py esn0 ../../build/small/tests/esn0_hdr_fail
+  python3 per.py rotation ../../build/small/tests/rotation_late_6db
+
+On the samples of the runs above the receiver reads Es/N0 outside the limit on 4 of the 32
+``hdr_fail`` reports of the short run and on 6, 14 and 7 of the 128 of the full runs at seeds
+11, 12 and 13. Its readings are not rounded, and on every noisy burst they lie within 0.8 dB of
+the block's. It reports r = 3 for 0 on the same two ``hdr_fail`` bursts as the block. In the
+full ``rotation_late_6db`` runs it reports another rotation on 17 of the 384 windows opening 105 to
+119 symbols in (10 at 6 dB, 7 at 5 dB), 14 of them the block's too, and on none opening 25 to 104
+symbols in. The block's Es/N0 readings there are within 0.45 dB of the receiver's.
 
 The readings of the rounds of the full ``esn0_offset`` run are below in dB, by offset as a fraction
 of the symbol rate, four bursts per cell with two of each sign.

@@ -175,6 +175,7 @@ class tb_report_limits extends tb_late_tests;
     count = 128;
     void'($value$plusargs("bursts=%d", count));
     all_hdr_fail = 1;
+    outcomes.check_rotation = 1;
     outcomes.check_latency = 0;
     outcomes.wanted_outcome = OutcomeHdrFail;
     plan_hdr_fail();
