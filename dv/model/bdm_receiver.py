@@ -124,6 +124,10 @@ LOCK_LEVEL_FRACTION = 5.0 / 8.0
 # Preamble reference for the UW rotation. An open reference that holds only the symbol that set
 # it is set again from this symbol on by one that lies 45 degrees or more away.
 REFERENCE_RESTART = 16
+# A reference that holds only its first symbol takes the next one within 90 degrees, and near
+# symbols are taken while the score is at most this. The narrow reference keeps 45 degrees and 0.
+REFERENCE_WIDE_GATE = 0.25
+REFERENCE_TAKE_SCORE = 4
 REFERENCE_SHIFT_LIMIT = 3
 REFERENCE_AGE_STEP = 8
 REFERENCE_STALE = 9
@@ -605,16 +609,21 @@ class PreambleReference:
     """Phase of the preamble carrier against the NCO after each symbol's loop update, kept beside
     the loop for the UW rotation of every burst. It reads the point one sample before tau, whose
     rails a late coarse timing has not yet moved onto the first UW chip. Tracked symbol 0 sets it
-    from its own angle, and so does, from symbol 16 on, a symbol 45 degrees or more away from a
-    reference that still holds only the symbol that set it. A later symbol within 45 degrees
-    pulls it towards that angle while a score of misses, kept like the loop's data score from the
-    second symbol taken, is 0, with a weight that halves as symbols are taken, down to 1/8. The
-    loop's own steps are taken off, the whole step while it is open and half of it once it is
-    closed, because the UW angle walked back from the UW's middle to its start sees a step on the
-    first chips with a weight below one. A score of 8 closes it, and a count of every eighth
-    symbol after that marks it stale once the preamble it saw lies well before the UW."""
+    from its own angle, and so does, from symbol 16 on, a symbol that is not near a reference that
+    still holds only the symbol that set it. A symbol is near within 45 degrees, or within 90
+    degrees of a reference that holds only its first symbol, so one noisy symbol 0 cannot shut out
+    the preamble after it. A near symbol pulls the reference towards its angle while a score of
+    misses, kept like the loop's data score from the second symbol taken, is 4 or less, with a
+    weight that halves as symbols are taken, down to 1/8. The loop's own steps are taken off, the
+    whole step while it is open and half of it once it is closed, because the UW angle walked back
+    from the UW's middle to its start sees a step on the first chips with a weight below one. A
+    score of 8 closes it, and a count of every eighth symbol after that marks it stale once the
+    preamble it saw lies well before the UW. A narrow reference, with the 45-degree gate throughout
+    and symbols taken only at a score of 0, serves a UW that starts on symbol 1, whose chips lie
+    on the preamble's own quarter-cycle grid when near and pull the lone symbol 0 onto it."""
 
-    def __init__(self):
+    def __init__(self, narrow=False):
+        self.narrow = narrow
         self.phase = 0.0
         self.count = 0
         self.score = 0
@@ -624,7 +633,10 @@ class PreambleReference:
     def add(self, point, k, step):
         angle = wrap(cmath.phase(point) / (2.0 * math.pi) - 0.125)
         opened = not self.closed
-        alone = opened and self.count == 1 and abs(wrap(angle - self.phase)) >= 0.125
+        difference = wrap(angle - self.phase)
+        wide = self.count == 1 and not self.narrow
+        near = abs(difference) < (REFERENCE_WIDE_GATE if wide else 0.125)
+        alone = opened and self.count == 1 and not near
         if k == 0 or (k >= REFERENCE_RESTART and alone):
             self.phase = angle
             self.count = 1
@@ -634,9 +646,7 @@ class PreambleReference:
             if k % REFERENCE_AGE_STEP == 0:
                 self.since = min(DATA_SCORE_LIMIT, self.since + 1)
         else:
-            difference = wrap(angle - self.phase)
-            near = abs(difference) < 0.125
-            accepted = near and self.score == 0
+            accepted = near and self.score <= (0 if self.narrow else REFERENCE_TAKE_SCORE)
             if accepted:
                 self.count = min(self.count + 1, 2 ** REFERENCE_SHIFT_LIMIT)
                 self.phase += difference / 2.0 ** int(math.floor(math.log2(self.count)))
@@ -979,6 +989,7 @@ def follow(samples, detection, coarse, uw_select, max_depth):
     search = UwSearch(uw_select)
     blocks = DataBlocks()
     reference = PreambleReference()
+    narrow = PreambleReference(narrow=True)
     references = []
     states = []
     early_end = None
@@ -997,6 +1008,7 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         if visit == EARLY_LOAD_SYMBOL and tracker.early_taken:
             blocks.restart()
         reference.add(values[0], visit, tracker.phase - derotation)
+        narrow.add(values[0], visit, tracker.phase - derotation)
         if visit == LOAD_SYMBOL and tracker.loaded:
             reference.reseed(0.125)
         # A clean follow block is the preamble the held search may meet a UW after
@@ -1006,7 +1018,9 @@ def follow(samples, detection, coarse, uw_select, max_depth):
         if tracker.level_restart:
             search.level = tracker.amplitude
             tracker.level_restart = False
-        references.append((reference.phase, reference.usable()))
+        # A UW found at the first candidate starts on symbol 1 and has only symbol 0 before it
+        chosen = narrow if visit == FIRST_VISIT else reference
+        references.append((chosen.phase, chosen.usable()))
         states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded))
 
         # Past the last candidate the search goes on while a carrier block ended recently

@@ -1,5 +1,6 @@
 rtl/fsync/sw_uw_correlator.sv
 rtl/fsync/sw_uw_angle.sv
+rtl/fsync/sw_uw_reference_update.sv
 rtl/fsync/sw_uw_reference.sv
 rtl/fsync/sw_uw_peak.sv
 rtl/fsync/sw_uw_timing.sv

@@ -129,6 +129,8 @@ module sw_frame_sync
 
   // Preamble reference after this symbol, and the rotation reported at the UW
   reference_t reference_next;
+  reference_t narrow_next;
+  logic first_candidate;
   logic [1:0] reported_rotation;
 
   // Header, frequency and timing results
@@ -454,6 +456,9 @@ module sw_frame_sync
   assign preamble_loaded = late.ctx.carrier.loaded &&
       (late.ctx.fsync.symbol_count <= 16'(LastCandidate + 1));
 
+  // A UW found at the first candidate starts on tracked symbol 1 and takes the narrow reference
+  assign first_candidate = late.ctx.fsync.symbol_count == 16'(FirstCandidate + 1);
+
   sw_uw_reference u_reference (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -467,14 +472,19 @@ module sw_frame_sync
       .seed_i             (middle.seed),
       .reference_i        (middle.ctx.fsync.progress.search.preamble),
       .reference_o        (reference_next),
+      .narrow_i           (middle.ctx.fsync.narrow_reference),
+      .narrow_o           (narrow_next),
       .anchor_i           (stage[19]),
       .report_i           (stage[20]),
       .rotation_i         (late.ctx.fsync.rotation),
       .angle_i            (angle),
       .first_angle_i      (first_angle),
-      .confirm_phase_i    (late.ctx.fsync.progress.search.preamble.phase),
-      .confirm_closed_i   (late.ctx.fsync.progress.search.preamble.closed),
-      .confirm_age_i      (late.ctx.fsync.progress.search.preamble.score),
+      .confirm_phase_i    (first_candidate ? late.ctx.fsync.narrow_reference.phase :
+                                             late.ctx.fsync.progress.search.preamble.phase),
+      .confirm_closed_i   (first_candidate ? late.ctx.fsync.narrow_reference.closed :
+                                             late.ctx.fsync.progress.search.preamble.closed),
+      .confirm_age_i      (first_candidate ? late.ctx.fsync.narrow_reference.score :
+                                             late.ctx.fsync.progress.search.preamble.score),
       .rotation_o         (reported_rotation)
   );
 
@@ -568,6 +578,7 @@ module sw_frame_sync
           fsync.symbol_count = fsync.symbol_count + 1'b1;
           fsync.progress.search = late.search;
           fsync.progress.search.preamble = reference_next;
+          fsync.narrow_reference = narrow_next;
           fsync.blocks = late.blocks;
         end
       end

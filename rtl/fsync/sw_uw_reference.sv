@@ -1,10 +1,11 @@
 // Preamble carrier phase against the NCO, kept beside the carrier loop while the UW is searched,
 // and the UW rotation reported against it. Every search record measures the angle of its point a
-// sample before tau, pulls the reference towards it when it lies within 45 degrees and takes the
-// loop's own step off, so the first UW chips that turn the NCO leave the reference where the
-// preamble put it. The preamble estimate's load and every clean follow block of the carrier loop
-// open it again at the NCO's preamble point. At confirmation the rotation is the UW's angle against
-// the reference, walked back from the middle of the UW to its start.
+// sample before tau, pulls the reference towards it when it lies near and takes the loop's own step
+// off, so the first UW chips that turn the NCO leave the reference where the preamble put it. A
+// narrow reference beside it serves a UW found at the first candidate. The preamble estimate's load
+// and every clean follow block of the carrier loop open the main one again at the NCO's preamble
+// point. At confirmation the rotation is the UW's angle against the reference, walked back from the
+// middle of the UW to its start.
 
 module sw_uw_reference
   import sw_demod_pkg::InterpWidth, sw_demod_pkg::NcoWidth, sw_demod_pkg::PhaseWidth;
@@ -25,6 +26,8 @@ module sw_uw_reference
     input  reference_seed_t                seed_i,
     input  reference_t                     reference_i,
     output reference_t                     reference_o,
+    input  reference_t                     narrow_i,
+    output reference_t                     narrow_o,
 
     // Confirmation at t = 19 and 20, rotation from t = 22
     input  logic                         anchor_i,
@@ -44,8 +47,6 @@ module sw_uw_reference
   localparam logic [PhaseWidth-1:0] HalfCycle = PhaseWidth'(1) << (PhaseWidth - 1);
   localparam logic [PhaseWidth-1:0] EighthCycle = PhaseWidth'(1) << (PhaseWidth - 3);
   localparam logic [ReferenceWidth-1:0] SeedOffset = ReferenceWidth'(1) << (ReferenceWidth - 3);
-  localparam logic [ReferenceScoreWidth-1:0] ScoreMax = '1;
-  localparam logic [ReferenceCountWidth-1:0] CountMax = '1;
 
   logic signed [PointWidth-1:0] point_x;
   logic signed [PointWidth-1:0] point_y;
@@ -58,19 +59,12 @@ module sw_uw_reference
 
   logic [NcoWidth-1:0] step_start;
   logic [PhaseWidth-1:0] step_held;
+  logic [PhaseWidth-1:0] angle;
   logic [PhaseWidth-1:0] measured;
-  logic [PhaseWidth-1:0] difference;
   logic [PhaseWidth-1:0] step_rounded;
-  logic [PhaseWidth-1:0] step_taken;
   logic first;
   logic restart_allowed;
-  logic near;
-  reference_t held;
   logic [1:0] step_valid;
-  logic [PhaseWidth-1:0] pulled;
-  logic [ReferenceCountWidth-1:0] updated_count;
-  logic [ReferenceScoreWidth-1:0] updated_score;
-  logic updated_closed;
   logic seeded;
   logic [ReferenceWidth-1:0] seed_phase;
 
@@ -128,68 +122,17 @@ module sw_uw_reference
     end
   end
 
-  // Angle against the reference
+  // Angle and the fields both references share
+  assign angle = PhaseWidth'(point_angle) + (fold_delay[AngleLatency-1] ? HalfCycle : '0);
+
   always_ff @(posedge clk_i) begin
-    logic [PhaseWidth-1:0] angle;
     if (measure_i) begin
-      angle = PhaseWidth'(point_angle) + (fold_delay[AngleLatency-1] ? HalfCycle : '0);
       measured <= angle;
-      difference <= angle - {reference_i.phase, ReferenceLsb'(0)};
       step_rounded <= step_held;
       first <= symbol_count_i == '0;
       restart_allowed <= symbol_count_i >= 16'(ReferenceRestartSymbol);
-      held <= reference_i;
       seeded <= seed_i.valid;
       seed_phase <= seed_i.angle - SeedOffset;
-    end
-  end
-
-  // Symbol 0 sets the reference. Later symbols within 45 degrees pull it while the score is 0,
-  // and the score runs once a second symbol has been taken. A closed reference ages instead.
-  // From symbol 16 a reference that still holds only the symbol that set it is set again by a
-  // symbol that is not near, because a noisy symbol 0 would otherwise shut out the preamble.
-  // Within 45 degrees when the top three bits of the difference agree
-  assign near = (difference[PhaseWidth-1-:3] == 3'b000) || (difference[PhaseWidth-1-:3] == 3'b111);
-
-  always_ff @(posedge clk_i) begin
-    logic restart;
-    logic accepted;
-    logic [ReferenceCountWidth-1:0] count;
-    logic [1:0] shift;
-    if (step_valid[0]) begin
-      restart = first || (restart_allowed && !near && !held.closed && held.count == '0);
-      accepted = near && !first && !held.closed && (held.score == '0);
-      count = (accepted && held.count != CountMax) ? held.count + 1'b1 : held.count;
-      shift = (count == CountMax) ? 2'd3 : (count >= 3'd3) ? 2'd2 : (count >= 3'd1) ? 2'd1 : 2'd0;
-
-      updated_count <= restart ? '0 : count;
-      updated_closed <= !restart &&
-          (held.closed || held.score >= ReferenceScoreWidth'(ReferenceCloseScore));
-      if (restart) begin
-        pulled <= measured;
-        updated_score <= '0;
-      end else begin
-        pulled <= {held.phase, ReferenceLsb'(0)} +
-            (accepted ? PhaseWidth'($signed(difference) >>> shift) : '0);
-        if (held.closed) begin
-          updated_score <= (symbol_count_i[ReferenceAgeShift-1:0] == '0 && held.score != ScoreMax) ?
-              held.score + 1'b1 : held.score;
-        end else if (held.score >= ReferenceScoreWidth'(ReferenceCloseScore)) begin
-          updated_score <= '0;
-        end else if (count == '0) begin
-          updated_score <= held.score;
-        end else if (near) begin
-          updated_score <= (held.score == '0) ? '0 : held.score - 1'b1;
-        end else begin
-          updated_score <= (held.score > ScoreMax - ReferenceScoreWidth'(ReferenceScoreUp)) ?
-              ScoreMax : held.score + ReferenceScoreWidth'(ReferenceScoreUp);
-        end
-      end
-
-      // Only half of a loop step is taken off a closed reference. Its steps fall on UW chips,
-      // and the UW angle sees a step on an early chip through most of the UW but one on a late
-      // chip hardly at all.
-      step_taken <= held.closed ? PhaseWidth'($signed(step_rounded) >>> 1) : step_rounded;
     end
   end
 
@@ -201,24 +144,44 @@ module sw_uw_reference
     end
   end
 
-  // Loop step off, then rounded to the stored width. A seeded symbol opens the reference again
-  // at the seed's preamble point with full weight, in place of its own update.
-  always_ff @(posedge clk_i) begin
-    if (step_valid[1]) begin
-      if (seeded) begin
-        reference_o.phase <= seed_phase;
-        reference_o.count <= CountMax;
-        reference_o.score <= '0;
-        reference_o.closed <= 1'b0;
-      end else begin
-        reference_o.phase <= ReferenceWidth'((pulled - step_taken +
-                                              PhaseWidth'(2 ** (ReferenceLsb - 1))) >> ReferenceLsb);
-        reference_o.count <= updated_count;
-        reference_o.score <= updated_score;
-        reference_o.closed <= updated_closed;
-      end
-    end
-  end
+  sw_uw_reference_update u_main (
+      .clk_i            (clk_i),
+      .measure_i        (measure_i),
+      .angle_i          (angle),
+      .reference_i      (reference_i),
+      .update_i         (step_valid[0]),
+      .write_i          (step_valid[1]),
+      .measured_i       (measured),
+      .step_i           (step_rounded),
+      .first_i          (first),
+      .restart_allowed_i(restart_allowed),
+      .age_phase_i      (symbol_count_i[ReferenceAgeShift-1:0]),
+      .seeded_i         (seeded),
+      .seed_phase_i     (seed_phase),
+      .reference_o      (reference_o)
+  );
+
+  // The narrow reference keeps the 45-degree gate and takes symbols only at a score of 0. It is
+  // never seeded, because only a UW at the first candidate reads it.
+  sw_uw_reference_update #(
+      .WideFirst(1'b0),
+      .TakeScore(0)
+  ) u_narrow (
+      .clk_i            (clk_i),
+      .measure_i        (measure_i),
+      .angle_i          (angle),
+      .reference_i      (narrow_i),
+      .update_i         (step_valid[0]),
+      .write_i          (step_valid[1]),
+      .measured_i       (measured),
+      .step_i           (step_rounded),
+      .first_i          (first),
+      .restart_allowed_i(restart_allowed),
+      .age_phase_i      (symbol_count_i[ReferenceAgeShift-1:0]),
+      .seeded_i         (1'b0),
+      .seed_phase_i     (seed_phase),
+      .reference_o      (narrow_o)
+  );
 
   // Rotation against the reference at the start of the UW. The whole UW's angle holds at its
   // middle, and the halves give the walk of 2e over the 32 symbols back to its start.

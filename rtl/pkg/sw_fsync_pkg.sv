@@ -99,6 +99,7 @@ package sw_fsync_pkg;
   // the top ReferenceWidth bits of a 16-bit phase. Its weight halves with every symbol taken, down
   // to 2^-ReferenceShiftLimit, and the count saturates there. The score is the loop's data score
   // in our own frame, and once it closes the reference its bits count every eighth symbol instead.
+  // Near symbols are taken while the score is at most ReferenceTakeScore.
   localparam int unsigned ReferenceWidth = 13;
   localparam int unsigned ReferenceShiftLimit = 3;
   localparam int unsigned ReferenceCountWidth = ReferenceShiftLimit;
@@ -108,6 +109,7 @@ package sw_fsync_pkg;
   localparam int unsigned ReferenceAgeShift = 3;
   localparam int unsigned ReferenceStaleAge = 9;
   localparam int unsigned ReferenceRestartSymbol = 16;
+  localparam int unsigned ReferenceTakeScore = 4;
 
   typedef struct packed {
     logic [ReferenceWidth-1:0] phase;
@@ -162,6 +164,7 @@ package sw_fsync_pkg;
     metric_t [FirstHistory-1:0] first_history;
     logic [ToaWidth-1:0] toa;
     logic [1:0] rotation;
+    reference_t narrow_reference;
     logic signed [FreqWidth-1:0] coarse_freq;
     logic [RateWidth-1:0] sym_rate;
     header_t header;
