@@ -19,7 +19,8 @@ behind a payload that is a carrier to its end added 57, a review of the carrier 
 to 62, the work on windows that open on a run inside a failed payload added 63, and the work on
 early UW misses of real bursts added 64, the work on weaker bursts behind a held search 65, the
 work on the UW rotation of noisy late bursts and of links tracked from early in the preamble 66,
-and the work on the Es/N0 of short reports at offsets 67. Each row gives the
+the work on the Es/N0 of short reports at offsets 67, and the trace of the remaining rotation
+misses 68. Each row gives the
 failing case, its severity, the fix that the specification and RTL now carry, and the test or
 run that covers it. Where that test is not yet in the suite, the row says so.
 
@@ -786,3 +787,21 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        ``uw_block_miss`` (1 of 128) and ``chain_windows``, which passes, all small build at seed
        11 on 30f5db3, and the unit test's Es/N0 sweep in both builds. The ``hdr_fail`` readings
        over 46 symbols still scatter by about 0.8 dB (README, Known issues).
+   * - 68
+     - The preamble reference of row 66 still reported another UW rotation than the one sent on
+       19 of 1,000 bursts at 6 dB with windows 105 to 119 symbols into the preamble, more than the
+       noise on the tracked preamble symbols gives. A trace of the misses in the floating-point
+       receiver showed three causes. P rested on a symbol 0 that noise had put 45 degrees or more
+       off, with the preamble symbols after it outside the gate. P held two or three symbols when
+       its score stopped it. P froze on its score and closed on the preamble, which also made most
+       of the misses at 4 dB with windows 25 to 104 symbols in, where the held loop drifts.
+     - Medium
+     - A P that holds only its first symbol takes the next within 90 degrees, and near symbols
+       are taken while the score is 4 or less. A UW found at the first candidate, which has only
+       symbol 0 before it, takes r against a narrow reference with the 45-degree gate and a score
+       of 0, because the wide gate lets the first UW chip into P there (Frame sync, Reported
+       rotation). The frame sync context grows by the narrow reference's 21 bits.
+     - ``late_rotation_noise``, ``late_rotation``, ``rotation_early_link`` and ``rotation`` in the
+       small build at seed 11, and ``dv/model/late_rotation.py`` (Verification, UW rotation of
+       late detections). The misses that remain with one or two preamble symbols are mostly
+       noise-limited.

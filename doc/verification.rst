@@ -2561,6 +2561,8 @@ preamble reference. The table comes from these runs, each also with ``--peak-rot
    python3 late_rotation.py --esn0 4
    python3 late_rotation.py --esn0 6 --first 25 --last 104
    python3 late_rotation.py --esn0 4 --first 25 --last 104
+   python3 late_rotation.py --esn0 6 --first -60 --last 24
+   python3 late_rotation.py --esn0 4 --first -60 --last 24
 
 .. list-table::
    :header-rows: 1
@@ -2570,26 +2572,33 @@ preamble reference. The table comes from these runs, each also with ``--peak-rot
      - Another rotation than sent, against the reference
    * - noise-free, 105 to 119 symbols
      - 58
-     - 2
+     - 0
    * - 10 dB, 105 to 119 symbols
      - 84
-     - 5
+     - 1
    * - 6 dB, 105 to 119 symbols
      - 123
-     - 27
+     - 10
    * - 4 dB, 105 to 119 symbols
      - 159
-     - 72
+     - 28
    * - 6 dB, 25 to 104 symbols
      - 25
-     - 7
+     - 0
    * - 4 dB, 25 to 104 symbols
      - 105
-     - 49
+     - 14
+   * - 6 dB, -60 to 24 symbols (preamble estimate loaded)
+     - 1
+     - 0
+   * - 4 dB, -60 to 24 symbols (preamble estimate loaded)
+     - 8
+     - 2
 
-Every burst gave a report. With the window 105 to 119 symbols in, only 1 to 15 preamble symbols
-are tracked before the UW, and at 4 dB a single symbol's phase has a standard deviation of about
-26 degrees, so a share of these misses cannot be avoided by any reference taken from them.
+The runs were taken on 13be717 with seed 11. Every burst gave a report. With the window 105 to
+119 symbols in, only 1 to 15 preamble symbols are tracked before the UW, and at 4 dB a single
+symbol's phase has a standard deviation of about 26 degrees, so a share of these misses cannot be
+avoided by any reference taken from them.
 
 ``bdm_model.py --mcrb`` prints the TOA bound, ``--toa`` the model's own TOA spread, and
 ``--per RATE`` sweeps the packet error rate of the model alone.

@@ -448,9 +448,10 @@ as follows:
 
 * Tracked symbol 0 sets P to a. Its point is derotated before the quadrant turn and can lie
   anywhere, so it goes into the CORDIC turned by half a cycle when I + Q is negative.
-* A later symbol is near when a lies within 45 degrees of P. A near symbol is taken while the
-  score is 0 and moves P by (a - P) / 2^s, where s is 1 for the second and third symbol taken, 2
-  up to the seventh and 3 from then on.
+* A later symbol is near when a lies within 45 degrees of P, or within 90 degrees while P still
+  holds only the symbol that set it. A near symbol is taken while the score is 4 or less and
+  moves P by (a - P) / 2^s, where s is 1 for the second and third symbol taken, 2 up to the
+  seventh and 3 from then on.
 * The score counts the other symbols like the loop's data score (2 up for a symbol that is not
   near, 1 down for one that is, held between 0 and 15). It starts once a second symbol has been
   taken, so that a noisy symbol 0 cannot shut out the preamble after it.
@@ -464,6 +465,9 @@ as follows:
   the UW angle sees it.
 * A record that carries a seed sets P to the seed less 45 degrees, with count 7, score 0 and P
   open, in place of its own update.
+* Beside P we keep a narrow reference N, updated by the same rules from the same angles, except
+  that its gate stays at 45 degrees and it takes a near symbol only at a score of 0. N is never
+  seeded. A UW found at the first candidate (tracked symbol 64) takes r against N instead of P.
 
 The point is taken a sample early because with the coarse timing up to a sample and a half late
 the samples at tau of the last preamble symbol already carry the first UW chip. With the window
@@ -500,9 +504,27 @@ counts or more (about 70 symbols) ended well before the UW and has walked off wi
 error, and the peak's rotation is reported instead. The preset keeps the peak's rotation in every
 case, because that is the one that lines the NCO up with the UW.
 
-With few preamble symbols before the UW and much noise, P can itself be more than 45 degrees off.
-At 4 dB one symbol's phase has a standard deviation of about 26 degrees. How often that happens
-is measured in the floating-point receiver (Verification page, UW rotation of late detections).
+The gate and the score are set by what goes wrong on a short noisy preamble. A symbol 0 that
+noise has put 45 degrees or more off the preamble would leave every later symbol outside a
+45-degree gate, so P would rest on that one symbol up to the UW. The 90-degree gate lets the second
+symbol in, and after that the two-symbol mean is close enough for the usual gate. A P built from
+two or three symbols can also be 30 degrees off, so that many of the next preamble symbols miss the
+gate and the score climbs. If only a score of 0 let symbols in, P would freeze and close on the
+preamble itself. With the threshold at 4 it keeps taking the near ones and finds its way back. The
+same holds for a P that has to follow the carrier on its own after the loop's data score has
+stopped the loop on a noisy preamble.
+
+The wide gate has a cost. When the UW starts on tracked symbol 1, symbol 0 is the only preamble
+symbol, and the 90-degree gate lets in the first UW chip whenever it lands next to the preamble's
+quadrant, which moves P halfway to the wrong grid point. That is the only case in which the
+candidate lies on tracked symbol 64, so r is then taken against N. The UW chips that N lets in lie
+within 45 degrees of symbol 0, so they sit on the preamble's own quarter-cycle grid and pull N onto
+it, which helps when symbol 0 alone lies near the edge of its quadrant.
+
+With few preamble symbols before the UW and much noise, P can still be more than 45 degrees off.
+At 4 dB one symbol's phase has a standard deviation of about 26 degrees, and with one or two
+preamble symbols a mean over them misses as well. How often that happens is measured in the
+floating-point receiver (Verification page, UW rotation of late detections).
 
 For example a burst detected 117 symbols into its preamble starts its UW on tracked symbol 3, so
 symbols 0 to 2 set P, say to 0. The first UW chips close P, and the phase gear then turns the NCO
@@ -511,15 +533,17 @@ that turn at its middle (theta = -35 degrees) and little of it at its start (the
 degrees, so 2e = -23 degrees). Its peak has rotation 0, and r = round((0 - 35 + 20 + 23) / 90)
 mod 4 = 0.
 
-P keeps the top 13 bits of a 16-bit phase and takes 21 bits of the search view of ``progress``
-with its count (3 bits), score (4 bits) and closed flag, which fills that view to the 48 bits of
-the payload view. The record carries the phase it was derotated with (``phase_tau``) for the loop
-step, and the seed in ``seed`` (a valid bit and 13 bits of angle, 2^13 per cycle), which rides in
-the early and middle stages to the reference unit and needs no context bits. The point is turned
-at t = 0 and its angle is out at t = 13. P is updated at t = 13 to 15 and written back from
-t = 16 with the rest of the search view. On confirmation the rotation is formed at t = 19 to 21
-from the P that the visit read, and the write-back stores it in ``rotation``, from which the
-descriptor takes it at the end of the burst.
+P keeps the top 13 bits of a 16-bit phase and takes 21 bits of the search view of ``progress`` with
+its count (3 bits), score (4 bits) and closed flag, which fills that view to the 48 bits of the
+payload view. The record carries the phase it was derotated with (``phase_tau``) for the loop step,
+and the seed in ``seed`` (a valid bit and 13 bits of angle, 2^13 per cycle), which rides in the
+early and middle stages to the reference unit and needs no context bits. N takes 21 bits of its own
+in the frame sync context (``narrow_reference``), outside ``progress``, whose search view is full.
+Both references are updated by one module each (``sw_uw_reference_update``) from the shared angle
+and step. The point is turned at t = 0 and its angle is out at t = 13. P and N are updated at
+t = 13 to 15 and written back from t = 16 with the rest of the search view. On confirmation the
+rotation is formed at t = 19 to 21 from the P (or N) that the visit read, and the write-back stores
+it in ``rotation``, from which the descriptor takes it at the end of the burst.
 
 Header and payload
 ------------------
