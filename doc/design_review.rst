@@ -19,8 +19,7 @@ behind a payload that is a carrier to its end added 57, a review of the carrier 
 to 62, the work on windows that open on a run inside a failed payload added 63, and the work on
 early UW misses of real bursts added 64, the work on weaker bursts behind a held search 65, the
 work on the UW rotation of noisy late bursts and of links tracked from early in the preamble 66,
-the work on the Es/N0 of short reports at offsets 67, and the work on constant payloads that
-slip a quadrant 68. Each row gives the
+the work on the Es/N0 of short reports at offsets 67, the work on constant payloads that slip a quadrant 68, and the trace of the remaining rotation misses 69. Each row gives the
 failing case, its severity, the fix that the specification and RTL now carry, and the test or
 run that covers it. Where that test is not yet in the suite, the row says so.
 
@@ -471,10 +470,8 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        and about 1 % at 6 dB. The carrier loop's transition detector gets no error from a constant
        carrier, so the phase walks on the residual frequency and slips a quadrant.
      - Medium
-     - None at first, and the Interface page stated it under Tracking. Row 68 later gave such
-       stretches the track gear.
-     - The floating-point receiver. ``constant_payload`` at 6 dB passes at seed 11, and
-       ``constant_edge`` (row 68).
+     - None. The Interface page states it under Tracking.
+     - The floating-point receiver. ``constant_payload`` at 6 dB passes at seed 11.
    * - 46
      - A payload of 0xFF bytes is not a carrier to its end, because the RS parity of 0xFF bytes is
        not constant.
@@ -807,3 +804,21 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        ``dv/model/constant_slip.py``, which slips 6 and 22 of 500 at 4 dB and 0 and 1 at 6 dB
        after the change (Demodulator, After the UW). Slips that start before the activity falls
        remain (README, Known issues).
+   * - 69
+     - The preamble reference of row 66 still reported another UW rotation than the one sent on
+       19 of 1,000 bursts at 6 dB with windows 105 to 119 symbols into the preamble, more than the
+       noise on the tracked preamble symbols gives. A trace of the misses in the floating-point
+       receiver showed three causes. P rested on a symbol 0 that noise had put 45 degrees or more
+       off, with the preamble symbols after it outside the gate. P held two or three symbols when
+       its score stopped it. P froze on its score and closed on the preamble, which also made most
+       of the misses at 4 dB with windows 25 to 104 symbols in, where the held loop drifts.
+     - Medium
+     - A P that holds only its first symbol takes the next within 90 degrees, and near symbols
+       are taken while the score is 4 or less. A UW found at the first candidate, which has only
+       symbol 0 before it, takes r against a narrow reference with the 45-degree gate and a score
+       of 0, because the wide gate lets the first UW chip into P there (Frame sync, Reported
+       rotation). The frame sync context grows by the narrow reference's 21 bits.
+     - ``late_rotation_noise``, ``late_rotation``, ``rotation_early_link`` and ``rotation`` in the
+       small build at seed 11, and ``dv/model/late_rotation.py`` (Verification, UW rotation of
+       late detections). The misses that remain with one or two preamble symbols are mostly
+       noise-limited.
