@@ -120,6 +120,22 @@ ESN0_FILTER_LOSS = (0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 2, 3, 3, 4,
                     4, 5, 5, 6, 6, 7, 7, 8, 8, 9, 10, 10, 11, 12, 13, 14)
 LOCK_ACTIVITY_GATE = 16
 LOCK_LEVEL_FRACTION = 5.0 / 8.0
+# Preamble moments. Tracked symbols 16 to 95 are summed four symbols late, until a rail of the
+# point at tau or tau + 2 falls below -1/4 of the amplitude (from symbol 12 on) or data is seen.
+# They are pooled with the data moments in the log domain, weighted by the two counts, once the
+# equalized set has samples, and dropped when the UW is found after symbol 320. Measurements
+# switch the pooling off here.
+PREAMBLE_MOMENTS = True
+PREAMBLE_FIRST = 16
+PREAMBLE_END = 96
+PREAMBLE_STOP_FIRST = 12
+PREAMBLE_STOP_FRACTION = 0.25
+PREAMBLE_UW_LIMIT = 320
+PREAMBLE_MIN = 16
+# Preamble weight in 1/32 by t = lg(preamble count) - lg(data count), lg being four times the
+# leading one's position plus the next two bits, t limited to -16 to 15
+PREAMBLE_WEIGHT_UNIT = 32
+PREAMBLE_WEIGHTS = tuple(int(math.floor(32.0 / (1.0 + 2.0 ** (-t / 4.0)) + 0.5)) for t in range(-16, 16))
 
 # Preamble reference for the UW rotation. An open reference that holds only the symbol that set
 # it is set again from this symbol on by one that lies 45 degrees or more away.
@@ -281,6 +297,8 @@ class Tracker:
         self.data_block_seen = False
         self.early_taken = False
         self.level_restart = False
+        self.preamble = PreambleMoments()
+        self.recent = []
 
     def tau(self):
         return self.base + 2 + self.mu
@@ -305,6 +323,9 @@ class Tracker:
         i_tau, q_tau = values[1].real, values[1].imag
         i_half, q_half = values[3].real, values[3].imag
         k = self.count
+        if self.after_uw < 0:
+            self.preamble.add(k, values, self.recent, self.amplitude, self.data_seen)
+            self.recent = [(i_tau, q_half)] + self.recent[:ESN0_DELAY - 1]
         if k < AMPLITUDE_SYMBOLS:
             step = 2.0 ** min(int(k + 1).bit_length() - 1, AMPLITUDE_SHIFT_MAX)
             self.amplitude += (abs(i_tau) + abs(q_half) - self.amplitude) / step
@@ -454,6 +475,7 @@ class Tracker:
             angle += FOLLOW_GAIN * step / 2.0
             self.amplitude = math.sqrt(2.0) * sum(four) / (4 * FOLLOW_HALF_SYMBOLS)
             self.level_restart = True
+            self.preamble.clear()
         self.follow_reference = angle if clean else None
         self.follow_levels = levels if clean else []
         self.follow_seed = first[0] + turn / 2.0 if clean else None
@@ -762,6 +784,57 @@ class LockDetector:
         return self.level >= LOCK_LEVEL_FRACTION * self.amplitude and self.surplus >= 0.0
 
 
+class PreambleMoments:
+    """Signed sums of I(tau) and Q(tau + 2) and their squares over the tracked preamble. A
+    sample enters four symbols after it was taken, so the UW chips in flight are dropped when
+    the stop test fires on a later chip."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.count = 0
+        self.sum_i = 0.0
+        self.sum_q = 0.0
+        self.square = 0.0
+        self.stopped = False
+
+    def copy(self):
+        other = PreambleMoments()
+        other.__dict__.update(self.__dict__)
+        return other
+
+    def add(self, k, values, recent, amplitude, data_seen):
+        rails = (values[1].real, values[1].imag, values[3].real, values[3].imag)
+        if data_seen or (k >= PREAMBLE_STOP_FIRST and min(rails) < -PREAMBLE_STOP_FRACTION * amplitude):
+            self.stopped = True
+        if not self.stopped and PREAMBLE_FIRST + ESN0_DELAY <= k < PREAMBLE_END + ESN0_DELAY:
+            i_value, q_value = recent[ESN0_DELAY - 1]
+            self.count += 1
+            self.sum_i += i_value
+            self.sum_q += q_value
+            self.square += i_value ** 2 + q_value ** 2
+
+    def reading(self):
+        """Es/N0 in dB, None below the count that pools or for a noise moment of zero or less"""
+        if self.count < PREAMBLE_MIN:
+            return None
+        signal = self.sum_i ** 2 + self.sum_q ** 2
+        noise = self.count * self.square - signal
+        return 10.0 * math.log10(signal / noise) if noise > 0.0 else None
+
+
+def log_count(n):
+    """Four times log2 of a count, from the leading one and the two bits after it"""
+    msb = n.bit_length() - 1
+    return 4 * msb + (((n << 2) >> msb) & 3)
+
+
+def preamble_weight(preamble_count, data_count):
+    t = max(-16, min(15, log_count(preamble_count) - log_count(data_count)))
+    return PREAMBLE_WEIGHTS[t + 16] / PREAMBLE_WEIGHT_UNIT
+
+
 def esn0_freq_index(freq):
     """Row of the seed and loss tables for a loop frequency in cycles per symbol"""
     return min(int(math.floor(abs(freq) * ESN0_FREQ_STEPS)), ESN0_FREQ_INDEX_MAX)
@@ -781,7 +854,8 @@ class EsN0Estimator:
     CROSS = (-4, -3, -2, -1, 0, 1, 2, 3)
     OWN = (-2, -1, 1, 2)
 
-    def __init__(self, freq=0.0, amplitude=0.0):
+    def __init__(self, freq=0.0, amplitude=0.0, preamble=None):
+        self.preamble = preamble
         self.samples = []
         self.signs = []
         self.taps = self.seeds(freq, amplitude)
@@ -859,7 +933,14 @@ class EsN0Estimator:
         ratios = [reading for reading in readings if reading is not None]
         if len(ratios) < len(readings) and (not ratios or max(ratios) <= 40.0):
             return 40.0
-        return max(ratios) + ESN0_FILTER_LOSS[esn0_freq_index(freq)] / ESN0_LOSS_UNIT * 10.0 * math.log10(2.0)
+        data = max(ratios) + ESN0_FILTER_LOSS[esn0_freq_index(freq)] / ESN0_LOSS_UNIT * 10.0 * math.log10(2.0)
+        preamble = None
+        if PREAMBLE_MOMENTS and self.preamble is not None and self.count > ESN0_DELAY:
+            preamble = self.preamble.reading()
+        if preamble is None:
+            return data
+        weight = preamble_weight(self.preamble.count, min(self.count, ESN0_AVERAGE))
+        return data + weight * (preamble - data)
 
     @staticmethod
     def _reading(signal, square, level):
@@ -1007,7 +1088,8 @@ def follow(samples, detection, coarse, uw_select, max_depth):
             search.level = tracker.amplitude
             tracker.level_restart = False
         references.append((reference.phase, reference.usable()))
-        states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded))
+        states.append((tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded,
+                       tracker.preamble.copy()))
 
         # Past the last candidate the search goes on while a carrier block ended recently
         held.append(blocks.since_carrier(visit) <= HOLD_SYMBOLS and visit < SEARCH_SYMBOLS_MAX)
@@ -1039,7 +1121,11 @@ def follow(samples, detection, coarse, uw_select, max_depth):
     visit, alignment, phase, sign, offset, theta, theta_half = found
     rotation = {(0, 1.0): 0, (1, 1.0): 1, (0, -1.0): 2, (1, -1.0): 3}[(alignment, sign)]
     uw_end = search.taus[visit] + phase - 2 - 2 * alignment + offset
-    tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded = states[visit + 1]
+    (tracker.base, tracker.mu, tracker.phase, tracker.coarse_phase, tracker.freq, tracker.loaded,
+     tracker.preamble) = states[visit + 1]
+    # A UW this late follows a preamble that began after the preamble moments' window
+    if visit + 2 > PREAMBLE_UW_LIMIT:
+        tracker.preamble.clear()
     # A UW past the last candidate follows a preamble that began after tracking, so the preamble
     # estimate came from another carrier and the UW path stands in for it
     if visit >= LAST_VISIT:
@@ -1069,7 +1155,7 @@ def follow(samples, detection, coarse, uw_select, max_depth):
 
     # Header
     lock = LockDetector(tracker.amplitude)
-    esn0 = EsN0Estimator(tracker.coarse + tracker.freq, tracker.amplitude)
+    esn0 = EsN0Estimator(tracker.coarse + tracker.freq, tracker.amplitude, tracker.preamble)
     soft = []
     for _ in range(model.HEADER_SYMBOLS):
         if not tracker.fits():

@@ -30,6 +30,9 @@ module sw_demod_chk
     input logic entry_push_i,
     input logic entry_ready_i,
     input logic entry_pop_i,
+    input logic esn0_push_i,
+    input logic esn0_ready_i,
+    input logic esn0_valid_i,
     input logic entry_valid_i,
     input logic measure_valid_i,
     input logic rotated_valid_i,
@@ -287,6 +290,12 @@ module sw_demod_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) entry_pop_i |-> entry_valid_i)
   else $error("record FIFO underflow");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) esn0_push_i |-> esn0_ready_i)
+  else $error("Es/N0 FIFO overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_pop_i |-> esn0_valid_i)
+  else $error("Es/N0 FIFO underflow");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rotated_valid_i && rotated_index_i < 3'd4 |=> rotated_valid_i &&
       rotated_index_i == $past(
@@ -339,6 +348,9 @@ bind sw_demod sw_demod_chk #(
     .entry_push_i    (entry_push),
     .entry_ready_i   (entry_ready),
     .entry_pop_i     (entry_pop),
+    .esn0_push_i     (esn0_delay[EsN0Delay-1]),
+    .esn0_ready_i    (esn0_ready),
+    .esn0_valid_i    (esn0_valid),
     .entry_valid_i   (entry_valid),
     .measure_valid_i (measure.valid),
     .rotated_valid_i (rotated.valid),

@@ -10,5 +10,6 @@ rtl/demod/sw_carrier_loop.sv
 rtl/demod/sw_timing_loop.sv
 rtl/demod/sw_lock_detector.sv
 rtl/demod/sw_esn0_moments.sv
+rtl/demod/sw_esn0_preamble.sv
 rtl/demod/sw_soft_quantizer.sv
 rtl/demod/sw_demod.sv

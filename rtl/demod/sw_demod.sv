@@ -20,9 +20,11 @@ module sw_demod
     sw_symbol_if.source symbol
 );
 
-  // The record enters the FIFO once the front end has its NCO phase and Es/N0, and leaves
-  // when the back end has finished, which fixes the latency at 38 cycles.
+  // The record enters the FIFO once the front end has its NCO phase, and leaves when the back
+  // end has finished, which fixes the latency at 38 cycles. The Es/N0 reading comes later and
+  // waits in a FIFO of its own.
   localparam int unsigned EntryDelay = 7;
+  localparam int unsigned EsN0Delay = 12;
   localparam int unsigned ResultDelay = 6;
   // Entries stay from cycle 8 to cycle 37 after their issue, so with issues 8 cycles apart at
   // most four are held
@@ -40,7 +42,6 @@ module sw_demod
     ctx_t ctx;
     logic [NcoWidth-1:0] phase_tau;
     logic [NcoWidth-1:0] estimate_tau;
-    logic signed [EsN0Width-1:0] esn0;
     logic [OffsetIndexWidth-1:0] offset_index;
     logic offset_negative;
     logic signed [PredictionWidth-1:0] prediction_i;
@@ -69,6 +70,15 @@ module sw_demod
   logic [NcoWidth-1:0] phase_tau;
   logic [CordicPhaseWidth-1:0] phases[NumInterp];
   logic signed [EsN0Width-1:0] esn0;
+  logic fresh;
+  logic [EsN0Delay-1:0] esn0_delay;
+  logic signed [EsN0Width-1:0] entry_esn0;
+  // Es/N0 FIFO status is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic esn0_ready;
+  logic esn0_valid;
+  logic [$clog2(FifoDepth+1)-1:0] esn0_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [OffsetIndexWidth-1:0] offset_index;
   logic offset_negative;
   logic signed [PredictionWidth-1:0] prediction_i;
@@ -101,6 +111,7 @@ module sw_demod
   logic [MomentCountWidth-1:0] moment_count;
   logic [MomentAbsWidth-1:0] moment_abs;
   logic [MomentSquareWidth-1:0] moment_square;
+  preamble_moments_t preamble_moments;
 
   typedef struct packed {
     logic vector;
@@ -315,11 +326,14 @@ module sw_demod
     end
   end
 
-  // The first symbol of a burst starts with empty moments and no taps, as ctx does
+  // The first symbol of a burst starts with empty moments and no taps, as ctx does. An empty
+  // preamble count keeps the stale sums out.
+  assign fresh = issue.first && !issue.flush;
+
   sw_esn0 u_esn0 (
       .clk_i             (clk_i),
       .load_i            (issue.valid),
-      .count_i           ((issue.first && !issue.flush) ? '0 : issue.ctx.carrier.moment_count),
+      .count_i           (fresh ? '0 : issue.ctx.carrier.moment_count),
       .abs_i             (issue.ctx.carrier.moment_abs),
       .square_i          (issue.ctx.carrier.moment_square),
       .equalized_abs_i   (issue.ctx.carrier.equalized_abs),
@@ -327,6 +341,10 @@ module sw_demod
       .isi_i             (issue.ctx.carrier.equalized_isi),
       .coarse_freq_i     (issue.ctx.carrier.coarse_freq),
       .freq_i            (issue.ctx.carrier.freq),
+      .preamble_count_i  (fresh ? '0 : issue.ctx.carrier.preamble_moments.count),
+      .preamble_sum_i_i  (issue.ctx.carrier.preamble_moments.sum_i),
+      .preamble_sum_q_i  (issue.ctx.carrier.preamble_moments.sum_q),
+      .preamble_square_i (issue.ctx.carrier.preamble_moments.square),
       .esn0_o            (esn0),
       .offset_index_o    (offset_index),
       .offset_negative_o (offset_negative)
@@ -371,7 +389,6 @@ module sw_demod
     entry_in.ctx = ctx;
     entry_in.phase_tau = phase_tau;
     entry_in.estimate_tau = estimate_tau;
-    entry_in.esn0 = esn0;
     entry_in.offset_index = offset_index;
     entry_in.offset_negative = offset_negative;
     entry_in.prediction_i = prediction_i;
@@ -379,6 +396,29 @@ module sw_demod
   end
 
   assign entry_push = entry_delay[EntryDelay-1];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      esn0_delay <= '0;
+    end else begin
+      esn0_delay <= {esn0_delay[EsN0Delay-2:0], captured};
+    end
+  end
+
+  sw_fifo #(
+      .Width(EsN0Width),
+      .Depth(FifoDepth)
+  ) u_esn0_readings (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (esn0_delay[EsN0Delay-1]),
+      .in_ready_o (esn0_ready),
+      .in_data_i  (esn0),
+      .out_valid_o(esn0_valid),
+      .out_ready_i(entry_pop),
+      .out_data_o (entry_esn0),
+      .count_o    (esn0_count)
+  );
 
   sw_fifo #(
       .Width(EntryWidth),
@@ -551,6 +591,20 @@ module sw_demod
       .taps_o        (taps)
   );
 
+  sw_esn0_preamble u_preamble_moments (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .measure       (measure.sink),
+      .moments_i     (entry.ctx.carrier.preamble_moments),
+      .oldest_i      (entry.ctx.carrier.delayed[EqualizerDelay-1]),
+      .symbol_count_i(entry.ctx.carrier.symbol_count),
+      .amplitude_i   (entry.ctx.carrier.amplitude),
+      .data_seen_i   (entry.ctx.carrier.score.preamble.data_seen),
+      .uw_found_i    (entry.uw_found),
+      .uw_seen_i     (entry.ctx.carrier.uw_seen),
+      .moments_o     (preamble_moments)
+  );
+
   sw_soft_quantizer u_soft_quantizer (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -583,7 +637,7 @@ module sw_demod
         record.phase_tau = entry.phase_tau;
         record.decision = decision;
         record.locked = locked;
-        record.esn0 = entry.esn0;
+        record.esn0 = entry_esn0;
         record.step.advance = loop_advance;
         record.step.fetch_offset = '0;
         record.step.need = StepWidth'(IssueSamples);
@@ -628,6 +682,9 @@ module sw_demod
           record.ctx.carrier.score.preamble.data_seen  = data_seen;
         end
         record.ctx.carrier.loaded = loaded;
+        // A follow step restarts the amplitude on another carrier, and the preamble moments
+        // with it
+        record.ctx.carrier.preamble_moments = level_restart ? '0 : preamble_moments;
       end
       symbol.channel <= entry.channel;
       symbol.symbol  <= record;

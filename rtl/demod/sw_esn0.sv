@@ -4,7 +4,9 @@
 // The ratio goes to log2 through a leading-one detector and a 32-entry mantissa table, and the
 // difference is scaled by 4 x 10 log10(2) as 193/1024. The moments are taken from the issue
 // itself and held, and the stages after them run freely. The matched filter's loss at the
-// loop frequency, less what the equalizer takes back, is added to the log2 ratio.
+// loop frequency, less what the equalizer takes back, is added to the log2 ratio. The preamble
+// moments give a third ratio, (S_I^2 + S_Q^2) / (n S_2 - S_I^2 - S_Q^2) for the sums S over n
+// symbols, which is pooled with the larger data ratio in the log domain, weighted by the counts.
 
 module sw_esn0
   import sw_pkg::*;
@@ -20,6 +22,10 @@ module sw_esn0
     input  logic        [MomentSquareWidth-1:0] isi_i,
     input  logic signed [        FreqWidth-1:0] coarse_freq_i,
     input  logic signed [        FreqWidth-1:0] freq_i,
+    input  logic        [PreambleCountWidth-1:0] preamble_count_i,
+    input  logic signed [  PreambleSumWidth-1:0] preamble_sum_i_i,
+    input  logic signed [  PreambleSumWidth-1:0] preamble_sum_q_i,
+    input  logic     [PreambleSquareWidth-1:0] preamble_square_i,
     output logic signed [        EsN0Width-1:0] esn0_o,
     output logic        [ OffsetIndexWidth-1:0] offset_index_o,
     output logic                                offset_negative_o
@@ -133,6 +139,89 @@ module sw_esn0
   logic signed [TotalFreqWidth-1:0] total_freq;
   logic [TotalFreqWidth-1:0] offset_magnitude;
 
+  localparam int unsigned PreambleProductWidth = 2 * PreambleSumWidth;
+  localparam int unsigned PreamblePowerWidth = PreambleProductWidth + 1;
+  localparam int unsigned ScaledSquareWidth = PreambleCountWidth + 1 + PreambleSquareWidth;
+  localparam int unsigned WeightWidth = 6;
+  localparam int unsigned WeightFraction = 5;
+  localparam int unsigned CountLogWidth = 7;
+  localparam int unsigned WeightIndexWidth = 5;
+  localparam int WeightIndexLimit = 2 ** (WeightIndexWidth - 1);
+  localparam int unsigned PooledWidth = LogWidth + WeightWidth + 1;
+
+  // Preamble weight in 1/32, 32 / (1 + 2^(-t/4)) rounded, for t = -16 to 15 the difference of
+  // the counts' logs in quarters
+  localparam logic [WeightWidth-1:0] WeightTable[2**WeightIndexWidth] = '{
+      WeightWidth'(2),
+      WeightWidth'(2),
+      WeightWidth'(3),
+      WeightWidth'(3),
+      WeightWidth'(4),
+      WeightWidth'(4),
+      WeightWidth'(5),
+      WeightWidth'(6),
+      WeightWidth'(6),
+      WeightWidth'(7),
+      WeightWidth'(8),
+      WeightWidth'(9),
+      WeightWidth'(11),
+      WeightWidth'(12),
+      WeightWidth'(13),
+      WeightWidth'(15),
+      WeightWidth'(16),
+      WeightWidth'(17),
+      WeightWidth'(19),
+      WeightWidth'(20),
+      WeightWidth'(21),
+      WeightWidth'(23),
+      WeightWidth'(24),
+      WeightWidth'(25),
+      WeightWidth'(26),
+      WeightWidth'(26),
+      WeightWidth'(27),
+      WeightWidth'(28),
+      WeightWidth'(28),
+      WeightWidth'(29),
+      WeightWidth'(29),
+      WeightWidth'(30)
+  };
+
+
+  logic signed [PreambleSumWidth-1:0] preamble_sum_i;
+  logic signed [PreambleSumWidth-1:0] preamble_sum_q;
+  logic [PreambleSquareWidth-1:0] preamble_square;
+  logic [PreambleCountWidth-1:0] preamble_count;
+  logic [MomentCountWidth-1:0] data_count;
+  logic signed [PreambleProductWidth-1:0] preamble_product_i;
+  logic signed [PreambleProductWidth-1:0] preamble_product_q;
+  logic signed [ScaledSquareWidth-1:0] scaled_square;
+  logic [PreamblePowerWidth-1:0] preamble_signal[2];
+  logic [ScaledSquareWidth-1:0] preamble_scaled;
+  logic signed [ScaledSquareWidth:0] preamble_noise;
+  logic [PreamblePowerWidth-1:0] preamble_signal_held;
+  logic [5:0] preamble_msb[2][2];
+  logic [TableIndexWidth-1:0] preamble_index[2];
+  logic [1:0] preamble_clean;
+  logic signed [LogWidth-1:0] preamble_log;
+  logic signed [CountLogWidth:0] count_log_difference;
+  logic [WeightWidth-1:0] weight;
+  logic preamble_usable;
+  logic signed [LogWidth-1:0] data_log;
+  logic signed [LogWidth:0] log_difference;
+  logic signed [PooledWidth-1:0] weighted;
+  logic signed [LogWidth-1:0] pooled;
+  logic empty_late;
+  logic ceiling_late;
+
+  // Four times log2 of a count, from its leading one and the two bits after it
+  function automatic logic [CountLogWidth-1:0] count_log(input logic [MomentCountWidth-1:0] count);
+    logic [5:0] msb;
+    logic [1:0] fraction;
+    msb = leading_one(48'(count));
+    fraction = 2'((MomentCountWidth + 2)'({count, 2'b0}) >> msb);
+    return CountLogWidth'({msb, 2'b0}) + CountLogWidth'(fraction);
+  endfunction
+
   // a1 of both sets with four fraction bits, squared over two stages. The moments are registered
   // here on the issue, a cycle before the demodulator's own context register has them, so the
   // squares start from a flop and the result still comes seven cycles after that register.
@@ -149,6 +238,11 @@ module sw_esn0
       plain_only <= count_i <= MomentCountWidth'(EqualizerDelay);
       coarse_freq_held <= coarse_freq_i;
       freq_held <= freq_i;
+      preamble_sum_i <= preamble_sum_i_i;
+      preamble_sum_q <= preamble_sum_q_i;
+      preamble_square <= preamble_square_i;
+      preamble_count <= preamble_count_i;
+      data_count <= count_i;
     end
   end
 
@@ -241,20 +335,133 @@ module sw_esn0
     end
   end
 
-  // Quarter dB from the larger ratio. Each set can only read low from its own flaw, the plain one
-  // from the ISI it keeps and the equalized one from its taps' noise, so the larger is taken.
-  // The equalized set has no samples over the first four symbols.
+  // Preamble ratio, a stage behind the data ratios: sums squared and n S_2 over two stages,
+  // signal and noise, leading ones, mantissas, log2 ratio
+  sw_multiplier #(
+      .AWidth(PreambleSumWidth),
+      .BWidth(PreambleSumWidth)
+  ) u_preamble_i (
+      .clk_i    (clk_i),
+      .a_i      (preamble_sum_i),
+      .b_i      (preamble_sum_i),
+      .product_o(preamble_product_i)
+  );
+
+  sw_multiplier #(
+      .AWidth(PreambleSumWidth),
+      .BWidth(PreambleSumWidth)
+  ) u_preamble_q (
+      .clk_i    (clk_i),
+      .a_i      (preamble_sum_q),
+      .b_i      (preamble_sum_q),
+      .product_o(preamble_product_q)
+  );
+
+  sw_multiplier #(
+      .AWidth (PreambleCountWidth + 1),
+      .BWidth (PreambleSquareWidth),
+      .BSigned(1'b0)
+  ) u_preamble_square (
+      .clk_i    (clk_i),
+      .a_i      ($signed({1'b0, preamble_count})),
+      .b_i      (preamble_square),
+      .product_o(scaled_square)
+  );
+
   always_ff @(posedge clk_i) begin
-    logic signed [LogWidth-1:0] chosen;
+    preamble_signal[0] <= PreamblePowerWidth'(preamble_product_i) +
+        PreamblePowerWidth'(preamble_product_q);
+    preamble_scaled <= ScaledSquareWidth'(scaled_square);
+  end
+
+  always_ff @(posedge clk_i) begin
+    preamble_noise <= $signed({1'b0, preamble_scaled}) -
+        $signed((ScaledSquareWidth + 1)'(preamble_signal[0]));
+    preamble_signal[1] <= preamble_signal[0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    preamble_signal_held <= preamble_signal[1];
+    preamble_msb[0][0] <= leading_one(48'(preamble_signal[1]));
+    preamble_msb[0][1] <= leading_one(48'(preamble_noise));
+    preamble_clean[0] <= !preamble_noise[ScaledSquareWidth] && (preamble_noise != '0);
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [47:0] signal_normalized;
+    logic [47:0] noise_normalized;
+    signal_normalized = 48'(preamble_signal_held) << (6'd47 - preamble_msb[0][0]);
+    noise_normalized = 48'(preamble_noise) << (6'd47 - preamble_msb[0][1]);
+    preamble_index[0] <= TableIndexWidth'(signal_normalized >> (47 - TableIndexWidth));
+    preamble_index[1] <= TableIndexWidth'(noise_normalized >> (47 - TableIndexWidth));
+    preamble_msb[1] <= preamble_msb[0];
+    preamble_clean[1] <= preamble_clean[0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    preamble_log <= ((LogWidth'(preamble_msb[1][0]) - LogWidth'(preamble_msb[1][1])) <<< 6) +
+        LogWidth'(LogMantissa[preamble_index[0]]) - LogWidth'(LogMantissa[preamble_index[1]]);
+  end
+
+  // Preamble weight from the two counts. These stages and the ones below hold for the eight
+  // cycles between issues, so a stage may read any earlier one that is still on the same issue.
+  always_ff @(posedge clk_i) begin
+    count_log_difference <= $signed({1'b0, count_log(MomentCountWidth'(preamble_count))}) -
+        $signed({1'b0, count_log(data_count)});
+    preamble_usable <= preamble_count >= PreambleCountWidth'(PreambleMin) && !plain_only;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (count_log_difference < -(CountLogWidth + 1)'(WeightIndexLimit)) begin
+      weight <= WeightTable[0];
+    end else if (count_log_difference >= (CountLogWidth + 1)'(WeightIndexLimit)) begin
+      weight <= WeightTable[2**WeightIndexWidth-1];
+    end else begin
+      weight <= WeightTable[WeightIndexWidth'(count_log_difference +
+                                              (CountLogWidth + 1)'(WeightIndexLimit))];
+    end
+  end
+
+  // Data reading in log2, the larger ratio. Each set can only read low from its own flaw, the
+  // plain one from the ISI it keeps and the equalized one from its taps' noise, so the larger is
+  // taken. The equalized set has no samples over the first four symbols, and the preamble pools
+  // only once it has.
+  always_ff @(posedge clk_i) begin
+    data_log <= (!plain[4] && (ratio_log[1] > ratio_log[0])) ? ratio_log[1] : ratio_log[0];
+    ceiling_late <= clean[2][0] || (!plain[4] && clean[2][1]);
+    empty_late <= empty[5];
+  end
+
+  // Pooled reading, data + w (preamble - data)
+  always_ff @(posedge clk_i) begin
+    log_difference <= (preamble_usable && preamble_clean[1]) ?
+        (LogWidth + 1)'(preamble_log) - (LogWidth + 1)'(data_log) : '0;
+  end
+
+  sw_multiplier #(
+      .AWidth (LogWidth + 1),
+      .BWidth (WeightWidth),
+      .BSigned(1'b0)
+  ) u_weight (
+      .clk_i    (clk_i),
+      .a_i      (log_difference),
+      .b_i      (weight),
+      .product_o(weighted)
+  );
+
+  always_ff @(posedge clk_i) begin
+    pooled <= data_log + LogWidth'((weighted + PooledWidth'(2 ** (WeightFraction - 1))) >>>
+                                   WeightFraction);
+  end
+
+  // Quarter dB, twelve cycles after the load
+  always_ff @(posedge clk_i) begin
     logic signed [LogWidth+8:0] scaled;
-    logic ceiling;
-    chosen = (!plain[4] && (ratio_log[1] > ratio_log[0])) ? ratio_log[1] : ratio_log[0];
-    ceiling = clean[2][0] || (!plain[4] && clean[2][1]);
-    scaled = ((LogWidth + 9)'(chosen) <<< 7) + ((LogWidth + 9)'(chosen) <<< 6) +
-        (LogWidth + 9)'(chosen) + (LogWidth + 9)'(512);
-    if (empty[5]) begin
+    scaled = ((LogWidth + 9)'(pooled) <<< 7) + ((LogWidth + 9)'(pooled) <<< 6) +
+        (LogWidth + 9)'(pooled) + (LogWidth + 9)'(512);
+    if (empty_late) begin
       esn0_o <= '0;
-    end else if (ceiling) begin
+    end else if (ceiling_late) begin
       esn0_o <= EsN0Width'(EsN0Ceiling);
     end else begin
       esn0_o <= EsN0Width'(scaled >>> 10);

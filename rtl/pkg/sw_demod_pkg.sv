@@ -155,6 +155,27 @@ package sw_demod_pkg;
   // Es/N0 when the noise moment is not positive, in 0.25 dB
   localparam int EsN0Ceiling = 160;
 
+  // Preamble moments. The decision samples of tracked symbols 16 to 95 are summed four symbols
+  // late, so that the stop test on a UW chip can still keep the chips before it out. They are
+  // kept only for a UW found by symbol 320, and they pool with the data moments from a count of
+  // 16 on.
+  localparam int unsigned PreambleFirst = 16;
+  localparam int unsigned PreambleEnd = 96;
+  localparam int unsigned PreambleStopFirst = 12;
+  localparam int unsigned PreambleUwLimit = 320;
+  localparam int unsigned PreambleMin = 16;
+  localparam int unsigned PreambleCountWidth = 7;
+  localparam int unsigned PreambleSumWidth = InterpWidth + PreambleCountWidth;
+  localparam int unsigned PreambleSquareWidth = SquareWidth + PreambleCountWidth;
+
+  typedef struct packed {
+    logic stopped;
+    logic [PreambleCountWidth-1:0] count;
+    logic signed [PreambleSumWidth-1:0] sum_i;
+    logic signed [PreambleSumWidth-1:0] sum_q;
+    logic [PreambleSquareWidth-1:0] square;
+  } preamble_moments_t;
+
   typedef struct packed {
     logic signed [EstimateSumWidth-1:0] q;
     logic signed [EstimateSumWidth-1:0] i;
@@ -199,6 +220,7 @@ package sw_demod_pkg;
     tap_t [EqualizerTaps-1:0] taps;
     score_t score;
     logic loaded;
+    preamble_moments_t preamble_moments;
   } carrier_ctx_t;
 
   // Follow state in the preamble estimate's fields, which are idle past the load. The lag sum

@@ -240,9 +240,10 @@ def make_channel(rng, config):
 
 
 def header_reading(y, config, t0):
-    """The reference receiver's Es/N0 estimate over the header symbols, on samples taken at the
-    true instants and derotated by the true carrier. Its taps are seeded from the true frequency
-    and the level of the 64 preamble symbols before the UW."""
+    """The reference receiver's Es/N0 estimate over the header symbols, pooled with its preamble
+    moments over tracked symbols 16 to 95, on samples taken at the true instants and derotated by
+    the true carrier. Its taps are seeded from the true frequency and the level of the 64
+    preamble symbols before the UW."""
     rotate = lambda t: np.exp(-2j * np.pi * (config['freq'] * t / SPS + config['phase']))
 
     def sample(k):
@@ -252,7 +253,15 @@ def header_reading(y, config, t0):
 
     preamble = [sample(k) for k in range(PREAMBLE - 64, PREAMBLE)]
     amplitude = np.mean([abs(i_value) + abs(q_value) for i_value, q_value in preamble])
-    estimator = bdm_receiver.EsN0Estimator(config['freq'], amplitude)
+    moments = bdm_receiver.PreambleMoments()
+    tracked = config['detect_symbols'] + TRACK_START // SPS
+    for k in range(bdm_receiver.PREAMBLE_FIRST, bdm_receiver.PREAMBLE_END):
+        i_value, q_value = sample(tracked + k)
+        moments.count += 1
+        moments.sum_i += i_value
+        moments.sum_q += q_value
+        moments.square += i_value ** 2 + q_value ** 2
+    estimator = bdm_receiver.EsN0Estimator(config['freq'], amplitude, moments)
     for k in range(DATA_START, DATA_START + HEADER_SYMBOLS):
         i_value, q_value = sample(k)
         estimator.update([0.0, complex(i_value, 0.0), 0.0, complex(0.0, q_value)], True, True)
