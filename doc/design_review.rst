@@ -786,3 +786,20 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        ``uw_block_miss`` (1 of 128) and ``chain_windows``, which passes, all small build at seed
        11 on 30f5db3, and the unit test's Es/N0 sweep in both builds. The ``hdr_fail`` readings
        over 46 symbols still scatter by about 0.8 dB (README, Known issues).
+   * - 68
+     - A ``hdr_fail`` report's Es/N0 rests on the 46 header symbols alone and scatters by about
+       0.8 dB. ``holdoff_hdr_fail`` read 12.25 dB for 10 dB (burst 18, +0.125 of the symbol
+       rate), and in the floating-point receiver 6 to 11 % of the readings after the header at
+       6 to 20 dB (offsets up to 0.18) lay more than 1.5 dB off.
+     - High
+     - Data-aided sums of I(tau), Q(tau+2) and their squares over tracked preamble symbols 16 to
+       95, which the offset leaves at full level and without ISI, are pooled with the data
+       reading in the log domain by symbol count. Samples enter four symbols late and a rail below
+       -A/2 stops the sums, so UW chips stay out (Demodulator, Preamble moments). The context
+       grows by 84 bits, two more context macros.
+     - ``holdoff_hdr_fail``, ``holdoff_payload``, ``chain_runs``, ``esn0_hdr_offset`` and
+       ``late_esn0_short`` pass (small build, seed 11, short form, on 7232f0a), the unit test's
+       header sets check the pooled reading and the preamble sums against the receiver, and
+       ``dv/model/esn0_pooling.py`` puts 0 to 0.1 % of the readings at 10 to 20 dB and 2.4 % at
+       6 dB outside. ``holdoff_6db``, ``uw_block_miss`` and ``esn0_short_offset`` still miss
+       (README, Known issues).

@@ -10,6 +10,8 @@ pass-through fields (context, init, base count) wait in a four-deep flop FIFO me
 entry is held from cycle 8 to cycle 37 after its issue, so four entries are enough with issues 8
 cycles apart. The common FIFO keeps its entries in a packed array, so synthesis builds it from
 flops whatever its width (about 1,130 bits in the large build) and never treats it as a memory.
+The Es/N0 reading leaves ``sw_esn0`` 12 cycles after the issue, after the entry has been written,
+so it waits in a four-deep FIFO of its own and leaves with the entry.
 
 The pipeline relies on two rules of the ingest: issues are at least 8 cycles apart, and a channel
 has at most one symbol in flight. The first rule lets each front-end stage hold its result for a
@@ -37,7 +39,9 @@ whether it runs alone or interleaved with others. The unit test checks exactly t
      - Level and surplus averages after the UW
    * - ``sw_esn0_moments``, ``sw_esn0``
      - Moment averages and equalizer taps with their seeds, and the conversion to 0.25 dB steps
-       with the filter loss
+       with the filter loss and the preamble pooled in
+   * - ``sw_esn0_preamble``
+     - Data-aided sums over the tracked preamble and their stop test
    * - ``sw_soft_quantizer``
      - Amplitude estimate and 4-bit decisions
    * - ``sw_multiplier`` (common)
@@ -641,8 +645,9 @@ four symbols earlier, after the ISI described below has been taken off them, tog
 the average of the squared ISI taken off, and reads (a1\ :sup:`2` + 2 i2) / (2 a2 -
 a1\ :sup:`2`). The averages start as means whose step is set by the leading one of the count and
 become 256-symbol running averages. Each ratio goes through a leading-one detector and a 32-entry
-log2 table and is scaled to 0.25 dB as 193/1024 of the log2 difference in 1/64. The reading is the
-larger of the two, and the plain set alone over the first four symbols. The record carries the
+log2 table and is scaled to 0.25 dB as 193/1024 of the log2 difference in 1/64. The data reading
+is the larger of the two, and the plain set alone over the first four symbols. From the fifth
+symbol on it is pooled with the preamble moments (Preamble moments below). The record carries the
 value from the moments before its own symbol. A noise moment of zero or less gives 40 dB, and no
 moments give 0.
 
@@ -716,17 +721,119 @@ end (twelve in all, six of them the 8 by 19-bit seed products) and one more in `
 besides the two adder trees of the front end. The seeds add no context, because they are loaded
 into the taps.
 
-A ``hdr_fail`` report is taken on the symbol after the header, so its moments cover the 46 header
-symbols and nothing else. The UW cannot be added, because its symbols carry the residual angle that
-frame sync only measures at the end of the UW. Over 92 rail samples the noise moment alone varies by
-sqrt(2/92), about 15 % or 0.6 dB, and an ideal decision-directed estimate has a standard deviation
-of about 0.7 dB. The start-up steps by the leading one of the count rather than by 1/n, which leaves
-about 41 effective symbols of the 46. At 6 dB, decision errors also raise the reading by about
-0.45 dB. A reading 1.5 dB off is therefore only about two standard deviations out. With the
-seeded taps the equalized set has no start-up of its own to add, and ``esn0_hdr_offset`` (14 to
-20 dB, 0.125 to 0.18 of the symbol rate) reads 0.40 dB low on average and 7 of its 96
-``hdr_fail`` reports outside the tolerance (``make top-esn0_hdr_offset BUILD=small SEED=11``, on
-30f5db3). Those misses remain (README, Known issues).
+Preamble moments
+~~~~~~~~~~~~~~~~
+
+A ``hdr_fail`` report is taken on the symbol after the header, so its data moments cover only the
+46 header symbols, and one such reading scatters by about 0.8 dB. The UW cannot be added, because
+its symbols carry the residual angle that frame sync only measures at the end of the UW. We
+therefore also take data-aided moments on the tracked preamble (``sw_esn0_preamble``). The
+preamble is an unmodulated carrier, so after the matched filter it keeps its full level at any
+offset of the range (the roll-off's flat band reaches 0.325 of the symbol rate), it carries no
+ISI, and it has no decision errors. With S\ :sub:`I` and S\ :sub:`Q` the sums of I(tau) and
+Q(tau+2) and S\ :sub:`2` the sum of their squares over n symbols, the preamble reads
+
+  Es/N0 = (S\ :sub:`I`\ :sup:`2` + S\ :sub:`Q`\ :sup:`2`) / (n S\ :sub:`2` -
+  S\ :sub:`I`\ :sup:`2` - S\ :sub:`Q`\ :sup:`2`)
+
+A steady phase error only moves the point between the two means and costs nothing, but a phase
+that moves within the sums adds about 2 A\ :sup:`2` times its variance to the noise. The sums
+therefore start at tracked symbol 16, after the phase gear, and end with symbol 95, before the
+hold and the load turn the NCO. In the floating-point receiver a start at symbol 8 read 0.44 dB
+low at 20 dB and a start at 16 read 0.12 dB low.
+
+The UW must stay out of the sums, also after a late detection, where it starts inside the
+window. Before the UW the timing is free, so a UW chip can be sampled near zero and is not always
+recognizable on its own symbol. Each sample therefore enters the sums four symbols after it was
+taken, from the context's delayed samples (``carrier.delayed``, which the equalizer keeps anyway).
+From symbol 12 on the sums stop for good once any rail of the present points at tau and tau+2
+falls below -A/2 (a quarter of ``carrier.amplitude``), or once the data score has set
+``data_seen``. Samples still in flight are then dropped. Over 1,000 late short bursts at 10 dB in
+the floating-point receiver, no UW chip reached the sums (with the decision rails alone in the
+test, 20 did). At 6 dB noise stops the sums early on about one burst in five, which only shortens
+them. A UW found after symbol 320 cannot follow the preamble that the window lay on, so the sums
+are cleared there, and a follow step clears them as it restarts the amplitude.
+
+Once the equalized set has samples and n is at least 16, the preamble reading P is pooled with the
+data reading D in the log domain as D + w (P - D). The weight w stands for n / (n + m), with m
+the data moment count (at most 256). It comes from a 32-entry table of 32 / (1 + 2\ :sup:`-t/4`)
+in 1/32, where t is the difference of the two counts' logs in quarters (four times the leading
+one's position plus the two bits below it), limited to -16 to 15. For example, a ``hdr_fail``
+reading with 80 preamble symbols and 46 header symbols takes w = 21/32, and a long burst at 256
+data symbols keeps w = 7/32. The filter loss is added to D only, because the preamble loses no
+level to the offset. In ``sw_esn0`` the preamble ratio runs a stage behind the data ratios (three
+multipliers for the two squared sums and n S\ :sub:`2`), the weight product takes two more
+stages, and the reading is ready 12 cycles after the issue.
+
+The sums cost 84 bits of context per channel (``carrier.preamble_moments``: the count of 7 bits,
+two sums of 21, the square sum of 34 and the stop flag), which takes the context store from 30 to
+32 ``fakeregfile_32x46`` macros in either build. The back end adds two multipliers for the
+squares, ``sw_esn0`` four, and the record path an 8-bit FIFO of four entries.
+
+The table gives the share of readings more than 1.5 dB from the sent Es/N0 in the floating-point
+receiver, 1,000 bursts per row, with the carrier ahead of the matched filter, from
+``dv/model/esn0_pooling.py`` with the row's ``--kind``, ``--esn0``, ``--low``, ``--high`` and
+``--window`` and the default seed 11, on 7232f0a. Header rows are the readings after the header,
+the others the last reading of short bursts (rate 7/8, k' = 1) and of long ones (about 470
+symbols).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Readings
+     - Es/N0
+     - Offset
+     - Data moments alone
+     - With the preamble
+   * - After the header
+     - 6 dB
+     - 0 to 0.18
+     - 8.0 %, mean +0.36 dB
+     - 2.4 %, mean +0.25 dB
+   * - After the header
+     - 10 dB
+     - 0 to 0.18
+     - 7.4 %, mean -0.10 dB
+     - 0.0 %, mean -0.05 dB
+   * - After the header
+     - 14 dB
+     - 0 to 0.18
+     - 6.4 %, mean -0.19 dB
+     - 0.0 %, mean -0.08 dB
+   * - After the header
+     - 20 dB
+     - 0 to 0.18
+     - 10.9 %, mean -0.53 dB
+     - 0.1 %, mean -0.26 dB
+   * - After the header, windows 50 to 119 symbols in
+     - 6 dB
+     - 0 to 0.1
+     - 9.6 %, mean +0.23 dB
+     - 6.3 %, mean +0.25 dB
+   * - Short burst, windows 50 to 119 symbols in
+     - 10 dB
+     - 0.05 to 0.1
+     - 2.0 %, mean -0.26 dB
+     - 1.4 %, mean -0.23 dB
+   * - Long burst
+     - 12, 16, 20 dB
+     - 0.125
+     - 0 %, 0 %, 0 %
+     - 0 %, 0 %, 0 %
+   * - Long burst
+     - 12, 16, 20 dB
+     - 0.24
+     - 0.5 %, 12.7 %, 50.1 %
+     - 0.0 %, 2.7 %, 32.1 %
+
+At 6 dB the header's decision errors still raise the data reading, so the misses there lie on
+the high side. A late window leaves few preamble symbols, so short late bursts gain little. In
+the top-level bench at seed 11 (small build, short form), ``holdoff_hdr_fail``,
+``holdoff_payload``, ``chain_runs``, ``esn0_hdr_offset`` and ``late_esn0_short`` pass with the
+preamble moments, while ``holdoff_6db`` (burst 4, 8.25 dB for 6 dB), ``uw_block_miss`` (burst 75)
+and ``esn0_short_offset`` (burst 60, window 94 symbols in, where fewer than 16 preamble symbols
+precede the UW) still read outside the tolerance (README, Known issues). These ran as
+``make run-top-<test> SHORT=1 SEED=11`` on 7232f0a.
 
 The Es/N0 sweep of the unit test runs 128 bursts of 400 data symbols at 0.125 of the symbol rate,
 half of them at each sign, with the other settings of the second set. It is started with::
@@ -834,7 +941,13 @@ read mostly from the plain set, as before.
 All columns come from ``make top-late_esn0 BUILD=small SEED=11``, 16 bursts per level, the first
 on the revision before the restart and the second on the plain moments with the predicted ISI
 term. The test passes, but the lowest 20 dB burst reads exactly the 18.5 dB that the limit allows,
-so another seed can fail it.
+so another seed can fail it. These bursts (windows 100 symbols in) hold fewer than 16 preamble
+symbols before the UW, so the preamble moments do not pool on them.
+
+A late burst does pool the preamble moments that precede its UW once they reach 16 symbols, which
+is the case for windows up to about 100 symbols into the preamble. They carry none of the recover
+gear's wander, so they pull the reading of a short late burst towards the unbiased figure, by
+their share of the symbols (Preamble moments).
 
 Context
 -------
@@ -888,6 +1001,8 @@ Context
        activity that gates the lock surplus
    * - ``carrier.loaded``
      - The preamble estimate was loaded, which selects the gains after the UW
+   * - ``carrier.preamble_moments``
+     - Preamble sums S\ :sub:`I`, S\ :sub:`Q` and S\ :sub:`2`, their count and the stop flag
 
 On a ``first`` issue the timing and carrier sections are cleared and filled from ``init``, and
 ``uw_found`` is read as clear because the frame sync section is not valid yet. A ``flush`` issue
@@ -969,16 +1084,21 @@ symbols into the preamble. Channels 0 to 7 are 1.3 and 7.6 bins off noise-free, 
 channels of the large build are 2.5 to 7.6 bins off either way at random offsets and 6 to 16 dB. The set has the checks of the first sets,
 including the frequency and phase at the hold.
 
-The last sets check the Es/N0 reading that a ``hdr_fail`` report carries, the one over the 46
-header symbols. They hold 32 bursts (four sets of 8 channels in the small build, one of 32 in the
+The last sets check the Es/N0 reading that a ``hdr_fail`` report carries, the one after the 46
+header symbols, pooled with the preamble moments. They hold 32 bursts (four sets of 8 channels in the small build, one of 32 in the
 large) of 400 data symbols, at 8, 10, 12 and 14 dB in turn and at offsets of up to 0.03 of the
 symbol rate. At these offsets the plain moments give the reading, because the equalized ones still
 carry the noise of the taps' first updates. One reading over the header scatters by about 0.7 dB,
 too much for a tight limit on each burst. The generator therefore also runs the floating-point
 receiver's Es/N0 estimator over the header, on samples taken at the true instants and derotated by
-the true carrier, and the mean of the block's reading minus that reference must be within 0.5 dB.
-The bursts also get the checks of the first set. At seed 11 the small build reads 0.21 dB below the
-reference on average. With the seeded taps the equalized set reads nearly as well as the plain one
+the true carrier, pooled with its preamble moments over tracked symbols 16 to 95 at the block's
+instants, and the mean of the block's reading minus that reference must be within 0.5 dB. The
+preamble sums that the record carries are also read out burst by burst. Where they hold 72
+symbols or more, which must be so on three bursts in four, their reading must lie within 1 dB of
+the reference's preamble reading. The reference turns by the true carrier and the block by its
+loop, whose wander in the pull-in gear lowers the block's reading by up to about 0.9 dB at 8 dB.
+The bursts also get the checks of the first set. At seed 11 the small build reads 0.11 dB below the
+pooled reference on average (on 7232f0a). With the seeded taps the equalized set reads nearly as well as the plain one
 at these offsets, so a broken mean of the plain set (mutant M27) moves the average only to 0.33 dB
 below, inside the limit. Every set therefore also checks the readings that the records carry on
 moment counts 2 to 4, which come from the plain set alone over one to three symbols: at 6 dB and

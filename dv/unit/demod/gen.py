@@ -241,22 +241,25 @@ def make_channel(rng, config):
 
 def header_reading(y, config, t0):
     """The reference receiver's Es/N0 estimate over the header symbols, pooled with its preamble
-    moments over tracked symbols 16 to 95, on samples taken at the true instants and derotated by
-    the true carrier. Its taps are seeded from the true frequency and the level of the 64
-    preamble symbols before the UW."""
+    moments, and the preamble moments' own reading. The header samples are taken at the true
+    instants and the preamble ones at the block's instants before the UW (nominal from the
+    tracking start), all derotated by the true carrier. The taps are seeded from the true
+    frequency and the level of the 64 preamble symbols before the UW."""
     rotate = lambda t: np.exp(-2j * np.pi * (config['freq'] * t / SPS + config['phase']))
 
-    def sample(k):
-        instant = t0 + SPS * k
+    def sample_at(instant):
         return ((lagrange(y, instant) * rotate(instant)).real,
                 (lagrange(y, instant + 2) * rotate(instant + 2)).imag)
+
+    def sample(k):
+        return sample_at(t0 + SPS * k)
 
     preamble = [sample(k) for k in range(PREAMBLE - 64, PREAMBLE)]
     amplitude = np.mean([abs(i_value) + abs(q_value) for i_value, q_value in preamble])
     moments = bdm_receiver.PreambleMoments()
-    tracked = config['detect_symbols'] + TRACK_START // SPS
+    tracked = LEAD * SPS + SPS * config['detect_symbols'] + TRACK_START + 2
     for k in range(bdm_receiver.PREAMBLE_FIRST, bdm_receiver.PREAMBLE_END):
-        i_value, q_value = sample(tracked + k)
+        i_value, q_value = sample_at(tracked + SPS * k)
         moments.count += 1
         moments.sum_i += i_value
         moments.sum_q += q_value
@@ -265,7 +268,7 @@ def header_reading(y, config, t0):
     for k in range(DATA_START, DATA_START + HEADER_SYMBOLS):
         i_value, q_value = sample(k)
         estimator.update([0.0, complex(i_value, 0.0), 0.0, complex(0.0, q_value)], True, True)
-    return estimator.value(config['freq'])
+    return estimator.value(config['freq']), moments.reading()
 
 
 def draw_config(rng, data_symbols, freq, esn0, detect_symbols, residual=0.0023, kick=None):
@@ -649,8 +652,8 @@ def write_set(rng, configs, directory, prefix, header=False, follow=False):
                     handle.write(f'{bit_a} {bit_b}\n')
     if header:
         with open(os.path.join(directory, f'{prefix}esn0.txt'), 'w') as handle:
-            for reading in readings:
-                handle.write(f'{reading:.4f}\n')
+            for pooled, preamble in readings:
+                handle.write(f'{pooled:.4f} {preamble:.4f}\n')
     if follow:
         # Per channel the number of points, the next carrier and the symbol count by which the loop
         # must be on it (-1 for none), then each point's symbol count and frequency, all in 2^-24

@@ -18,6 +18,9 @@ module tb_demod #(
   localparam int EsN0Tolerance = 6;  // 1.5 dB in quarter dB
   localparam int EsN0Floor = 72;  // 18 dB
   localparam real HeaderMeanLimit = 0.5;  // dB, mean against the reference estimator
+  localparam real PreambleLimit = 1.0;  // dB, each burst's preamble moments against the reference
+  localparam int PreambleFull = 80;  // symbols 16 to 95
+  localparam int PreambleCompared = 72;
   localparam int LoadRecord = 98;  // symbol count after the load symbol
   localparam int PullStart = 64;
   localparam int PullEnd = 192;
@@ -86,6 +89,7 @@ module tb_demod #(
     bit esn0_seen;
     int header_esn0;
     bit header_seen;
+    preamble_moments_t header_preamble;
     int early_esn0;
     bit early_seen;
     int soft_sum;
@@ -464,6 +468,7 @@ module tb_demod #(
       if (int'(record.ctx.carrier.moment_count) == HeaderSymbols + 1) begin
         result[channel].header_esn0 = int'(record.esn0);
         result[channel].header_seen = 1'b1;
+        result[channel].header_preamble = record.ctx.carrier.preamble_moments;
       end
       if (n < cfg[channel].symbols && (cfg[channel].drop < 0 || n < cfg[channel].drop)) begin
         if (n >= cfg[channel].error_start &&
@@ -861,22 +866,37 @@ module tb_demod #(
     end
   endtask
 
-  // Es/N0 over the header alone, which a hdr_fail report carries. One reading over 46 symbols
-  // scatters by nearly 1 dB, so each is compared with the reference estimator's reading on the
-  // same samples and the mean difference is checked. At these small offsets only the plain
-  // moments read right this early, because the equalized ones still carry the noise of the taps'
-  // first updates.
+  // Es/N0 of preamble moments, (S_I^2 + S_Q^2) / (n S_2 - S_I^2 - S_Q^2) in dB
+  function automatic real preamble_reading(preamble_moments_t moments);
+    real signal;
+    real noise;
+    signal = real'(moments.sum_i) ** 2 + real'(moments.sum_q) ** 2;
+    noise = real'(moments.count) * real'(moments.square) - signal;
+    if (moments.count == 0 || noise <= 0.0) return -99.0;
+    return 10.0 * $log10(signal / noise);
+  endfunction
+
+  // Es/N0 after the header, which a hdr_fail report carries, pooled from the header and the
+  // preamble moments. One reading scatters by about 0.5 dB, so each is compared with the
+  // reference estimator's reading and the mean difference is checked. The preamble moments alone
+  // are compared burst by burst, since the reference takes them on the block's own instants. At
+  // these small offsets only the plain moments read right this early, because the equalized ones
+  // still carry the noise of the taps' first updates.
   task automatic run_header_sets();
     string directory;
     int handle;
     int sets;
     int bursts;
+    int full;
     real reference;
+    real preamble_reference;
+    real preamble;
     real difference;
     real difference_sum;
     if (!$value$plusargs("vectors=%s", directory)) directory = ".";
     sets = 0;
     bursts = 0;
+    full = 0;
     difference_sum = 0.0;
     while (vectors_exist($sformatf("header%0d_", sets))) begin
       load_vectors($sformatf("header%0d_", sets));
@@ -887,7 +907,7 @@ module tb_demod #(
       if (handle == 0) $fatal(1, "no header%0d_esn0.txt in %s", sets, directory);
       for (int channel = 0; channel < NumChannels; channel++) begin
         check_channel(channel);
-        void'($fscanf(handle, "%f", reference));
+        void'($fscanf(handle, "%f %f", reference, preamble_reference));
         if (!result[channel].header_seen) begin
           fail($sformatf("channel %0d no Es/N0 after the header", channel));
           continue;
@@ -898,6 +918,21 @@ module tb_demod #(
                  real'(cfg[channel].esn0) / 4.0);
         difference_sum += difference;
         bursts++;
+
+        // Preamble moments against the reference's on the same instants. The reference turns by
+        // the true carrier and the block by its loop, whose wander in the pull-in gear lowers the
+        // block's reading by up to about 0.9 dB at 8 dB.
+        preamble = preamble_reading(result[channel].header_preamble);
+        $display("channel %0d: preamble moments over %0d symbols %.2f dB, reference %.2f dB over %0d",
+                 channel, result[channel].header_preamble.count, preamble, preamble_reference,
+                 PreambleFull);
+        if (int'(result[channel].header_preamble.count) >= PreambleCompared) begin
+          full++;
+          if (preamble > preamble_reference + PreambleLimit ||
+              preamble < preamble_reference - PreambleLimit)
+            fail($sformatf("channel %0d preamble moments %.2f dB against %.2f dB", channel, preamble,
+                           preamble_reference));
+        end
       end
       $fclose(handle);
       sets++;
@@ -908,6 +943,11 @@ module tb_demod #(
     end
     $display("header Es/N0: %0d bursts, mean reading minus reference %.2f dB", bursts,
              difference_sum / bursts);
+    // A stop on noise is rare at 8 dB and above. The UW of a burst detected late in these sets
+    // stops the sums a few symbols before symbol 95.
+    if (full < bursts - bursts / 4)
+      fail($sformatf("preamble moments over %0d symbols or more on only %0d of %0d bursts",
+                     PreambleCompared, full, bursts));
     if (difference_sum / bursts > HeaderMeanLimit || difference_sum / bursts < -HeaderMeanLimit)
       fail($sformatf("header Es/N0 mean %.2f dB off the reference", difference_sum / bursts));
   endtask
