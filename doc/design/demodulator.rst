@@ -880,7 +880,9 @@ burst outside.
      - 0 below 18 dB
 
 The tolerance is 1.5 dB up to 20 dB and a reading of at least 18 dB above, and every burst meets
-it, so the sweep passes. The readings sit below the true Es/N0 by what the equalizer leaves,
+it, so the sweep passes. With the preamble moments pooled in (on 7232f0a, small build) the means
+are -0.12, -0.15, -0.25 and -0.66 dB and the standard deviations 0.22 to 0.32 dB, again with no
+burst outside. The readings sit below the true Es/N0 by what the equalizer leaves,
 which grows with the Es/N0.
 The sweep's bursts are detected 8 to 24 symbols into the preamble and get the load, so the late
 restart below leaves them alone.
