@@ -19,7 +19,7 @@ behind a payload that is a carrier to its end added 57, a review of the carrier 
 to 62, the work on windows that open on a run inside a failed payload added 63, and the work on
 early UW misses of real bursts added 64, the work on weaker bursts behind a held search 65, the
 work on the UW rotation of noisy late bursts and of links tracked from early in the preamble 66,
-the work on the Es/N0 of short reports at offsets 67, the work on constant payloads that slip a quadrant 68, and the trace of the remaining rotation misses 69. Each row gives the
+the work on the Es/N0 of short reports at offsets 67, the work on constant payloads that slip a quadrant 68, the trace of the remaining rotation misses 69, and the work on the Es/N0 of ``hdr_fail`` reports 70. Each row gives the
 failing case, its severity, the fix that the specification and RTL now carry, and the test or
 run that covers it. Where that test is not yet in the suite, the row says so.
 
@@ -822,3 +822,20 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        small build at seed 11, and ``dv/model/late_rotation.py`` (Verification, UW rotation of
        late detections). The misses that remain with one or two preamble symbols are mostly
        noise-limited.
+   * - 70
+     - A ``hdr_fail`` report's Es/N0 rests on the 46 header symbols alone and scatters by about
+       0.8 dB. ``holdoff_hdr_fail`` read 12.25 dB for 10 dB (burst 18, +0.125 of the symbol
+       rate), and in the floating-point receiver 6 to 11 % of the readings after the header at
+       6 to 20 dB (offsets up to 0.18) lay more than 1.5 dB off.
+     - High
+     - Data-aided sums of I(tau), Q(tau+2) and their squares over tracked preamble symbols 16 to
+       95, which the offset leaves at full level and without ISI, are pooled with the data
+       reading in the log domain by symbol count. Samples enter four symbols late and a rail below
+       -A/2 stops the sums, so UW chips stay out (Demodulator, Preamble moments). The context
+       grows by 84 bits, two more context macros.
+     - ``holdoff_hdr_fail``, ``holdoff_payload``, ``chain_runs``, ``esn0_hdr_offset`` and
+       ``late_esn0_short`` pass (small build, seed 11, short form, on 7232f0a), the unit test's
+       header sets check the pooled reading and the preamble sums against the receiver, and
+       ``dv/model/esn0_pooling.py`` puts 0 to 0.1 % of the readings at 10 to 20 dB and 2.4 % at
+       6 dB outside. ``holdoff_6db``, ``uw_block_miss`` and ``esn0_short_offset`` still miss
+       (README, Known issues).
