@@ -85,7 +85,10 @@ Carrier
 The NCO is 24 bits, one cycle being 2\ :sup:`24`, and ``ctx.carrier.phase`` is its top 16 bits. The
 stored phase is the phase at the previous tau after the loop update. Each symbol adds exactly one
 symbol of the total frequency (``coarse_freq`` + ``freq``), and the interpolants get a quarter of
-it per sample away from tau. A tau move beyond the nominal 4 samples (the timing preset at the UW)
+it per sample away from tau. The first symbol of a burst starts from a cleared context and takes
+no step, so the NCO is at zero at its tau and the first advance comes on symbol 1. The floating-point
+receiver must start the same way, because the quadrant turn, and with it the whole pull-in, depends
+on the phase at symbol 0. A tau move beyond the nominal 4 samples (the timing preset at the UW)
 does not move the NCO, so frame sync turns the phase by that move at the loop frequency when it
 presets the timing, as it does for the rotation.
 

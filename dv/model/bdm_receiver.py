@@ -289,9 +289,12 @@ class Tracker:
         return self.base + 8 <= len(self.samples)
 
     def record(self):
+        # The NCO and the estimate's phase are zero on symbol 0 and advance from symbol 1 on, as
+        # in the block. The quadrant turn and so the whole pull-in depend on that start.
         step = self.coarse + self.freq
-        self.phase += step
-        self.coarse_phase += self.coarse
+        if self.count > 0:
+            self.phase += step
+            self.coarse_phase += self.coarse
         weights = cubic_weights(self.mu)
         values = []
         for m in range(5):
