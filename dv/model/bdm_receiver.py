@@ -308,9 +308,6 @@ class Tracker:
         i_tau, q_tau = values[1].real, values[1].imag
         i_half, q_half = values[3].real, values[3].imag
         k = self.count
-        if k < AMPLITUDE_SYMBOLS:
-            step = 2.0 ** min(int(k + 1).bit_length() - 1, AMPLITUDE_SHIFT_MAX)
-            self.amplitude += (abs(i_tau) + abs(q_half) - self.amplitude) / step
 
         # Carrier
         if self.after_uw < 0:
@@ -340,6 +337,12 @@ class Tracker:
                 proportional = scaled * 2.0 ** (TIMING_GAINS[0] - 24)
             move = max(-0.5, min(0.5, proportional + self.timing_integrator))
             self.after_uw += 1
+
+        # The loops above normalize by the amplitude of the symbols before this one, which is
+        # the one in the block's context
+        if k < AMPLITUDE_SYMBOLS:
+            step = 2.0 ** min(int(k + 1).bit_length() - 1, AMPLITUDE_SHIFT_MAX)
+            self.amplitude += (abs(i_tau) + abs(q_half) - self.amplitude) / step
         self.advance(4.0 + move)
         self.count += 1
 
