@@ -56,12 +56,16 @@ interpolant costs three multiplies per rail. The interpolants leave with two fra
 
 The early-late error is sign(I(tau)) (I(tau+1) - I(tau-1)) + sign(Q(tau+2)) (Q(tau+3) - Q(tau+1)).
 Both loops normalize their error by the leading one of the amplitude estimate, so the loop gain
-varies by at most a factor of two over the 128 to 1024 LSB amplitude range. The timing loop runs
-only while ``ctx.fsync.uw_found`` is set, and its output moves the next tau by at most half a
-sample per symbol. The integrator is 24 bits in 2\ :sup:`-24` sample per symbol, which covers
--0.5 to just under +0.5 sample per symbol (-2\ :sup:`23` to 2\ :sup:`23` - 1). It saturates at
-these limits instead of wrapping, because a wrapped integrator would throw the step from one end
-of its range to the other and lose the track. It comes off the limit as soon as the error
+varies by at most a factor of two over the 128 to 1024 LSB amplitude range. They read the estimate
+in the symbol's context, which does not yet include the symbol itself. The floating-point
+receiver must read it the same way, because over the first 64 symbols the estimate still moves,
+and a symbol that took it across a power of two would halve or double its own step.
+
+The timing loop runs only while ``ctx.fsync.uw_found`` is set, and its output moves the next tau
+by at most half a sample per symbol. The integrator is 24 bits in 2\ :sup:`-24` sample per
+symbol, which covers -0.5 to just under +0.5 sample per symbol (-2\ :sup:`23` to
+2\ :sup:`23` - 1). It saturates at these limits instead of wrapping, because a wrapped integrator
+would throw the step from one end of its range to the other and lose the track. It comes off the limit as soon as the error
 reverses. Both right shifts of the loop filter, the integral gain and the step into mu, round to
 nearest, the integral one with ties away from zero because the normalized error often has zero
 low bits. A truncating shift would lose half an LSB on average every symbol, and where the
@@ -1011,6 +1015,21 @@ away noise-free and -3 and 1.5 bins at 10 dB. In channels 4 to 7 the next burst 
 and random data. The large build repeats these roles on its other channels. The checks are those
 of the first set.
 
+The third follow set (``follow_early_``) covers the early start. The tracked carrier turns to 40
+random symbols at tracked symbol 70, so the last preamble block holds data and the estimate is not
+loaded, and after the guard the next carrier comes 1 to 3 bins away. The frame sync stand-in shows
+a data block from symbol 112, 128 or 144, and the loop must follow from the next block start and
+reach the next carrier before symbol 305. One channel sees no data block and one loads the
+estimate (its carrier runs to symbol 100), and both wait for symbol 305. The checks are those of
+the first set. Without the load, the frequency at symbol 98 and at every point after it is the
+one that the pull-in and settle gears left, so this set also compares those gears with the
+receiver's. Their result depends on the NCO phase at symbol 0, through the quadrant turn, and on
+the amplitude that normalizes each error (Timing, Carrier). On 415596a the receiver still
+advanced its NCO on symbol 0 and normalized by an amplitude that included the symbol itself, and
+``make unit-demod BUILD=large SEED=11`` failed there because channel 25 (noise-free) ended the
+settle gear 0.058 bin from the block, beyond the limit of 0.05. Channel 6 (10 dB) was 0.023 bin
+off.
+
 .. list-table::
    :header-rows: 1
 
@@ -1020,20 +1039,35 @@ of the first set.
      - Seeds, worst angle from the receiver
    * - ``follow_``, small
      - 0.0005 bin
-     - 0.072 bin
-     - 224, 0.17 degrees
+     - 0.071 bin
+     - 232, 0.05 degrees
    * - ``follow_``, large
-     - 0.0010 bin
+     - 0.0009 bin
      - 0.094 bin
-     - 896, 0.51 degrees
+     - 928, 0.08 degrees
    * - ``follow_cases_``, small
-     - 0.0007 bin
-     - 0.027 bin
-     - 186, 0.34 degrees
+     - 0.0010 bin
+     - 0.092 bin
+     - 194, 0.08 degrees
    * - ``follow_cases_``, large
      - 0.0009 bin
-     - 0.098 bin
-     - 749, 0.58 degrees
+     - 0.070 bin
+     - 781, 0.09 degrees
+   * - ``follow_early_``, small
+     - 0.0003 bin
+     - 0.051 bin
+     - 172, 0.04 degrees
+   * - ``follow_early_``, large
+     - 0.0029 bin
+     - 0.104 bin
+     - 688, 0.10 degrees
+
+The figures are from ``make unit-demod BUILD=small SEED=11`` and ``make unit-demod BUILD=large
+SEED=11`` on 27f54b1, whose RTL and receiver are those of this revision. The largest, channel 27 of
+the large build's third set, comes from one symbol of the pull-in gear (symbol 40) whose amplitude
+(2A with the CORDIC gain) lies within 0.02 % of a power of two, 2047.8 LSB in the block against
+2048.1 in the receiver. The block normalizes that error with one shift less and takes twice the
+receiver's step there.
 
 The block takes the magnitude test at 0.626 of the magnitude sum and the receiver at 0.625, the
 floor at 0.248 and 0.25 of the nominal level, and the 5/8 level tests on levels of a few hundred
