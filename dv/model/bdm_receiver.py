@@ -314,9 +314,12 @@ class Tracker:
         return self.base + 8 <= len(self.samples)
 
     def record(self):
+        # The NCO and the estimate's phase are zero on symbol 0 and advance from symbol 1 on, as
+        # in the block. The quadrant turn and so the whole pull-in depend on that start.
         step = self.coarse + self.freq
-        self.phase += step
-        self.coarse_phase += self.coarse
+        if self.count > 0:
+            self.phase += step
+            self.coarse_phase += self.coarse
         weights = cubic_weights(self.mu)
         values = []
         for m in range(5):
@@ -333,9 +336,6 @@ class Tracker:
         if self.after_uw < 0:
             self.preamble.add(k, values, self.recent, self.amplitude, self.data_seen)
             self.recent = [(i_tau, q_half)] + self.recent[:ESN0_DELAY - 1]
-        if k < AMPLITUDE_SYMBOLS:
-            step = 2.0 ** min(int(k + 1).bit_length() - 1, AMPLITUDE_SHIFT_MAX)
-            self.amplitude += (abs(i_tau) + abs(q_half) - self.amplitude) / step
 
         # Carrier
         if self.after_uw < 0:
@@ -365,6 +365,12 @@ class Tracker:
                 proportional = scaled * 2.0 ** (TIMING_GAINS[0] - 24)
             move = max(-0.5, min(0.5, proportional + self.timing_integrator))
             self.after_uw += 1
+
+        # The loops above normalize by the amplitude of the symbols before this one, which is
+        # the one in the block's context
+        if k < AMPLITUDE_SYMBOLS:
+            step = 2.0 ** min(int(k + 1).bit_length() - 1, AMPLITUDE_SHIFT_MAX)
+            self.amplitude += (abs(i_tau) + abs(q_half) - self.amplitude) / step
         self.advance(4.0 + move)
         self.count += 1
 
