@@ -1,27 +1,28 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and were given only
-the requirements and the plan. They worked concrete cases through it and reported faults they could
-show. A second reading later added the cases from 10 on, and a review of the changes to the
-carrier recovery, frame sync and memories added those from 16 on. A review of the hold-off rule,
-the window hand-over and the late-detection hold added those from 21 on, and a review of the
-hold-off to a known last sample, of a rule that follows failed bursts and of the UW frequency
-estimate added those from 29 on. A review of the detection rule after a failed burst, the chain of
-peak tests, added those from 34 on, and the work on that rule added 39 and 40. A review of the
-early UW miss and of the lock detector's gate for carrier payloads added those from 41 on. The
-work on the preamble estimate for links left more than a bin off added 47, the work on the
-reported UW rotation of late detections 48, the work on the Es/N0 estimate at wide offsets 49,
-the trace of a payload of 0xFF bytes lost in the large build 50, and a review of the
-rotation reference and the equalized Es/N0 moments added those from 51 to 54. The work on the
-preamble estimate for detections left more than 2.5 bins off added 55, the work on bursts
-behind a payload that is a carrier to its end added 57, a review of the carrier follow added 58
-to 62, the work on windows that open on a run inside a failed payload added 63, and the work on
-early UW misses of real bursts added 64, the work on weaker bursts behind a held search 65, the
-work on the UW rotation of noisy late bursts and of links tracked from early in the preamble 66,
-the work on the Es/N0 of short reports at offsets 67, the work on constant payloads that slip a quadrant 68, the trace of the remaining rotation misses 69, and the work on the Es/N0 of ``hdr_fail`` reports 70. Each row gives the
-failing case, its severity, the fix that the specification and RTL now carry, and the test or
-run that covers it. Where that test is not yet in the suite, the row says so.
+The plan was reviewed before design work by reviewers who had no part in it and were given only the
+requirements and the plan. They worked concrete cases through it and reported faults they could
+show. A second reading later added the cases from 10 on, and a review of the changes to the carrier
+recovery, frame sync and memories added those from 16 on. A review of the hold-off rule, the window
+hand-over and the late-detection hold added those from 21 on, and a review of the hold-off to a
+known last sample, of a rule that follows failed bursts and of the UW frequency estimate added those
+from 29 on. A review of the detection rule after a failed burst, the chain of peak tests, added
+those from 34 on, and the work on that rule added 39 and 40. A review of the early UW miss and of
+the lock detector's gate for carrier payloads added those from 41 on. The work on the preamble
+estimate for links left more than a bin off added 47, the work on the reported UW rotation of late
+detections 48, the work on the Es/N0 estimate at wide offsets 49, the trace of a payload of 0xFF
+bytes lost in the large build 50, and a review of the rotation reference and the equalized Es/N0
+moments added those from 51 to 54. The work on the preamble estimate for detections left more than
+2.5 bins off added 55, the work on bursts behind a payload that is a carrier to its end added 57, a
+review of the carrier follow added 58 to 62, the work on windows that open on a run inside a failed
+payload added 63, and the work on early UW misses of real bursts added 64, the work on weaker bursts
+behind a held search 65, the work on the UW rotation of noisy late bursts and of links tracked from
+early in the preamble 66, the work on the Es/N0 of short reports at offsets 67, the work on constant
+payloads that slip a quadrant 68, the trace of the remaining rotation misses 69, and the work on the
+Es/N0 of ``hdr_fail`` reports 70. Each row gives the failing case, its severity, the fix that the
+specification and RTL now carry, and the test or run that covers it. Where that test is not yet in
+the suite, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -832,7 +833,7 @@ run that covers it. Where that test is not yet in the suite, the row says so.
        95, which the offset leaves at full level and without ISI, are pooled with the data
        reading in the log domain by symbol count. Samples enter four symbols late and a rail below
        -A/2 stops the sums, so UW chips stay out (Demodulator, Preamble moments). The context
-       grows by 84 bits, two more context macros.
+       grows by 84 bits, and with row 69's 21 bits the context store by three macros.
      - ``holdoff_hdr_fail``, ``holdoff_payload``, ``chain_runs``, ``esn0_hdr_offset`` and
        ``late_esn0_short`` pass (small build, seed 11, short form, on 7232f0a), the unit test's
        header sets check the pooled reading and the preamble sums against the receiver, and

@@ -149,9 +149,10 @@ the formatter would then share one access per cycle instead of one read and one 
 Results
 -------
 
-Both synthesis runs below were made on revision 74febd5, whose RTL is the released RTL. Its
-loop context has 1,371 bits, the early load's flag to frame sync included, and still takes 30
-context macros. The layout and netlist runs further down name their own revisions.
+Both synthesis runs below were made on revision 74febd5, before the preamble moments, the track
+gear on constant stretches and the narrow rotation reference. Its loop context has 1,371 bits in
+30 context macros, where the released RTL has 1,476 bits in 33, so these runs are not of the
+released RTL. The layout and netlist runs further down name their own revisions.
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
 separate modules and with the ports' driving cell and load. The run took 24 min with

@@ -849,8 +849,9 @@ multipliers for the two squared sums and n S\ :sub:`2`), the weight product take
 stages, and the reading is ready 12 cycles after the issue.
 
 The sums cost 84 bits of context per channel (``carrier.preamble_moments``: the count of 7 bits,
-two sums of 21, the square sum of 34 and the stop flag), which takes the context store from 30 to
-32 ``fakeregfile_32x46`` macros in either build. The back end adds two multipliers for the
+two sums of 21, the square sum of 34 and the stop flag). With the 21 bits of frame sync's narrow
+rotation reference the whole context is 1,476 bits, which takes the context store from 30 to 33
+``fakeregfile_32x46`` macros in either build. The back end adds two multipliers for the
 squares, ``sw_esn0`` four, and the record path an 8-bit FIFO of four entries.
 
 The table gives the share of readings more than 1.5 dB from the sent Es/N0 in the floating-point

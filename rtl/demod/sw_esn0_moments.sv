@@ -191,6 +191,25 @@ module sw_esn0_moments
     return InterpWidth'(value);
   endfunction
 
+  // minuend - first - second, or + second when flip is set, over one carry chain. The three
+  // operands arrive together at the ports, so the sum of ~minuend, first and second goes through
+  // a carry-save step and is complemented at the end.
+  function automatic logic signed [PredictionWidth+1:0] subtract_pair(
+      input logic signed [PredictionWidth+1:0] minuend,
+      input logic signed [PredictionWidth+1:0] first,
+      input logic signed [PredictionWidth+1:0] second,
+      input logic flip);
+    logic [PredictionWidth+1:0] operand;
+    logic [PredictionWidth+1:0] sum;
+    logic [PredictionWidth:0] carry;
+    operand = flip ? ~second : second;
+    sum = ~minuend ^ first ^ operand;
+    carry = (~minuend[PredictionWidth:0] & first[PredictionWidth:0]) |
+        (~minuend[PredictionWidth:0] & operand[PredictionWidth:0]) |
+        (first[PredictionWidth:0] & operand[PredictionWidth:0]);
+    return ~(sum + {carry, flip});
+  endfunction
+
   function automatic logic [InterpWidth-1:0] magnitude(input logic signed [InterpWidth-1:0] value);
     return value[InterpWidth-1] ? InterpWidth'(-value) : InterpWidth'(value);
   endfunction
@@ -216,13 +235,13 @@ module sw_esn0_moments
       prediction_i = active ? (PredictionWidth + 2)'(prediction_i_i) : '0;
       prediction_q = active ? (PredictionWidth + 2)'(prediction_q_i) : '0;
       last_term = active ? (PredictionWidth + 2)'(taps_i[CrossTaps-1] >>> TapFraction) : '0;
-      if (last_negative) last_term = -last_term;
       difference_i = (PredictionWidth + 2)'(delayed_i[EqualizerDelay-1].i) - prediction_i;
-      difference_q = (PredictionWidth + 2)'(delayed_i[EqualizerDelay-1].q) - prediction_q - last_term;
+      difference_q = subtract_pair((PredictionWidth + 2)'(delayed_i[EqualizerDelay-1].q),
+                                   prediction_q, last_term, last_negative);
       equalized_i <= saturate(difference_i);
       equalized_q <= saturate(difference_q);
       isi_rail_i  <= saturate(prediction_i);
-      isi_rail_q  <= saturate(prediction_q + last_term);
+      isi_rail_q  <= saturate(subtract_pair(prediction_q, '0, last_term, !last_negative));
       signs = regressor_signs(delayed_i, past_sign_i_i, past_sign_q_i);
       signs_i <= signs[EqualizerTaps-1:0];
       signs_q <= signs[2*EqualizerTaps-1:EqualizerTaps] |
