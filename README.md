@@ -50,8 +50,9 @@ Both come from the same RTL through the parameters of `sw_bdm_top`.
   frequency estimate over short and then long blocks of the preamble, summed at its own phase and
   unwrapped from block to block over a coarse error of up to 16 FFT bins less a noise margin, and
   loaded before the UW when its last block reads clean, a lock detector that judges only
-  modulated stretches, with the timing loop held alongside it, so payloads of constant bytes
-  decode, and an Es/N0 estimator. A burst whose window opens late in its preamble (up to 119 symbols in) is
+  modulated stretches, with the timing loop held alongside it and the carrier loop on its track
+  gear there, so payloads of constant bytes decode, and an Es/N0 estimator that pools
+  decision-directed moments of the data with data-aided moments of the preamble. A burst whose window opens late in its preamble (up to 119 symbols in) is
   demodulated with the loop held over the UW, and frame sync measures its frequency from the two
   halves of the UW. Frame sync reports the UW rotation of every burst against the preamble's phase,
   kept beside the loop.
@@ -120,7 +121,10 @@ its register accesses through them over DPI-C.
 
 ## Measured results
 
-All figures are for seed 11. The released RTL is that of this revision. Revision 88d3688 is the
+All figures are for seed 11. The released RTL is that of this revision. Revision 415596a is the
+one before the preamble moments of the Es/N0 reading, the track gear of the carrier loop on
+constant stretches and the narrow rotation reference, so rows taken on it say so; its timing,
+acquisition, Viterbi and RS decoder are those of the released RTL. Revision 88d3688 is the
 one before the third non-data block of the second early UW miss, the level restart of the carrier
 follow, the UW rotation reference for every burst, the seeded Es/N0 taps with the filter loss and
 the registered candidate of the UW peak fit, so rows taken on it say so. Revision 9c79543 is the
@@ -138,17 +142,20 @@ average over 64 preamble symbols.
 | Result | Figure | Measured by |
 |---|---|---|
 | Unit tests (acquisition, demodulator, CORDIC, timing loop, frame sync, Viterbi, RS) | pass | `make unit-<unit> BUILD=small SEED=11` |
-| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 60 pass, among them `carrier_handover`, `chain_run_window`, `chain_windows`, `coarse_window`, `late_rotation_noise`, `rotation_early_link` and `weak_next`; the 10 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_hdr_fail`, `holdoff_6db`, `holdoff_payload`, `chain_runs`, `esn0_offset`, `late_esn0_short`, `esn0_hdr_offset`, `uw_block_miss`, `esn0_short_offset`); every unit bench passes; 16 min 41 s with `JOBS=6`, on 1f9f97b, whose RTL and tests are those of this revision | `make test BUILD=small SEED=11`, in `.ci/run` |
-| TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.387/64 symbol at 6 dB (limit 2.27/64), 0.981/64 at 10 dB (limit 1.43/64); on 88d3688 | `make top-toa_rms BUILD=small SEED=11` |
-| TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.958/64 symbol at 6 dB (limit 2.27/64), 1.303/64 at 10 dB (limit 1.43/64); above 0.125 of the symbol rate about 1.65/64 at 10 dB (octants 1.42 to 1.86), beyond the limit; the run fails because 1 of the 64 bursts at 6 dB (burst 62) ends `rs_fail`, as it did on the revisions before, where the receiver failed it too. The comparison with the receiver burst for burst was not rerun; on 88d3688 | `make top-toa_offset BUILD=small SEED=11` |
+| Top-level tests in `make test`, from one channel to all channels, with the RS cross-check and the model comparison | 67 pass, among them `constant_edge`, `esn0_hdr_fail`, `rotation_late_6db`, `holdoff_hdr_fail`, `holdoff_payload`, `chain_runs`, `esn0_hdr_offset` and `late_esn0_short`; the 5 listed known issues each give exactly their listed errors (`recover_alone`, `holdoff_6db`, `esn0_offset`, `uw_block_miss`, `esn0_short_offset`); every unit bench passes and the 21 model comparisons pass; 28 min 15 s with `JOBS=6`, everything rebuilt, beside a layout and other runs, on d5cad11, whose RTL and tests are those of this revision | `make test BUILD=small SEED=11`, in `.ci/run` |
+| TOA RMS error, 64 bursts each at 6 and 10 dB, timing offsets over a whole symbol | 1.393/64 symbol at 6 dB (limit 2.27/64), 0.981/64 at 10 dB (limit 1.43/64); on d5cad11, whose RTL is that of this revision | `make top-toa_rms BUILD=small SEED=11` |
+| TOA RMS error with the carrier ahead of the matched filter, 64 bursts each at 6 and 10 dB, offsets evenly over the whole range up to 0.25 of the symbol rate | 1.958/64 symbol at 6 dB (limit 2.27/64), 1.303/64 at 10 dB (limit 1.43/64); above 0.125 of the symbol rate about 1.65/64 at 10 dB (octants 1.42 to 1.86), beyond the limit; the run fails because 1 of the 64 bursts at 6 dB (burst 62) ends `rs_fail`, and the floating-point receiver fails the same burst (`per.py counts` passes: 1 and 1 of 128 failed, TOA RMS 1.66 against 1.62, difference 0.38/64); on d5cad11, whose RTL is that of this revision | `make top-toa_offset BUILD=small SEED=11` |
 | TOA bit-identical alone, under full load on every other channel and under output stalls | identical reports | `make top-identity BUILD=small SEED=11` |
 | Frequency and timing sweep over the whole acquisition range, clean, 10 dB and 6 dB | every clean and 10 dB burst decodes, 6 dB failures within the model's bound | `make top-sweep BUILD=small SEED=11` |
 | Scheduled windows opening 0 to 119 symbols into the preamble, both edges of the range, clean, 10 dB and 6 dB, 112 bursts | every burst `ok` with every byte right, TOA RMS 0.987/64 symbol at 10 dB, no 6 dB failure in the block or the model | `make top-late_window BUILD=small SEED=11` |
-| Late against on-time windows at 4 dB, lost headers compared with a 95 % Newcombe interval | 0 of 128 late and 0 of 128 on time (interval -2.9 % to +2.9 %), passes; one burst 119 symbols in ends `truncated` with its header kept. The model comparison of the same bursts was not rerun; on 88d3688 | `make top-late_4db BUILD=small SEED=11` |
-| Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 24 reports, worst latency 1,003 cycles, TOA RMS 0.781/64 symbol at 12 dB (limit 1.136/64), small build; on 88d3688 | `make top-full_load BUILD=small SEED=11` |
+| Late against on-time windows at 4 dB, lost headers compared with a 95 % Newcombe interval | 0 of 128 late and 0 of 128 on time (interval -2.9 % to +2.9 %), passes; one burst 119 symbols in ends `truncated` with its header kept. On the same bursts the floating-point receiver loses 0 and 1 headers, and the comparison passes (`per.py counts --noisy-only`); on d5cad11, whose RTL is that of this revision | `make top-late_4db BUILD=small SEED=11` |
+| Constant payloads at the edge of the range, 64 rate 1/2 bursts at 6 dB of 0x00 or 0xFF bytes, 0.2 to 0.25 of the symbol rate off | short form (16 bursts): every burst `ok` on d5cad11, against 2 `rs_fail` on 415596a; full run on 88d2402, whose carrier loop is that of this revision: fails on burst 19 (0xFF, -0.2498 of the symbol rate), which the floating-point receiver loses too, 63 of 64 `ok` (Known issues) | `make top-constant_edge BUILD=small SEED=11` |
+| Es/N0 of `hdr_fail` reports, 6 to 20 dB and noise-free, offsets up to 0.18 ahead of the filter, on-time and late windows | short form (32 reports): every reading within the limit on d5cad11, against 2 outside on 415596a; full run (128 reports) on 415596a only: 7, 12 and 5 outside at seeds 11, 12 and 13 | `make top-esn0_hdr_fail BUILD=small SEED=11` |
+| UW rotation at 6 and 5 dB with windows 25 to 119 symbols into the preamble | short form (48 bursts): every rotation right on d5cad11; full run (256 bursts) on 415596a only: 3, 8 and 4 wrong at seeds 11, 12 and 13, all with windows 105 to 119 symbols in, where the receiver with the narrow reference reads 2, 2 and 0 wrong on the same samples (Known issues) | `make top-rotation_late_6db BUILD=small SEED=11` |
+| Full load, every channel at 512 ksym/s, minimum guard | no sample dropped, 24 reports, worst latency 1,003 cycles, TOA RMS 0.781/64 symbol at 12 dB (limit 1.136/64), small build; on d5cad11, whose RTL is that of this revision | `make top-full_load BUILD=small SEED=11` |
 | Full load, every channel at 512 ksym/s, minimum guard | passes: no sample dropped, 96 reports, worst latency 1,164 cycles, TOA RMS 0.970/64 symbol at 12 dB (limit 1.136/64), large build; on 88d3688 | `make top-full_load BUILD=large SEED=11` |
 | Worst-case report latency, every channel ending a rate 7/8, I = 8, k' = 223 burst together, 64 ksym/s at the end | 7,801 cycles against 23,000, large build; on 88d3688 | `make top-latency_worst BUILD=large SEED=11` |
-| PER 1 % crossing, 200 bursts at each point, two or three points per inner rate around the crossing | within 0.5 dB at every inner rate, block against receiver on the same bursts: 1/2: 3.62 dB against 3.71, 2/3: 4.28 against 4.52, 3/4: 4.65 against 4.59, 5/6: 5.60 against 5.61, 7/8: 6.21 against 6.08. On 7a70d8a rate 1/2 had missed by 0.03 dB (3.48 against 4.01), on 3, 2 and 0 block failures at 3, 4 and 5 dB; now 4, 2 and 0, against 5, 2 and 0 in the receiver; on 88d3688 | `make per-bracket BUILD=small SEED=11` and `make run-per-0_20 BUILD=small SEED=11 PER_BURSTS=200`, then `per.py per` on the 11 folders |
+| PER 1 % crossing, 200 bursts at each point, two points per inner rate around the crossing | within 0.5 dB at every inner rate, block against receiver on the same bursts: 1/2: 3.74 dB against 3.90, 2/3: 4.28 against 4.52, 3/4: 4.65 against 4.59, 5/6: 5.60 against 5.61, 7/8: 6.21 against 6.08; rate 1/2 from its two bracket points alone (4 and 2 block failures against 5 and 2); 56 min; on 415596a, before the track gear on constant stretches, which also acts on some symbols of random payloads, so not on the released RTL | `make per-bracket BUILD=small SEED=11` |
 | PER 1 % crossing, block against the floating-point receiver on the same bursts, 40 bursts per point | within 0.19 dB at every inner rate (1/2: 2.16 dB both, 2/3: 4.07 against 3.88, 3/4: 4.87 against 4.91, 5/6: 6.44 against 6.40, 7/8: 6.88 against 6.85), target 0.5 dB, on an earlier revision, before the early UW miss and the lock activity gate | `make per BUILD=small SEED=11 PER_BURSTS=40` |
 | Early UW miss at the lowest PER point, rate 1/2 at 2 dB, 200 bursts | no UW miss on any channel (`CH_UW_MISS` 0), so no search ended early; 33 of 200 failed, 32 in the receiver, model comparison passes; on 7a70d8a | `make run-per-0_8 BUILD=small SEED=11 PER_BURSTS=200` |
 | Early UW miss on real bursts in the floating-point receiver | none of 6,000 searches at 2 dB (three seeds) and none at the lowest point of each other inner rate (1,000 each) ended early; the two searches it ended were links on a failed burst's payload | `dv/model/early_end.py` (Verification, Early UW miss on real bursts) |
@@ -157,21 +164,22 @@ average over 64 preamble symbols.
 | Hold-off spacing in full, 64 pairs (noise-free, thresholds 0 and 1, good bursts 272 to 313 symbols after a failed one, thresholds 2N and 3N) | passes, every good burst `ok`; 341 s; on 9c79543 | `make top-holdoff_spacing BUILD=small SEED=11` |
 | Full chain tests, small build (32 pairs each, 16 in `carrier_handover`), noise-free and at 10 dB | every good burst decodes in `chain_runs`, `chain_runs_end`, `chain_carrier`, `chain_windows`, `chain_run_window` and `carrier_handover`, rotation right in `carrier_handover`; `chain_runs` and `chain_carrier` fail on one `hdr_fail` Es/N0 reading each (Known issues); in the large build `carrier_handover` passes and `chain_carrier` decodes every good burst with the same Es/N0 reading; on 9c79543 | `make top-chain_runs BUILD=small SEED=11` and likewise |
 | Line and branch coverage, unit and top-level tests merged | 99.6 % lines, 99.0 % branches, every test-plan cover point seen, small build, from the data of `make test`; the demodulator is lowest with 98.9 % and 96.6 % | `make coverage BUILD=small SEED=11`, in `.ci/run` on b0901ec, whose RTL and tests are those of this revision |
-| Line and branch coverage, large build | 99.5 % lines, 98.8 % branches, every unit above 98.9 % of lines and the demodulator lowest with 96.4 % of branches, every test-plan cover point seen, with the short form of each test; the target fails only because `unit-demod` fails in the large build (Known issues). The 10 listed known-issue tests are not part of the figure; on 88d3688 | `make coverage BUILD=large SEED=11 SHORT=1` |
+| Line and branch coverage, large build | 99.5 % lines, 98.8 % branches, every unit above 98.9 % of lines and the demodulator lowest with 96.4 % of branches, every test-plan cover point seen, with the short form of each test; the target failed then only because `unit-demod` failed in the large build, which passes at seed 11 since the floating-point receiver's NCO start and amplitude order were mended (on c52ad45, whose RTL is 415596a's). The 10 tests then listed as known issues are not part of the figure; on 88d3688, not re-run | `make coverage BUILD=large SEED=11 SHORT=1` |
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal`, in `.ci/run` on b0901ec |
 | Mutants, 30 deliberate one-line faults | 29 killed, M27 among them by the demodulator bench's check of the plain Es/N0 set over the first symbols after the UW, and 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants`, in `.ci/run` on b0901ec |
 | CI on a clean clone with an empty `HOME` | pass in 16 min 29 s with the lanes side by side (`make test` and the mutants, at the lowest priority, both reported at 978 s), with no other job on the machine | `.ci/run` on b0901ec, whose RTL and tests are those of this revision |
-| Large build before placement | 655,470 cells, 149,376 um2, 203 macros; every path meets 575 MHz at the slow corner, the worst with +140 ps (frame sync, UW peak fit, and demodulator, record FIFO head into the Es/N0 moments); 24 min, 3.1 GB; on 74febd5, whose RTL is that of this revision | `make synth BUILD=large` |
-| Small build before placement | 513,873 cells, 87,309 um2, 91 macros; every path meets 575 MHz at the slow corner, the worst with +82 ps (frame sync, UW peak fit); 20 min, 2.5 GB; on 74febd5, whose RTL is that of this revision | `make synth BUILD=small` |
-| Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles | `make gls-unit-vit BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
-| RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
+| Large build before placement | 655,470 cells, 149,376 um2, 203 macros; every path meets 575 MHz at the slow corner, the worst with +140 ps (frame sync, UW peak fit, and demodulator, record FIFO head into the Es/N0 moments); 24 min, 3.1 GB; on 74febd5, before the preamble moments (three more context macros), the track gear and the narrow rotation reference, so not on the released RTL | `make synth BUILD=large` |
+| Small build before placement | 513,873 cells, 87,309 um2, 91 macros; every path meets 575 MHz at the slow corner, the worst with +82 ps (frame sync, UW peak fit); 20 min, 2.5 GB; on 74febd5, before the preamble moments (three more context macros), the track gear and the narrow rotation reference, so not on the released RTL | `make synth BUILD=small` |
+| Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles, 132.7 Msteps/s | `make gls-unit-vit BUILD=small SEED=11`, on the netlist of `make synth BUILD=small` on 415596a, whose Viterbi decoder is that of the released RTL |
+| RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, on the netlist of `make synth BUILD=small` on 415596a, whose RS decoder is that of the released RTL |
 | Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
 | Frame sync netlist under the frame sync unit bench | pass, 264 bursts, 1,298,973 cycles | `make gls-unit-fsync BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
 | Netlist leaving reset from X (Icarus), flops against the RTL's reset values (Yosys) | pass on the whole small build: every output known at the end of reset and for 64 idle cycles; of 68,019 flops, the 5,633 that the RTL reset sets leave it with the RTL's value (3,074 of them named differently by synthesis, 109 of those in registers that the reset sets alike), and 60,399 stay unknown from X; 2 min 44 s and 6.1 GB | `make gls-reset BUILD=small` |
 | Whole netlist under the `clean` top-level test (Verilator, after Yosys flattens the cells into the netlist's modules) | pass: 3 bursts, every report, payload and measurement within the scoreboard's limits, log and codewords identical with the RTL's under the same seed; 41 min for the netlist testbench's build and run with `JOBS=3` on a shared machine, 6.9 GB, after 5 min of flattening | `make gls BUILD=small GLS_TEST=clean SEED=11 JOBS=3` |
 | Layout of `sw_uw_correlator` alone, large build, with its sums over two stages | not finished: after global routing setup +232 ps at WC (TNS 0), the worst path in the quantizer and no longer an adder tree, hold +19 ps at BC, no routing overflow; 43,484 cells after synthesis, 10,217 um2, 42 % utilization; detailed routing was stopped in its second pass (15.5 GB peak), so the layout did not finish and the routed check has not run. Fourth attempt, the first with the ports' driving cell and load. The third, before the split, failed setup at WC by -10.6 ps after global routing on a first-half adder tree | `make pnr BUILD=large SYN_TOP=sw_uw_correlator NUM_CORES=2` |
 | Layout of `sw_esn0` alone (the demodulator's Es/N0 path, with the plain and equalized moment sets) | passes: routed, 0 DRC violations, setup +134 ps at WC, hold +15 ps at BC; 10,940 cells, 1,415 um2, 44 % utilization, 3.7 GB peak, 44 min, with the ports' driving cell and load, on ecf3108 | `make pnr BUILD=large SYN_TOP=sw_esn0 NUM_CORES=2` |
-| Layout of `sw_esn0_moments` alone (the Es/N0 moments with the LMS equalizer, the demodulator's worst path after synthesis) | passes: routed, 0 DRC violations, setup +39 ps at WC, hold +16 ps at BC; 23,990 cells, 2,973 um2, 43 % utilization, 7.0 GB peak, 1 h 46 min, with the ports' driving cell and load, on ecf3108 | `make pnr BUILD=large SYN_TOP=sw_esn0_moments NUM_CORES=2` |
+| Layout of `sw_esn0_moments` alone (the Es/N0 moments with the LMS equalizer, the demodulator's worst path after synthesis) | fails by 23 ps: routed, 0 DRC violations, setup -23 ps at WC (TNS -96 ps) from the `taps_i` port through the equalized Q rail's sum, hold +12 ps at BC; 29,273 cells, 3,661 um2, 8.9 GB peak, 1 h 15 min, with the ports' driving cell and load, on 415596a. The same block passed on ecf3108 (+39 ps), before the seeded taps. The sum has since been put on one carry chain and was not laid out again | `make pnr BUILD=large SYN_TOP=sw_esn0_moments NUM_CORES=2` |
+| Layout of `sw_acq_fft` alone (the acquisition's 128-point FFT with its line macros) | fails by 17 ps: routed, 0 DRC violations, setup +60 ps at WC, hold -17 ps at BC (TNS -402 ps) on the write data of a line macro; 51,939 cells, 7,149 um2, 14.7 GB peak, 1 h 45 min, with the ports' driving cell and load, on 415596a, whose acquisition is that of the released RTL. First attempt | `make pnr BUILD=large SYN_TOP=sw_acq_fft NUM_CORES=2` |
 | Layout of `sw_rs_bm` alone (the RS decoder's Berlekamp-Massey unit) | passes: routed, 0 DRC violations, setup +381 ps at WC, hold +16 ps at BC; 24,328 cells, 3,610 um2, 44 % utilization, 7.8 GB peak, 44 min, with the ports' driving cell and load, on dcf906c, whose RS decoder is that of the released RTL | `make pnr BUILD=large SYN_TOP=sw_rs_bm NUM_CORES=2` |
 | Layout of `sw_rs_chien` alone (the RS decoder's Chien search and Forney unit) | passes: routed, 0 DRC violations, setup +361 ps at WC, hold +17 ps at BC; 13,451 cells, 1,902 um2, 43 % utilization, 4.7 GB peak, 40 min, with the ports' driving cell and load, on dcf906c, whose RS decoder is that of the released RTL | `make pnr BUILD=large SYN_TOP=sw_rs_chien NUM_CORES=2` |
 | Layout of `sw_rs_syndrome` alone (the RS decoder's syndrome unit, with its RAM macro) | fails by 2 ps: routed, 0 DRC violations, setup +106 ps at WC, hold -2 ps at BC (TNS -5 ps); 11,572 cells with 10 macros, 4,397 um2, 42 % utilization, 5.7 GB peak, about 30 min, with hold repaired to zero as for `sw_ingest`, on the released RTL. Second attempt. The first, with the usual 20 ps hold margin, stopped in clock tree synthesis when hold repair reached its buffer limit with -30.9 ps left on the macro's write data inputs | `make pnr BUILD=large SYN_TOP=sw_rs_syndrome NUM_CORES=2` |
@@ -211,33 +219,54 @@ and check, as the rows above show (Synthesis and timing, Layout).
   by a link that held on the run. Rarely (3 of 4,000 draws of `dv/model/chain_sweep.py`) a link
   whose FFT window ends fewer than 7.5 symbols into the next preamble passes, and that burst is
   lost too.
-- A `hdr_fail` report's Es/N0 comes from the 46 header symbols alone and can miss the 1.5 dB
-  tolerance, because a decision-directed estimate over so few symbols scatters by about 0.8 dB
-  (Demodulator, Amplitude, lock and Es/N0). It reads 12.25 dB for 10 dB at 0.125 of the symbol
-  rate in `holdoff_hdr_fail`, 8.25 dB for 6 dB in `holdoff_6db`, and 12.00 dB for 10 dB in
-  `holdoff_payload` and in `chain_runs` (seed 11, on 30f5db3). These four tests fail on it alone,
-  with every good burst decoded. The full runs outside `make test` failed the same way and only so
-  on 9c79543: `chain_runs` on 1 report, `chain_carrier` on 1 (11.75 dB for 10 dB, both builds) and
-  `chain_sweep` on 15 of its `hdr_fail` reports. Meeting the tolerance needs more symbols, for
-  example a data-aided estimate over the UW from frame sync.
-- A payload of 0x00 bytes is a constant carrier, and the carrier loop's transition detector gets no
-  phase error from it, so the phase walks on the residual frequency. In the floating-point
-  receiver about 1 % of such payloads at 6 dB and 11 to 15 % at 4 dB slip a quadrant and end
-  `rs_fail`. The timing loop holds on a constant stretch, as the lock surplus does, and tau moves
-  there at the held integrator. In the demodulator unit test it ends the constant runs within
-  0.16 sample in the small build and within 0.29 sample after up to 16,326 symbols in the large
-  build. `constant_payload` decodes every burst at seed 11 in the short
-  form of the small build.
+- A `hdr_fail` report's Es/N0 pools the data moments of its 46 header symbols with data-aided
+  moments over up to 80 tracked preamble symbols (Demodulator, Preamble moments). In the
+  floating-point receiver 0 to 0.1 % of such readings at 10 to 20 dB and 2.4 % at 6 dB (offsets up
+  to 0.18 of the symbol rate, carrier ahead of the filter) lie more than 1.5 dB off
+  (`dv/model/esn0_pooling.py`, 1,000 bursts per point, on 7232f0a). At 6 dB the header's decision
+  errors still raise the reading, and `holdoff_6db` reads burst 4 at 8.25 dB for 6 dB. A burst
+  detected late in the preamble has fewer preamble symbols to pool. `esn0_hdr_fail` (32 such
+  reports at 6 to 20 dB, on-time and late windows, offsets up to 0.18) reads every report within
+  the limit in `make test`, where it read 2 of 32 outside on 415596a (20 dB, late windows). Its
+  full run of 128 reports read 7, 12 and 5 outside at seeds 11, 12 and 13 on 415596a and was not
+  repeated since.
+- Short bursts detected late have few preamble symbols before the UW, so their reading rests mostly
+  on the data moments after the restart, which run through the recover gear's phase wander.
+  `late_esn0_short` passes in `make test`, but `uw_block_miss` burst 75 and `esn0_short_offset`
+  burst 60 (window 94 symbols in, too few preamble symbols to pool) read 8.25 dB for 10 dB. In the
+  receiver 1.4 % of short late bursts at 10 dB (windows 50 to 119 symbols in,
+  0.05 to 0.1 of the symbol rate) read more than 1.5 dB off, against 2.0 % without the preamble
+  moments.
+- A decision-directed estimate reads high at low Es/N0 by itself, about 1 dB at 4 dB and 0.4 dB at
+  6 dB for the plain moments, because wrong decisions fold noise into the signal term. The
+  demodulator bench's 4 dB channels therefore read up to the limit: channel 6 of its third set
+  reads 5.50 dB for 4 dB (`make unit-demod BUILD=small SEED=11`). A correction of that bias by the
+  reading would be the next step.
+- A payload of 0x00 or 0xFF bytes is a constant carrier. A few symbols into such a stretch the
+  carrier loop's recover gear changes to the plain detector with the track gear's gains
+  (Demodulator, After the UW), so the stretch keeps its phase. A stretch whose phase is already far
+  off when it starts can still slip a quadrant and end `rs_fail`. In the floating-point receiver,
+  with the carrier ahead of the filter up to 0.25 of the symbol rate, 6 of 500 payloads of 0x00
+  bytes and 22 of 500 of 0xFF bytes slipped at 4 dB (73 and 64 before the change), and 0 and 1 at
+  6 dB (17 and 11 before) (`dv/model/constant_slip.py`, seed 11, on b6c7509). The full
+  `make top-constant_edge` (64 bursts, rate 1/2 at 6 dB, 0.2 to 0.25 of the symbol rate off)
+  fails on one of them, burst 19, which the receiver loses too; its short form in `make test`
+  passes (seed 11, on 88d2402). The timing loop holds on a constant stretch, as the lock surplus
+  does, and tau moves there at the held integrator. In the demodulator unit test it ends the
+  constant runs within 0.16 sample in the small build and within 0.29 sample after up to 16,326
+  symbols in the large build.
 - The full chain sweep (`make top-chain_sweep`), on the revision whose load test read the last
   block at 0.48 of a clean one, decodes all 756 good bursts, as the floating-point
   receiver does, but fails on Es/N0 readings. 27 `hdr_fail` reports (19 at 6 dB, 8 at 10 dB) read
   outside the 1.5 dB tolerance, as in the entry on `hdr_fail` reports above, and so does one good
   burst, 1375 on channel 5 (6 dB, k' = 3, detected about 50 symbols into its preamble without the
   preamble estimate), which reads 4.25 dB. That reading has not been traced. The short sweep in
-  `make test` passes.
+  `make test` passes. The full sweep has not been run since the preamble moments, which now pool
+  into every `hdr_fail` reading.
 - `recover_alone` fails. A good burst after a `hdr_fail` burst at minimum guard decodes exactly,
   but a link of the chain detects it at another point than after silence, so its frequency
-  differs by 10 Hz at seed 11. The specification allows this. The burst
+  differs by 10 Hz at seed 11, and its preamble moments cover other symbols, so its Es/N0 reads
+  9.50 dB against 9.75 dB alone. The specification allows both. The burst
   after a carrier drop, held off to the dropped burst's last sample, matches its report after
   silence. The identity target concerns other channels' load and backpressure, which `identity`
   checks.
@@ -258,40 +287,37 @@ and check, as the rows above show (Synthesis and timing, Layout).
   gear then takes out.
 - Frame sync reports the UW rotation of every burst against the preamble's phase, kept beside the
   carrier loop and opened again at the NCO by the load of the preamble estimate, so neither the
-  loop's turn on the first UW chips nor the drift on the estimate's frequency error up to the UW
-  changes it. With few preamble symbols before the UW and much noise the reference can still be
-  more than 45 degrees off, because each symbol's phase is that noisy. In the floating-point
-  receiver (`dv/model/late_rotation.py`, 1,000 bursts each, seed 11) bursts detected 105 to 119
-  symbols into the preamble report another rotation than the one sent in 6.3 % of cases at 4 dB,
-  1.9 % at 6 dB, 0.3 % at 10 dB and never noise-free, bursts detected 25 to 104 symbols in in
-  3.7 % at 4 dB and 0.3 % at 6 dB, and bursts with the preamble estimate, on time or on a link
-  whose FFT window ends 8 to 20 symbols into the preamble, in up to 1.3 % at 4 dB and 0.1 % at
-  6 dB. At 6 dB with windows 105 to 119 symbols in that is more than the noise of the tracked
-  preamble symbols alone gives, and the rest has not been traced. The payload, TOA and frequency
-  are not affected, because the carrier preset takes the rotation of the UW peak. In the block,
-  `late_rotation_noise` reads every rotation right in `make test` (64 bursts, small build, seed 11).
+  loop's turn on the first UW chips nor the drift on the estimate's frequency error changes it.
+  With few preamble symbols before the UW and much noise the reference can still be more than
+  45 degrees off, because each symbol's phase is that noisy. In the floating-point receiver
+  (`dv/model/late_rotation.py`, 1,000 bursts each, seed 11, on 13be717) bursts detected 105 to
+  119 symbols into the preamble report another rotation than the one sent in 2.8 % of cases at
+  4 dB, 1.0 % at 6 dB, 0.1 % at 10 dB and never noise-free, bursts detected 25 to 104 symbols in
+  in 1.4 % at 4 dB and never at 6 dB, and bursts with the preamble estimate in 0.2 % at 4 dB and
+  never at 6 dB. A mean over the same tracked preamble symbols with the true carrier removed
+  misses 0.3 % at 6 dB with windows 105 to 119, so part of the rest is not noise-limited. The
+  payload, TOA and frequency are not affected, because the carrier preset takes the rotation of
+  the UW peak. The full `make top-rotation_late_6db` (256 bursts at 6 and 5 dB) failed on 415596a
+  with 3, 8 and 4 wrong rotations at seeds 11, 12 and 13, all with windows 105 to 119 symbols in;
+  the receiver with the narrow reference reads 2, 2 and 0 of them wrong on the same samples, and
+  the full run was not repeated on the block since. Its short form passes in `make test`.
 - With the carrier ahead of the matched filter, the equalizer's taps start from the ISI weights
   that the loop frequency predicts and the reading adds back the filter's loss (Demodulator,
-  Amplitude, lock and Es/N0), but some readings still miss the tolerance. At 0.24 of the symbol
-  rate and 20 dB the eye is nearly closed, and wrong decisions among the later chips and the ISI
-  beyond the twelve taps stay in the noise moment. The full `esn0_offset` run reads 4 of its 96
-  bursts outside the limit, all at 0.24 and every one of them low: 17.50 and 18.00 dB for 20 dB,
-  17.25 dB for 19.25 dB and 17.50 dB for a noise-free burst, with every payload decoded (seed 11,
-  on 30f5db3). The short run in `make test` reads 1 of 40 outside. The full `esn0_hdr_offset` run
-  reads 7 of its 96 `hdr_fail` reports at 14 to 20 dB and 0.125 to 0.18 outside the limit, 0.40 dB
-  low on average, the worst 13.50 dB for 15.75 dB at -0.174 and one high at 19.25 dB for 17.00 dB,
-  and the short run 2 of 16. The demodulator unit test's `+esn0_sweep` at 0.125 passes from 12 to
-  24 dB in both builds. No test of the suite draws a constant payload at these offsets, whose taps
-  freeze where the activity gate closes.
-- A short burst detected late can read outside the limit when its moments run in the recover gear's
-  phase wander, which the equalizer's taps cannot follow over a few tens of symbols.
-  `late_esn0_short` (carrier after the filter) reads 8.25 dB for 10 dB on one burst of 64 in
-  `make test`, and its full run reads 1 of 192 outside, 11.75 dB for 10 dB at +0.065 with the
-  window 60 symbols in, the others from 8.75 to 11.50 dB (seed 11, on 30f5db3). A carrier after
-  the filter loses nothing in it, so the filter loss that the reading adds back (0.05 dB there)
-  only raises it, and it took that burst from 11.50 dB on the revision before to 11.75 dB. The late bursts of
-  `uw_block_miss` (k' = 1, carrier ahead of the filter) read 8.25 dB for 10 dB on 1 of 128 in
-  `make test` and 8.00 to 8.25 dB on 5 of 512 in its full run, with every burst decoded.
+  Amplitude, lock and Es/N0), but readings near the band edge still miss the tolerance. At 0.24 of
+  the symbol rate the eye is nearly closed, 0.5 % of the plain decisions are wrong without noise
+  and 0.8 % at 20 dB, and each wrong chip next to an equalized sample leaves about twice its tap on
+  it. The full `esn0_offset` run reads 4 of its 96 bursts outside the limit, all at 0.24 and every
+  one of them low: 17.50 and 18.00 dB for 20 dB, 17.25 dB for 19.25 dB and 17.50 dB for a
+  noise-free burst, with every payload decoded (seed 11, on 30f5db3), and the short run in
+  `make test` reads burst 23 at 17.50 dB for 20 dB. In the floating-point receiver 133 of 250
+  bursts at 0.24 and 20 dB read outside, 1.71 dB low on average (`dv/model/esn0_margin.py`). Taking
+  the later chips' regressors from feedback decisions, each made after the ISI of the chips just
+  before it is taken off, brought that to 0 of 250 and the full `esn0_offset` run to 0 of 96, but
+  it also raised the demodulator bench's 4 dB reading to 5.75 dB, outside the limit, so it is not
+  in this release; the low-Es/N0 bias correction above has to come first. `esn0_hdr_offset`
+  passes in `make test` with the preamble moments; its full run was not repeated. The demodulator
+  unit test's `+esn0_sweep` at 0.125 passes from 12 to 24 dB in both builds. No test of the suite
+  draws a constant payload at these offsets, whose taps freeze where the activity gate closes.
 - With the carrier ahead of the matched filter `make top-toa_offset` measures a TOA RMS error
   within the limit over the whole acquisition range (1.257/64 symbol at 10 dB against 1.43/64,
   1.915/64 at 6 dB against 2.27/64), but not at every offset. Above 0.125 of the symbol rate it is
@@ -303,13 +329,6 @@ and check, as the rows above show (Synthesis and timing, Layout).
   next step. The full run also fails because burst 62 (6 dB, +0.219 of the symbol rate) ends
   `rs_fail` where the testbench's reference model expects `ok`, and the floating-point receiver
   fails it too. The short run in `make test` passes.
-- `make unit-demod BUILD=large SEED=11` fails on one or two of the 32 channels of its early-start
-  follow set (`follow_early_`), whose loop frequency at symbols 98 to 146 is 0.058 and 0.064 bin
-  from the floating-point receiver's against the bench's 0.05, with seed phases 1.4 to 1.6 degrees
-  apart against 1. It failed on channels 6 and 25 on 88d3688 and 53eda93 and on channel 25 alone on
-  5905557, two of the revisions merged into this one, and has not been run on this revision. The
-  channels part in the pull-in gear from symbol 17, before the follow acts, and the cause has not
-  been traced. `make test` runs the small build, where the bench passes.
 - The Viterbi scheduler's per-channel queues stay in flops (about 49,000 cells in the large build).
   Their state is 3,072 bits, under the macro threshold, and the cost is the per-channel logic, which
   a RAM would not remove.
@@ -320,10 +339,17 @@ and check, as the rows above show (Synthesis and timing, Layout).
   been traced. The UW window level now takes both rails at tau, as the frame sync notes give it.
   With the Q rail at its own instant, data turned by 90 or 270 degrees set the threshold near a
   third of the UW peak, and a search on coded data could confirm a false UW.
-- Of the twenty blocks laid out alone `sw_esn0`, `sw_esn0_moments`, `sw_rs_bm`, `sw_rs_chien`,
+- Of the twenty-one blocks laid out alone `sw_esn0`, `sw_rs_bm`, `sw_rs_chien`,
   `sw_vit_acs`, `sw_farrow`, `sw_cordic`, `sw_carrier_loop`, `sw_soft_quantizer`,
   `sw_timing_loop`, `sw_lock_detector`, `sw_fsync_header`, `sw_uw_timing` and
-  `sw_report_formatter` pass their checks, the first two on ecf3108. `sw_vit_traceback` and
+  `sw_report_formatter` pass their checks, the first on ecf3108. `sw_esn0_moments`, which passed
+  on ecf3108, misses setup at WC by 23 ps on 415596a (TNS -96 ps), from its `taps_i` port with the
+  block constraints' input delay through the equalized Q rail's three-operand sum and saturation.
+  That sum now runs over one carry chain, and the block has not been laid out again since. The
+  first layout of `sw_acq_fft` (the acquisition's 128-point FFT, 51,939 cells with its line
+  macros) routes with 0 DRC violations and setup +60 ps at WC, but misses hold at BC by 17 ps
+  (TNS -402 ps) on the write data of a line macro, the macro hold problem of `sw_ingest` and
+  `sw_rs_syndrome` below; it had no second attempt. `sw_vit_traceback` and
   `sw_rs_writeback` miss hold at BC by 1 ps on their second attempts, routed with 0 DRC
   violations and setup above +470 ps at WC: their first layouts reached the hold repair's buffer
   limit at the 20 ps margin, and at zero margin routing left one register-to-register path of each
