@@ -340,7 +340,7 @@ and ``false_detect`` only the decoded fields.
 payload, each followed at minimum guard by a good burst, then the same good bursts with silence in
 place of the failed ones, and holds the whole report to the silent run. It runs in ``make test``
 from the known-issues list, because the burst after the ``hdr_fail`` burst reports its frequency
-10 Hz off its silent run at seed 11, with the same TOA. The burst after the carrier drop
+10 Hz and its Es/N0 0.25 dB off its silent run at seed 11, with the same TOA. The burst after the carrier drop
 matches its silent run, because the truncated burst is held off to its last sample.
 
 ``drop_holdoff`` repeats the first run of ``drop_toa`` and requires that nothing is detected
@@ -365,11 +365,12 @@ and ``CH_PEAK_FAIL`` equal to the links. Every run requires a correct report for
 ``make run-top-holdoff_payload BUILD=small SEED=11`` on the chain rule: the five ``hdr_fail`` runs
 had 15 to 18 failed links, and their good bursts were found from 254 samples before to 118
 samples after their preamble start, every chain verdict clean. Both overflow runs detected once
-in each preamble. The test fails on one report, the ``hdr_fail`` burst of the last run, whose
-Es/N0 reads 12.00 dB for 10 dB (Known issues).
+in each preamble. On 415596a the test failed on one report, the ``hdr_fail`` burst of the last
+run, whose Es/N0 read 12.00 dB for 10 dB, and it passes since the preamble moments (Demodulator,
+Preamble moments).
 
 Two tests cover the edge of the acquisition range (``ACQ_RANGE`` at 12.5 %, carrier offset at
-+0.125 or -0.125 of the symbol rate on every burst). Both are in the known-issues list.
++0.125 or -0.125 of the symbol rate on every burst).
 
 .. list-table::
    :header-rows: 1
@@ -1450,8 +1451,8 @@ form given in the Makefile (``SHORT_ARGS_<test>``), and ``make top-<test>`` the 
        payload and carry the rotation sent. The log counts the rotations read by kind of window
        and rotation sent, and the test writes ``rotations.txt`` for ``per.py rotation``
 
-``esn0_offset``, ``late_esn0_short``, ``esn0_short_offset`` and ``esn0_hdr_offset`` fail in
-``make test`` and are in the known-issues list. ``late_rotation_noise`` passes since the rotation
+``esn0_offset`` and ``esn0_short_offset`` fail in ``make test`` and are in the known-issues list.
+``late_esn0_short`` and ``esn0_hdr_offset`` pass since the preamble moments. ``late_rotation_noise`` passes since the rotation
 reference reads the point a sample before tau, starts again from symbol 16 and serves every burst
 (Frame sync, Reported rotation).
 ``late_rotation`` passes since frame sync reports the rotation against the preamble reference
@@ -1576,7 +1577,8 @@ its cores, and three times for the last two tests.
        because its header decoded with bit errors, which the floating-point receiver also gives
      - 516 s
 
-``esn0_hdr_fail`` fails in ``make test`` and is in the known-issues list. ``rotation_late_6db``
+``esn0_hdr_fail`` failed in ``make test`` on 415596a and passes since the preamble moments
+(``make test`` on d5cad11). ``rotation_late_6db``
 passes in ``make test`` and fails in every full run above, so its share of wrong rotations is
 measured only by name. These eight runs were taken on the RTL of 415596a. Over the three seeds the
 block reported another rotation on 15 of the 384 windows opening 105 to 119 symbols in (8 of about
