@@ -140,6 +140,24 @@ def root_raised_cosine_taps(sps=4, span=NOISE_SPAN):
     return taps / np.sqrt(np.sum(taps ** 2))
 
 
+def turned_pulses(values, lead, total, offset, rotation):
+    """Unit-amplitude raised-cosine rails of the symbols at 4 samples per symbol, the UW and
+    everything after it turned by j^rotation against the preamble's carrier"""
+    span = 4 * PULSE_SPAN
+    taps = np.arange(-span, span + 1)
+    signal = np.zeros(total, dtype=complex)
+    parts = ((0, PREAMBLE_SYMBOLS, 1.0), (PREAMBLE_SYMBOLS, len(values), 1j ** rotation))
+    for first, last, turn in parts:
+        rail_i = np.zeros(total + 2 * span)
+        rail_q = np.zeros(total + 2 * span)
+        rail_i[4 * lead + 4 * np.arange(first, last)] = values[first:last].real
+        rail_q[4 * lead + 4 * np.arange(first, last)] = values[first:last].imag
+        pulse_i = np.convolve(rail_i, raised_cosine((taps - offset) / 4.0))[span:span + total]
+        pulse_q = np.convolve(rail_q, raised_cosine((taps - offset - 2.0) / 4.0))[span:span + total]
+        signal += turn * (pulse_i + 1j * pulse_q)
+    return signal
+
+
 def render(symbols, lead, guard, freq, phase, offset, amplitude, sigma=0.0, rng=None, drop=None,
            before_filter=False):
     """Matched-filter output at 4 samples per symbol before quantization.

@@ -20,18 +20,7 @@ def render(symbols, rotation, freq, phase, offset, sigma, rng):
     values = (1.0 - 2.0 * symbols[:, 0]) + 1j * (1.0 - 2.0 * symbols[:, 1])
     total = 4 * (LEAD + len(values) + 16)
     t0 = 4.0 * LEAD + offset
-    span = 4 * model.PULSE_SPAN
-    taps = np.arange(-span, span + 1)
-    signal = np.zeros(total, dtype=complex)
-    parts = ((0, model.PREAMBLE_SYMBOLS, 1.0), (model.PREAMBLE_SYMBOLS, len(values), 1j ** rotation))
-    for first, last, turn in parts:
-        rail_i = np.zeros(total + 2 * span)
-        rail_q = np.zeros(total + 2 * span)
-        rail_i[4 * LEAD + 4 * np.arange(first, last)] = values[first:last].real
-        rail_q[4 * LEAD + 4 * np.arange(first, last)] = values[first:last].imag
-        pulse_i = np.convolve(rail_i, model.raised_cosine((taps - offset) / 4.0))[span:span + total]
-        pulse_q = np.convolve(rail_q, model.raised_cosine((taps - offset - 2.0) / 4.0))[span:span + total]
-        signal += turn * (pulse_i + 1j * pulse_q)
+    signal = model.turned_pulses(values, LEAD, total, offset, rotation)
     signal = AMPLITUDE * signal * np.exp(1j * (2.0 * np.pi * freq * (np.arange(total) - t0) / 4.0 + phase))
     if sigma > 0.0:
         filter_taps = model.root_raised_cosine_taps()

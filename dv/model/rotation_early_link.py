@@ -53,18 +53,7 @@ def render(symbols, lead, guard, burst, rotation, sigma, key):
     total = 4 * (lead + len(values) + guard)
     offset = (burst["timing"] + 0.5) / 1024.0
     t0 = 4.0 * lead + offset
-    span = 4 * model.PULSE_SPAN
-    taps = np.arange(-span, span + 1)
-    signal = np.zeros(total, dtype=complex)
-    parts = ((0, model.PREAMBLE_SYMBOLS, 1.0), (model.PREAMBLE_SYMBOLS, len(values), 1j ** rotation))
-    for first, last, turn in parts:
-        rail_i = np.zeros(total + 2 * span)
-        rail_q = np.zeros(total + 2 * span)
-        rail_i[4 * lead + 4 * np.arange(first, last)] = values[first:last].real
-        rail_q[4 * lead + 4 * np.arange(first, last)] = values[first:last].imag
-        pulse_i = np.convolve(rail_i, model.raised_cosine((taps - offset) / 4.0))[span:span + total]
-        pulse_q = np.convolve(rail_q, model.raised_cosine((taps - offset - 2.0) / 4.0))[span:span + total]
-        signal += turn * (pulse_i + 1j * pulse_q)
+    signal = model.turned_pulses(values, lead, total, offset, rotation)
     theta = 2.0 * math.pi * burst["freq"] * 1e-6 * (np.arange(total) - t0) / 4.0
     signal = burst["amplitude"] * signal * np.exp(1j * (theta + 2.0 * math.pi * burst["phase"] / 360000.0))
     if sigma > 0.0:
