@@ -163,11 +163,11 @@ average over 64 preamble symbols.
 | Good bursts behind `hdr_fail` bursts, found by a chain link whose FFT window holds 20 to 50 of their preamble symbols, noise-free and at 10 dB | full run: 0 of 64 good bursts lost, 33 of them drawn with a coarse error above 1.1 bins; on 9c79543 | `make top-chain_coarse BUILD=small SEED=11` |
 | Hold-off spacing in full, 64 pairs (noise-free, thresholds 0 and 1, good bursts 272 to 313 symbols after a failed one, thresholds 2N and 3N) | passes, every good burst `ok`; 341 s; on 9c79543 | `make top-holdoff_spacing BUILD=small SEED=11` |
 | Full chain tests, small build (32 pairs each, 16 in `carrier_handover`), noise-free and at 10 dB | every good burst decodes in `chain_runs`, `chain_runs_end`, `chain_carrier`, `chain_windows`, `chain_run_window` and `carrier_handover`, rotation right in `carrier_handover`; `chain_runs` and `chain_carrier` fail on one `hdr_fail` Es/N0 reading each (Known issues); in the large build `carrier_handover` passes and `chain_carrier` decodes every good burst with the same Es/N0 reading; on 9c79543 | `make top-chain_runs BUILD=small SEED=11` and likewise |
-| Line and branch coverage, unit and top-level tests merged | 99.6 % lines, 99.0 % branches, every test-plan cover point seen, small build, from the data of `make test`; the demodulator is lowest with 98.9 % and 96.6 % | `make coverage BUILD=small SEED=11`, in `.ci/run` on b0901ec, whose RTL and tests are those of this revision |
+| Line and branch coverage, unit and top-level tests merged | 99.6 % lines, 98.9 % branches, every test-plan cover point seen, small build, from the data of `make test`; the demodulator is lowest with 99.0 % and 96.8 % | `make coverage BUILD=small SEED=11`, in `.ci/run` on cc3ab0f, whose RTL and tests are those of this revision |
 | Line and branch coverage, large build | 99.5 % lines, 98.8 % branches, every unit above 98.9 % of lines and the demodulator lowest with 96.4 % of branches, every test-plan cover point seen, with the short form of each test; the target failed then only because `unit-demod` failed in the large build, which passes at seed 11 since the floating-point receiver's NCO start and amplitude order were mended (on c52ad45, whose RTL is 415596a's). The 10 tests then listed as known issues are not part of the figure; on 88d3688, not re-run | `make coverage BUILD=large SEED=11 SHORT=1` |
-| Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal`, in `.ci/run` on b0901ec |
-| Mutants, 30 deliberate one-line faults | 29 killed, M27 among them by the demodulator bench's check of the plain Es/N0 set over the first symbols after the UW, and 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants`, in `.ci/run` on b0901ec |
-| CI on a clean clone with an empty `HOME` | pass in 16 min 29 s with the lanes side by side (`make test` and the mutants, at the lowest priority, both reported at 978 s), with no other job on the machine | `.ci/run` on b0901ec, whose RTL and tests are those of this revision |
+| Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal`, in `.ci/run` on cc3ab0f |
+| Mutants, 30 deliberate one-line faults | 29 killed, M27 among them by the demodulator bench's check of the plain Es/N0 set over the first symbols after the UW, and 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants`, in `.ci/run` on cc3ab0f |
+| CI on a clean clone with an empty `HOME` | pass in 21 min 20 s with the lanes side by side (`make test` 1,263 s and the mutants 1,260 s at the lowest priority), with no other job on the machine | `.ci/run` on cc3ab0f, whose RTL and tests are those of this revision |
 | Large build before placement | 655,470 cells, 149,376 um2, 203 macros; every path meets 575 MHz at the slow corner, the worst with +140 ps (frame sync, UW peak fit, and demodulator, record FIFO head into the Es/N0 moments); 24 min, 3.1 GB; on 74febd5, before the preamble moments (three more context macros), the track gear and the narrow rotation reference, so not on the released RTL | `make synth BUILD=large` |
 | Small build before placement | 513,873 cells, 87,309 um2, 91 macros; every path meets 575 MHz at the slow corner, the worst with +82 ps (frame sync, UW peak fit); 20 min, 2.5 GB; on 74febd5, before the preamble moments (three more context macros), the track gear and the narrow rotation reference, so not on the released RTL | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles, 132.7 Msteps/s | `make gls-unit-vit BUILD=small SEED=11`, on the netlist of `make synth BUILD=small` on 415596a, whose Viterbi decoder is that of the released RTL |
