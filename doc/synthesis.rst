@@ -149,10 +149,17 @@ the formatter would then share one access per cycle instead of one read and one 
 Results
 -------
 
-Both synthesis runs below were made on revision 74febd5, before the preamble moments, the track
-gear on constant stretches and the narrow rotation reference. Its loop context has 1,371 bits in
-30 context macros, where the released RTL has 1,476 bits in 33, so these runs are not of the
-released RTL. The layout and netlist runs further down name their own revisions.
+On the released RTL (d7b98fc) ``make synth BUILD=large`` gives 675,615 cells, 150,375 um\ :sup:`2`
+and 206 macros, with every path meeting 575 MHz at the slow corner, the worst with +140 ps in
+frame sync's UW peak fit, and ``make synth BUILD=small`` 534,362 cells, 89,155 um\ :sup:`2` and
+94 macros, the worst path +106 ps in the same fit (31 and 26 min with ``NUM_CORES=3``, side by
+side). The three macros more in each build are the context store's, whose 1,476 bits per channel
+now take 33 ``fakeregfile_32x46`` macros.
+
+The unit tables below come from revision 74febd5, before the preamble moments, the track gear on
+constant stretches and the narrow rotation reference, with a loop context of 1,371 bits in 30
+macros, and have not been taken again. The layout and netlist runs further down name their own
+revisions.
 
 These are the results of ``make synth BUILD=large`` for the whole block, with the units kept as
 separate modules and with the ports' driving cell and load. The run took 24 min with
@@ -1177,7 +1184,7 @@ an in-phase product of the fit. The candidate's phase, half and sign are now reg
 the unit, and the worst path runs from the ``symbol_history`` input port, 522 ps after the
 reference flop's clock, through the select into the same multiplier stage, which alone takes
 about 720 ps. In the whole block that input is the frame sync's ``early`` register, and the
-whole-block synthesis of the released RTL times the UW peak fit with +140 ps (large) and +82 ps
+whole-block synthesis of the released RTL times the UW peak fit with +140 ps (large) and +106 ps
 (small) before placement. Registering the selected
 operands would take a cycle that the visit's schedule does not have before the decision at
 t = 9, and a multiplier split into three partial products would shorten the first stage at the

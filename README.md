@@ -168,8 +168,8 @@ average over 64 preamble symbols.
 | Proofs | 18 tasks of 6 proofs pass (proofs and covers), the ingest ring proof bounded at 28 cycles | `make formal`, in `.ci/run` on cc3ab0f |
 | Mutants, 30 deliberate one-line faults | 29 killed, M27 among them by the demodulator bench's check of the plain Es/N0 set over the first symbols after the UW, and 1 waived (M03, whose extra loop pass writes an index out of range and leaves the logic unchanged) | `make mutants`, in `.ci/run` on cc3ab0f |
 | CI on a clean clone with an empty `HOME` | pass in 21 min 20 s with the lanes side by side (`make test` 1,263 s and the mutants 1,260 s at the lowest priority), with no other job on the machine | `.ci/run` on cc3ab0f, whose RTL and tests are those of this revision |
-| Large build before placement | 655,470 cells, 149,376 um2, 203 macros; every path meets 575 MHz at the slow corner, the worst with +140 ps (frame sync, UW peak fit, and demodulator, record FIFO head into the Es/N0 moments); 24 min, 3.1 GB; on 74febd5, before the preamble moments (three more context macros), the track gear and the narrow rotation reference, so not on the released RTL | `make synth BUILD=large` |
-| Small build before placement | 513,873 cells, 87,309 um2, 91 macros; every path meets 575 MHz at the slow corner, the worst with +82 ps (frame sync, UW peak fit); 20 min, 2.5 GB; on 74febd5, before the preamble moments (three more context macros), the track gear and the narrow rotation reference, so not on the released RTL | `make synth BUILD=small` |
+| Large build before placement | 675,615 cells, 150,375 um2, 206 macros; every path meets 575 MHz at the slow corner, the worst with +140 ps (frame sync, UW peak fit), then the ingest's sample counters with +155 ps; 31 min with `NUM_CORES=3`, beside the small build's run; on d7b98fc, whose RTL is that of this revision | `make synth BUILD=large` |
+| Small build before placement | 534,362 cells, 89,155 um2, 94 macros; every path meets 575 MHz at the slow corner, the worst with +106 ps (frame sync, UW peak fit); 26 min with `NUM_CORES=3`, beside the large build's run; on d7b98fc, whose RTL is that of this revision | `make synth BUILD=small` |
 | Viterbi netlist under the Viterbi unit bench | pass, 48 bursts, 228,247 cycles, 132.7 Msteps/s | `make gls-unit-vit BUILD=small SEED=11`, on the netlist of `make synth BUILD=small` on 415596a, whose Viterbi decoder is that of the released RTL |
 | RS decoder netlist under the RS unit bench | pass, 93 reports, 177 codewords | `make gls-unit-rs BUILD=small SEED=11`, on the netlist of `make synth BUILD=small` on 415596a, whose RS decoder is that of the released RTL |
 | Demodulator netlist under the demodulator unit bench | pass, two sets of 8 bursts, one per channel | `make gls-unit-demod BUILD=small SEED=11`, on the netlist of an earlier revision, not rerun on the released RTL |
@@ -357,7 +357,7 @@ and check, as the rows above show (Synthesis and timing, Layout).
   from its `symbol_history` input port, with the block constraints' input delay, through the
   operand select into the first stage of a product of the UW peak fit, which alone takes about
   720 ps. In the whole block that input is a register of frame sync, and synthesis times the fit
-  with +140 ps (large) and +82 ps (small) before placement, so how much is left after a layout of
+  with +140 ps (large) and +106 ps (small) before placement, so how much is left after a layout of
   frame sync is not known. A layout of `sw_acq_step` alone, at 25 %
   utilization so that its 4,341 port bits fit the die's edge, stopped in clock tree synthesis on
   its third attempt: hold repair reached its buffer limit (4,525 buffers) with -41 ps left at BC
