@@ -213,6 +213,23 @@ module sw_esn0
   logic empty_late;
   logic ceiling_late;
 
+  // Mantissa table index of a power with its leading one at msb
+  function automatic logic [TableIndexWidth-1:0] mantissa_index(input logic [47:0] value,
+                                                                input logic [5:0] msb);
+    logic [47:0] normalized;
+    normalized = value << (6'd47 - msb);
+    return TableIndexWidth'(normalized >> (47 - TableIndexWidth));
+  endfunction
+
+  // log2 of signal over noise in 1/64, from both leading ones and mantissa indices
+  function automatic logic signed [LogWidth-1:0] log_ratio(
+      input logic [5:0] signal_lead, input logic [5:0] noise_lead,
+      input logic [TableIndexWidth-1:0] signal_entry,
+      input logic [TableIndexWidth-1:0] noise_entry);
+    return ((LogWidth'(signal_lead) - LogWidth'(noise_lead)) <<< 6) +
+        LogWidth'(LogMantissa[signal_entry]) - LogWidth'(LogMantissa[noise_entry]);
+  endfunction
+
   // Four times log2 of a count, from its leading one and the two bits after it
   function automatic logic [CountLogWidth-1:0] count_log(input logic [MomentCountWidth-1:0] count);
     logic [5:0] msb;
@@ -312,13 +329,9 @@ module sw_esn0
 
   // Mantissas
   always_ff @(posedge clk_i) begin
-    logic [47:0] signal_normalized;
-    logic [47:0] noise_normalized;
     for (int set = 0; set < 2; set++) begin
-      signal_normalized = 48'(signal_power[1][set]) << (6'd47 - signal_msb[0][set]);
-      noise_normalized  = 48'(noise_held[set]) << (6'd47 - noise_msb[0][set]);
-      signal_index[set] <= TableIndexWidth'(signal_normalized >> (47 - TableIndexWidth));
-      noise_index[set] <= TableIndexWidth'(noise_normalized >> (47 - TableIndexWidth));
+      signal_index[set] <= mantissa_index(48'(signal_power[1][set]), signal_msb[0][set]);
+      noise_index[set] <= mantissa_index(48'(noise_held[set]), noise_msb[0][set]);
       signal_msb[1][set] <= signal_msb[0][set];
       noise_msb[1][set] <= noise_msb[0][set];
       clean[1][set] <= clean[0][set];
@@ -328,9 +341,8 @@ module sw_esn0
   // log2 ratios in 1/64 with the filter loss
   always_ff @(posedge clk_i) begin
     for (int set = 0; set < 2; set++) begin
-      ratio_log[set] <= ((LogWidth'(signal_msb[1][set]) - LogWidth'(noise_msb[1][set])) <<< 6) +
-          LogWidth'(LogMantissa[signal_index[set]]) - LogWidth'(LogMantissa[noise_index[set]]) +
-          LogWidth'(LossTable[offset_index_o]);
+      ratio_log[set] <= log_ratio(signal_msb[1][set], noise_msb[1][set], signal_index[set],
+                                  noise_index[set]) + LogWidth'(LossTable[offset_index_o]);
       clean[2][set] <= clean[1][set];
     end
   end
@@ -388,19 +400,15 @@ module sw_esn0
   end
 
   always_ff @(posedge clk_i) begin
-    logic [47:0] signal_normalized;
-    logic [47:0] noise_normalized;
-    signal_normalized = 48'(preamble_signal_held) << (6'd47 - preamble_msb[0][0]);
-    noise_normalized = 48'(preamble_noise) << (6'd47 - preamble_msb[0][1]);
-    preamble_index[0] <= TableIndexWidth'(signal_normalized >> (47 - TableIndexWidth));
-    preamble_index[1] <= TableIndexWidth'(noise_normalized >> (47 - TableIndexWidth));
+    preamble_index[0] <= mantissa_index(48'(preamble_signal_held), preamble_msb[0][0]);
+    preamble_index[1] <= mantissa_index(48'(preamble_noise), preamble_msb[0][1]);
     preamble_msb[1] <= preamble_msb[0];
     preamble_clean[1] <= preamble_clean[0];
   end
 
   always_ff @(posedge clk_i) begin
-    preamble_log <= ((LogWidth'(preamble_msb[1][0]) - LogWidth'(preamble_msb[1][1])) <<< 6) +
-        LogWidth'(LogMantissa[preamble_index[0]]) - LogWidth'(LogMantissa[preamble_index[1]]);
+    preamble_log <= log_ratio(preamble_msb[1][0], preamble_msb[1][1], preamble_index[0],
+                              preamble_index[1]);
   end
 
   // Preamble weight from the two counts. These stages and the ones below hold for the eight
